@@ -1,0 +1,4 @@
+align
+=====
+
+To be specified.

@@ -1,0 +1,4 @@
+banks
+=====
+
+To be specified.

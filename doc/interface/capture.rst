@@ -1,0 +1,4 @@
+capture
+=======
+
+To be specified.

@@ -1,0 +1,4 @@
+cfr
+===
+
+To be specified.

@@ -1,0 +1,4 @@
+engines
+=======
+
+To be specified.

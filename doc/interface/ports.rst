@@ -1,0 +1,66 @@
+Ports, clock and reset
+======================
+
+Ports
+-----
+
+The block has one clock and flat ports. Every input is sampled and every
+output is driven on the rising edge of ``clk``. The ports are listed in the
+table below.
+
+=====================  ====  =====  ==============================================
+Port                   Dir   Width  Function
+=====================  ====  =====  ==============================================
+``clk``                in    1      Clock, 368.64 MHz
+``rst_n``              in    1      Synchronous reset, active low
+``s_axis_tx_tvalid``   in    1      Transmit input beat valid
+``s_axis_tx_tready``   out   1      High whenever the block is out of reset
+``s_axis_tx_tdata``    in    128    Four transmit samples
+``m_axis_tx_tvalid``   out   1      Transmit output beat valid
+``m_axis_tx_tdata``    out   128    Four predistorted samples, zero when not valid
+``s_axis_obs_tvalid``  in    1      Observation beat valid
+``s_axis_obs_tready``  out   1      High whenever the block is out of reset
+``s_axis_obs_tdata``   in    128    Four observation samples
+``psel``               in    1      APB select
+``penable``            in    1      APB enable
+``pwrite``             in    1      APB write
+``paddr``              in    20     APB byte address
+``pwdata``             in    32     APB write data
+``pstrb``              in    4      APB write byte strobes
+``pprot``              in    3      APB protection, ignored
+``prdata``             out   32     APB read data
+``pready``             out   1      APB ready
+``pslverr``            out   1      APB error
+``irq``                out   1      Level interrupt
+=====================  ====  =====  ==============================================
+
+The transmit output has no ``tready``. The DAC transport is isochronous, so
+the block never stalls its input and its output never waits.
+
+Sample format
+-------------
+
+A beat carries four samples. Sample 0 is the earliest and occupies bits
+[31:0]. Each sample holds I in its low 16 bits and Q in its high 16 bits, both
+signed two's complement in Q1.15, so full scale is -1 to 1 - 2^-15. The
+observation stream uses the same format.
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low, and it resets the only clock domain,
+so it resets the whole block. While ``rst_n`` is low, ``s_axis_tx_tready``,
+``s_axis_obs_tready`` and ``pready`` are low, ``m_axis_tx_tvalid`` and
+``irq`` are low, and no port accepts a transfer. On the first rising edge
+with ``rst_n`` high the ready outputs are still low. They rise at the end of
+that cycle, so the first beat or APB access phase that can be accepted is
+sampled on the second rising edge after reset is released. A beat offered
+in the first cycle after reset is not taken and is not transmitted. An APB
+transfer whose setup phase falls in the first cycle after reset completes
+normally, with ``pready`` rising one cycle later than usual.
+
+After reset, every configuration register holds its reset value, both banks
+hold the identity predistorter, bank 0 is active and is the last good bank,
+the capture buffers' contents are undefined, and adaptation is stopped in
+frozen mode. The transmit pipeline is empty, so ``m_axis_tx_tvalid`` stays
+low until the first accepted beat has crossed the fixed latency.

@@ -1,0 +1,4 @@
+statistics
+==========
+
+To be specified.

@@ -1,0 +1,4 @@
+supervisor
+==========
+
+To be specified.

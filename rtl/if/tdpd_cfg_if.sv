@@ -1,0 +1,30 @@
+// =============================================================================
+// tdpd_cfg_if.sv : applied configuration and the apply handshake
+// =============================================================================
+
+interface tdpd_cfg_if;
+  import tdpd_pkg::*;
+
+  cfg_t cfg;
+  logic apply;
+  logic structure_change;
+  logic drain_req;
+  logic drained;
+
+  modport regs(
+      output cfg,
+      output apply,
+      output structure_change,
+      output drain_req,
+      input  drained
+  );
+
+  modport cfr(
+      input  cfg,
+      input  apply,
+      input  drain_req,
+      output drained
+  );
+
+  modport unit(input cfg, input apply, input structure_change);
+endinterface
