@@ -2,9 +2,13 @@
 // tdpd_bankctl_if.sv : bank commands from the supervisor
 // =============================================================================
 
-// Commands are one-cycle pulses, taken only while busy is low.
+// Commands are one-cycle pulses, taken only while busy is low. swap is the
+// firmware swap, which makes the new active bank the last good bank. commit
+// is the learned swap, which leaves the old active bank as the last good one
+// until confirm.
 interface tdpd_bankctl_if;
   logic        copy;
+  logic        swap;
   logic        commit;
   logic        rollback;
   logic        confirm;
@@ -19,6 +23,7 @@ interface tdpd_bankctl_if;
 
   modport sup(
       output copy,
+      output swap,
       output commit,
       output rollback,
       output confirm,
@@ -34,6 +39,7 @@ interface tdpd_bankctl_if;
 
   modport bank(
       input  copy,
+      input  swap,
       input  commit,
       input  rollback,
       input  confirm,

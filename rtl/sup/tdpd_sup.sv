@@ -23,6 +23,7 @@ module tdpd_sup
   assign ctl.safe              = 1'b1;
   assign ctl.running           = 1'b0;
   assign bankctl.copy          = 1'b0;
+  assign bankctl.swap          = 1'b0;
   assign bankctl.commit        = 1'b0;
   assign bankctl.rollback      = 1'b0;
   assign bankctl.confirm       = 1'b0;
