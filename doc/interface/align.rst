@@ -1,4 +1,380 @@
-align
-=====
+Alignment
+=========
 
-To be specified.
+The alignment unit finds the delay of the captured observation against the
+captured actuator input u, to 1/64 sample, and checks that the delay is
+unambiguous. It then streams the captured block as (u, y_c, z) tuples, in
+which y_c is the captured actuator output and z is the observation shifted
+by the measured delay with an 8-tap Farrow interpolator and multiplied by a
+complex normalization factor. The same block can be streamed several times,
+once for the evaluate sums and then to the engines.
+
+Notation
+--------
+
+The capture of length L (1024 to 16384 samples) holds u(n), y(n) and the
+observation o(n) for n = 0 to L - 1. The observation is written from the
+coarse loop delay minus 260 samples, so o(n + 260 + l) lines up with u(n)
+when the residual delay is l samples. A positive lag means that the
+observation arrives later than the coarse delay predicts. All arithmetic
+below is on integers. floor() rounds toward minus infinity, sat_N() clamps
+to the signed N-bit range, and a complex product is formed exactly as
+(a + jb)(c + jd) = (ac - bd) + j(ad + bc). Samples are the 16-bit integers of
+the port format.
+
+The unit derives three lengths from L and the programmed window
+(``cfg.align.window``) at the start of a correlation.
+
+==========  ===========================================================
+Symbol      Value
+==========  ===========================================================
+B           L - 528, the block length
+W           min(max(4 floor(window / 4), 64), 4096, B), the window
+==========  ===========================================================
+
+A correlation started with L below 1024, above 16384 or not a multiple of 4
+reads nothing and ends at once with ``ALIGN_QUALITY``.
+
+Correlation
+-----------
+
+For each lag l from -257 to +257 the unit forms
+
+.. math::
+
+   c(l) = \sum_{n=0}^{W-1} o(n + 260 + l)\, u^*(n)
+
+exactly (each component is below 2^44 in magnitude), and reduces it to
+
+.. math::
+
+   C(l) = \mathrm{sat}_{24}(\lfloor c(l) / 2^{18} \rfloor), \qquad
+   P(l) = C_{re}(l)^2 + C_{im}(l)^2
+
+per component, so P is an unsigned 48-bit number. For the phase measurement
+below, C(l) is taken as zero for |l| above 257. The unit also forms the two
+window energies
+
+.. math::
+
+   E_u = \sum_{n=0}^{W-1} |u(n)|^2, \qquad
+   E_o = \sum_{n=0}^{W-1} |o(n + 3 + 32 p_{pk})|^2
+
+where p_pk = floor((l_pk + 257) / 32) is the pass that holds the peak lag
+l_pk. E_o is the observation energy at the first lag of that pass, which is
+within 31 samples of the peak, and is used only for the quality figure.
+
+The lags are computed by 32 complex lag lanes in 17 passes. Pass p
+(0 to 16) computes lags -257 + 32p + j for lanes j = 0 to 31, and in its
+last pass only lanes 0 to 2 (lags 255 to 257) are used. A pass consumes one
+u sample per cycle and needs four u samples and four observation samples
+per two port reads, so it uses half of the read port's bandwidth.
+
+Peak search
+-----------
+
+The values P(l) are scanned in order of increasing lag, from -257 to +257.
+The peak lag l_pk is the first lag at which P reaches its maximum P_pk.
+The scan also divides the lags into lobes. A lobe begins at -257, and a new
+lobe begins at lag l when P(l) is greater than P(l - 1) and some earlier
+lag l' of the current lobe had P(l') less than P(l' - 1). In other words, a
+lobe rises, falls, and ends at the first rise after a fall. The side peak
+P_side is the second largest of the lobe maxima, counting each lobe once.
+It equals P_pk when two lobes share the largest value, and it is zero when
+there is only one lobe.
+
+Checks and fraction
+-------------------
+
+The following figures are computed from the scan.
+
+==========  =================================================================
+Figure      Definition
+==========  =================================================================
+D           floor(E_u / 2^18) floor(E_o / 2^18)
+q           0 if D = 0, else min(65535, floor(2^16 P_pk / D))
+K           2 P_pk - P(l_pk - 1) - P(l_pk + 1), never negative
+kappa       0 if P_pk = 0, else min(65535, floor(2^16 K / P_pk))
+Delta       P(l_pk + 1) - P(l_pk - 1)
+f           0 if K = 0, else sign(Delta) floor((64 \|Delta\| + K) / (2K))
+==========  =================================================================
+
+q is the normalized peak in units of 2^-16 (1.0 for a noiseless, perfectly
+correlated observation). kappa is the curvature of the peak in units of
+2^-16 of the peak. f is the fractional delay in 1/64 sample (-32 to +32),
+from the vertex of the parabola through the peak and its two neighbours, and
+the measured delay is l_pk + f / 64 samples.
+
+The checks are made in the order below, and the first that fails gives the
+reason. A failed alignment reports the reason with ``fail`` and does not
+stream.
+
+========  ===================  ==================================================
+Order     Reason               Fails when
+========  ===================  ==================================================
+1         ``ALIGN_QUALITY``    q < ``cfg.align.quality``
+2         ``ALIGN_EDGE``       l_pk is -257 or +257
+3         ``ALIGN_UNIQUE``     16 P_pk <= ``cfg.align.unique_ratio`` P_side
+4         ``ALIGN_CURVATURE``  kappa < ``cfg.align.min_curvature``
+========  ===================  ==================================================
+
+``unique_ratio`` is an unsigned 4.4 fixed-point power ratio. A tone or
+other periodic input gives several lobes of nearly equal height and fails
+the uniqueness check, and a flat correlation fails the curvature check. A
+dead observation fails the quality check. For signals narrower than about
+50 MHz the main lobe at 1474.56 Msps is so flat that noise can split it,
+and such signals may fail the uniqueness or curvature check.
+
+Every division is made by a sequential restoring divider, so q, kappa and
+f are exact to the definitions above.
+
+Farrow interpolator
+-------------------
+
+The interpolator works with the integer lag l_i and the fraction m in
+1/64 sample (0 to 63), where l_i = l_pk and m = f when f is 0 or more, and
+l_i = l_pk - 1 and m = f + 64 when f is negative. Its eight real taps h(k),
+k = -3 to +4, are evaluated once per correlation from the cubic coefficient
+table A_d(k) as
+
+.. math::
+
+   T(k) = ((A_3(k)\, m + 64 A_2(k))\, m + 4096 A_1(k))\, m + 262144 A_0(k),
+   \qquad h(k) = \lfloor (T(k) + 2^{17}) / 2^{18} \rfloor
+
+so h is a signed integer with 16 fraction bits. The coefficients are given
+in the table below.
+
+=======  =======  =======  =======  =======  =======  =======  =======  =======
+d        k = -3   k = -2   k = -1   k = 0    k = 1    k = 2    k = 3    k = 4
+=======  =======  =======  =======  =======  =======  =======  =======  =======
+0        12       -76      166      65408    -39      117      -62      10
+1        -1418    10508    -47070   -10169   66045    -24000   7188     -1096
+2        1736     -13786   69990    -109959  54083    1080     -3911    778
+3        -319     3292     -22970   54681    -54681   22970    -3292    319
+=======  =======  =======  =======  =======  =======  =======  =======  =======
+
+The table is a least-squares fit, cubic in m / 64, to interpolators that are
+optimal over the band below 0.2 of the sample rate. Its error is below
+-57 dB across that band for every m.
+
+Aligned stream
+--------------
+
+For n = 0 to B - 1 the stream delivers the tuple (u(n), y(n), z(n)) with
+
+.. math::
+
+   x(n) = \sum_{k=-3}^{4} h(k)\, o(n + 260 + l_i + k), \qquad
+   w(n) = \mathrm{sat}_{18}(\lfloor (x(n) + 2^{15}) / 2^{16} \rfloor)
+
+.. math::
+
+   z(n) = \mathrm{sat}_{16}(\lfloor (w(n)\, N + 2^{14}) / 2^{15} \rfloor)
+
+per component, where N is the applied complex normalization factor (18-bit
+components, 15 fraction bits) described below. With l_i between -257 and
++256 the interpolator reads observation indices 0 to L - 9 only, so stale
+observation data from an earlier capture is never read.
+
+The stream runs at up to one tuple per cycle through ``tdpd_aligned_if``.
+``first`` marks n = 0 and ``last`` marks n = B - 1. A tuple is held with
+``valid`` high until it is taken, and it is taken in the cycle in which
+every engine named by ``take_pachar`` and ``take_learn`` has its ready high.
+The take flags depend on the pass, as the table below gives.
+
+=================  ===============  ==============  ========================
+Pass               ``take_pachar``  ``take_learn``  Sums
+=================  ===============  ==============  ========================
+``PASS_EVALUATE``  0                0               Updated
+``PASS_CHAR``      1                0               Not updated
+``PASS_LEARN``     1                1               Not updated
+=================  ===============  ==============  ========================
+
+In the evaluate pass no engine is named, so the block streams at one tuple
+per cycle whenever the read port keeps up.
+
+Evaluate sums
+-------------
+
+The evaluate pass forms the sums below over n = 0 to B - 1, exactly and
+unsigned.
+
+================  ======  ===================================
+Port              Width   Sum
+================  ======  ===================================
+``err_energy``    48      sum of \|u(n) - z(n)\|^2
+``ref_energy``    48      sum of \|u(n)\|^2
+``obs_energy``    48      sum of \|z(n)\|^2
+================  ======  ===================================
+
+It also forms the cross sum S = sum of z(n) u*(n), exactly and signed, and
+the residual complex gain g = S / ``ref_energy`` as two signed 16-bit
+components with 14 fraction bits. Each component is
+sign(S) min(32767, floor(2^14 \|S\| / ``ref_energy``)), and it is zero when
+``ref_energy`` is zero. The system NMSE is ``err_energy`` / ``ref_energy``,
+and the supervisor forms it.
+
+Normalization and phase
+-----------------------
+
+The programmed factor ``cfg.align.norm`` maps the target linear gain, as
+seen through the observation path, to unity. Its magnitude is used as
+programmed. Its phase is replaced on chip by the conjugate of the measured
+phase of the observation against u, so that a wrong programmed phase cannot
+rotate the learning target and fade the transmitter.
+
+At every successful correlation the unit measures the residual phase phi of
+the observation, after the programmed factor, against u. It forms the
+interpolated correlation and its product with the programmed factor,
+
+.. math::
+
+   c_f = \sum_{k=-3}^{4} h(k)\, C(l_i + k), \qquad
+   c_s = \mathrm{sat}_{24}(\lfloor c_f / 2^{16} \rfloor), \qquad
+   v = c_s \cdot \mathrm{norm}
+
+and phi = arg(v) by the vectoring CORDIC below. The applied factor N is
+recomputed from phi only when the phase hold is released. The hold is
+released by reset, by every configuration apply (``cfg.apply``), and by a correlation that fails for any reason,
+``ALIGN_STOPPED`` included. A successful correlation with the hold released
+computes
+
+.. math::
+
+   s = \lfloor (\mathrm{norm} \cdot 79594 + 2^{16}) / 2^{17} \rfloor
+
+per component, rotates (16 s_re, 16 s_im) by -phi with the rotating CORDIC
+to (X, Y), sets N = (sat_18(floor((X + 8) / 16)), sat_18(floor((Y + 8) /
+16))), and sets the hold. Later correlations keep N while the hold is set,
+and they still report their own phi. The stream passes of a capture always
+use the N of its correlation. N is zero after reset.
+
+Both CORDIC modes run 18 iterations, i = 0 to 17, with the arctangent table
+T_i = round(2^20 atan(2^-i) / (2 pi)):
+
+  131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81,
+  41, 20, 10, 5, 3, 1
+
+Angles are in units of 2^-20 turn. Shifts (>>) are arithmetic, and no
+intermediate value is truncated.
+
+In vectoring mode the input is (x, y) = (v_re, v_im) and the angle a
+starts at 0. If x is negative, (x, y) becomes (-x, -y) and a becomes 2^19.
+In each iteration, if y is 0 or more, (x, y, a) becomes
+(x + (y >> i), y - (x >> i), a + T_i), and otherwise
+(x - (y >> i), y + (x >> i), a - T_i). phi is a mod 2^20.
+
+In rotating mode the input is (x, y) = (16 s_re, 16 s_im) and the angle r
+is (-phi) mod 2^20 taken as a signed value in -2^19 to 2^19 - 1. If r is
+above 2^18, (x, y) becomes (-x, -y) and r becomes r - 2^19. If r is below
+-2^18, (x, y) becomes (-x, -y) and r becomes r + 2^19. In each iteration,
+if r is 0 or more, (x, y, r) becomes (x - (y >> i), y + (x >> i), r - T_i),
+and otherwise (x + (y >> i), y - (x >> i), r + T_i). The result is
+(X, Y) = (x, y).
+
+The constant 79594 is round(2^17 / K) for the CORDIC gain
+K = 1.6467602581.
+
+Control interface
+-----------------
+
+The supervisor drives the unit through ``tdpd_alignctl_if``. A ``start``
+pulse is accepted only while ``busy`` is low. ``busy`` rises in the next
+cycle and stays high until the cycle of ``done``. ``done`` is a one-cycle
+pulse, once per accepted start, and ``fail`` and ``reason`` are valid with
+it and held until the next start.
+
+==================  ===========================================================
+Pass at ``start``   Action
+==================  ===========================================================
+``PASS_EVALUATE``   Correlation over the capture of length ``cap_length``,
+                    checks, then on success the evaluate stream
+``PASS_CHAR``       Stream of the block of the last successful correlation
+``PASS_LEARN``      Stream of the block of the last successful correlation
+==================  ===========================================================
+
+For an evaluate pass ``done`` follows the last tuple and the final sums, or
+follows the checks when they fail. ``err_energy``, ``ref_energy``,
+``obs_energy`` and ``block_length`` (B) are valid with ``done`` of a
+successful evaluate pass and are held until the next evaluate pass ends. A
+stream pass started when the last correlation failed, or before any
+correlation, ends at once with ``fail`` and the reason of that correlation
+(``ALIGN_QUALITY`` when there was none). A ``stop`` pulse while ``busy`` is
+high ends the pass within 64 cycles with ``fail`` and ``ALIGN_STOPPED``. A
+stopped stream ends without ``last``, and the engines discard it.
+
+A manual pass can also be started through the register window while
+``busy`` is low. It runs as an evaluate pass over the capture of the length
+held in ``LENGTH``, updates the results and the status register, and
+leaves ``done`` on ``tdpd_alignctl_if`` low. Firmware should start it only
+while adaptation is stopped.
+
+Capture reads
+-------------
+
+The unit reads the capture through ``tdpd_caprd_if``. Every request is one
+128-bit word of four consecutive samples (sample 4w + i in lane i of word
+w) of one buffer. Up to 24 requests are outstanding, and responses return
+in request order. The requests of each buffer are issued in increasing word
+order, and the three buffers are interleaved in round-robin order among
+those whose receive queue has space. No request addresses a word at or
+beyond L / 4. The words read are listed in the table below.
+
+==============  ========  ===========================================================
+Phase           Buffer    Words
+==============  ========  ===========================================================
+Pass p          u         0 to W/4 - 1
+Pass p          o         floor((3 + 32p) / 4) to floor(min(W + 33 + 32p, W + 516) / 4)
+Stream          u, y      0 to B/4 - 1
+Stream          o         floor((257 + l_i) / 4) to floor((B + 263 + l_i) / 4)
+==============  ========  ===========================================================
+
+With W = 4096 and a read port that accepts every request, a correlation
+with its checks, the phase measurement and the tap evaluation ends within
+80,000 cycles of ``start``, and a stream of B tuples takes B plus about 40
+cycles. The correlation needs one accepted read every two cycles, so APB
+reads of the capture buffers can share the port without slowing it.
+
+Registers
+---------
+
+The alignment window is at APB base 0x60000. Its registers are listed in
+the table below. Writes to read-only registers are ignored, and an access
+to an unlisted offset completes with ``pslverr``. Results are updated when
+a pass ends and hold until the next pass ends. Signed values are
+sign-extended to 32 bits.
+
+=======  ============  ====  =====================================================
+Offset   Name          Type  Content
+=======  ============  ====  =====================================================
+0x000    CONTROL       W     [0] start a manual pass, [1] stop the running pass
+0x004    LENGTH        RW    [14:0] capture length L of a manual pass, reset 16384
+0x008    STATUS        R     [0] busy, [1] done since the last start, [2] fail,
+                             [6:4] reason, [8] phase hold set, [9] block valid,
+                             [13:12] pass, [16] last pass was manual
+0x00C    LAG           R     l_pk, signed
+0x010    FRACTION      R     f, signed
+0x014    PEAK_LO       R     P_pk [31:0]
+0x018    PEAK_HI       R     P_pk [47:32]
+0x01C    SIDE_LO       R     P_side [31:0]
+0x020    SIDE_HI       R     P_side [47:32]
+0x024    QUALITY       R     q
+0x028    CURVATURE     R     kappa
+0x02C    GAIN          R     [15:0] g_re, [31:16] g_im
+0x030    PHASE         R     [19:0] phi of the last correlation
+0x034    NORM_RE       R     N_re, signed
+0x038    NORM_IM       R     N_im, signed
+0x03C    BLOCK         R     B
+0x040    WINDOW        R     W
+0x044    ERR_LO        R     ``err_energy`` [31:0]
+0x048    ERR_HI        R     ``err_energy`` [47:32]
+0x04C    REF_LO        R     ``ref_energy`` [31:0]
+0x050    REF_HI        R     ``ref_energy`` [47:32]
+0x054    OBS_LO        R     ``obs_energy`` [31:0]
+0x058    OBS_HI        R     ``obs_energy`` [47:32]
+0x05C    CYCLES        R     Cycles from start to the end of the checks
+=======  ============  ====  =====================================================
+
+The window raises two events for the interrupt logic: bit 0 pulses when any
+pass ends and bit 1 pulses when a pass ends with ``fail``.

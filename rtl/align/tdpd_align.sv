@@ -5,8 +5,8 @@
 module tdpd_align
   import tdpd_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     tdpd_cfg_if.unit cfg,
     tdpd_alignctl_if.align alignctl,
     tdpd_caprd_if.reader caprd,
@@ -14,38 +14,721 @@ module tdpd_align
     tdpd_win_if.dev win
 );
 
-  // not built yet: outputs hold their reset values
-  assign alignctl.busy         = 1'b0;
-  assign alignctl.done         = 1'b0;
-  assign alignctl.fail         = 1'b0;
-  assign alignctl.reason       = ALIGN_OK;
-  assign alignctl.err_energy   = '0;
-  assign alignctl.ref_energy   = '0;
-  assign alignctl.obs_energy   = '0;
-  assign alignctl.block_length = '0;
-  assign caprd.req_valid       = 1'b0;
-  assign caprd.req_buf         = BUF_U;
-  assign caprd.req_word        = '0;
-  assign aligned.valid         = 1'b0;
-  assign aligned.u             = '0;
-  assign aligned.yc            = '0;
-  assign aligned.z             = '0;
-  assign aligned.first         = 1'b0;
-  assign aligned.last          = 1'b0;
-  assign aligned.take_pachar   = 1'b0;
-  assign aligned.take_learn    = 1'b0;
+  localparam int unsigned Passes = 17;
+  localparam int unsigned CorrWidth = 24;
+  localparam int unsigned PowerWidth = 48;
+  localparam int unsigned EnergyWidth = 44;
+  localparam int unsigned SumWidth = 48;
+  localparam int unsigned LagWidth = 10;
+  localparam int unsigned Neighbours = 9;
+  localparam int unsigned Taps = 8;
+  localparam int unsigned TapWidth = 18;
+  localparam int unsigned StepWidth = 13;
+  localparam int unsigned LengthWidth = CapAddrWidth + 1;
+  localparam int unsigned BlockTrim = 2 * CapLeadIn + 8;
+  localparam int unsigned MinLength = 1024;
+  localparam int unsigned MinWindow = 64;
+  localparam int unsigned MaxWindow = 4096;
+  localparam int unsigned FirstLagIndex = CapLeadIn - AlignMaxLag - 1;
+  localparam int unsigned LastLagIndex = CapLeadIn + AlignMaxLag + 1;
 
-  // window
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      win.ack <= 1'b0;
-    end else begin
-      win.ack <= win.req;
+  typedef logic [LengthWidth-1:0] length_t;
+
+  typedef enum logic [3:0] {
+    ALIGN_IDLE,
+    ALIGN_CORR_LOAD,
+    ALIGN_CORR_RUN,
+    ALIGN_CORR_HANDOFF,
+    ALIGN_SCAN,
+    ALIGN_SOLVE,
+    ALIGN_STREAM_LOAD,
+    ALIGN_STREAM_RUN,
+    ALIGN_GAIN,
+    ALIGN_FLUSH,
+    ALIGN_FINISH
+  } align_state_e;
+
+  // register offsets
+  typedef enum logic [7:0] {
+    REG_CONTROL   = 8'h00,
+    REG_LENGTH    = 8'h04,
+    REG_STATUS    = 8'h08,
+    REG_LAG       = 8'h0C,
+    REG_FRACTION  = 8'h10,
+    REG_PEAK_LO   = 8'h14,
+    REG_PEAK_HI   = 8'h18,
+    REG_SIDE_LO   = 8'h1C,
+    REG_SIDE_HI   = 8'h20,
+    REG_QUALITY   = 8'h24,
+    REG_CURVATURE = 8'h28,
+    REG_GAIN      = 8'h2C,
+    REG_PHASE     = 8'h30,
+    REG_NORM_RE   = 8'h34,
+    REG_NORM_IM   = 8'h38,
+    REG_BLOCK     = 8'h3C,
+    REG_WINDOW    = 8'h40,
+    REG_ERR_LO    = 8'h44,
+    REG_ERR_HI    = 8'h48,
+    REG_REF_LO    = 8'h4C,
+    REG_REF_HI    = 8'h50,
+    REG_OBS_LO    = 8'h54,
+    REG_OBS_HI    = 8'h58,
+    REG_CYCLES    = 8'h5C
+  } reg_offset_e;
+
+  align_state_e                                     state;
+  pass_e                                            pass;
+  logic                                             manual;
+  length_t                                          length;
+  length_t                                          block;
+  length_t                                          window;
+  logic          [           4:0]                   pass_index;
+  logic                                             hold;
+  logic                                             block_valid;
+  align_reason_e                                    block_reason;
+  logic                                             finish_fail;
+  align_reason_e                                    finish_reason;
+  logic                                             start_sup;
+  logic                                             start_manual;
+  logic                                             stop_request;
+  logic                                             window_start;
+  logic                                             window_stop;
+  length_t                                          manual_length;
+  logic                                             done_since_start;
+  logic          [          31:0]                   cycles;
+  logic                                             counting;
+  coef_t                                            factor;
+
+  // results
+  logic signed   [  LagWidth-1:0]                   result_lag;
+  logic signed   [    FracBits:0]                   result_fraction;
+  logic          [PowerWidth-1:0]                   result_peak;
+  logic          [PowerWidth-1:0]                   result_side;
+  logic          [          15:0]                   result_quality;
+  logic          [          15:0]                   result_curvature;
+  logic          [          19:0]                   result_phase;
+  logic signed   [          15:0]                   result_gain_re;
+  logic signed   [          15:0]                   result_gain_im;
+  logic          [          31:0]                   result_cycles;
+  logic          [  SumWidth-1:0]                   result_err;
+  logic          [  SumWidth-1:0]                   result_ref;
+  logic          [  SumWidth-1:0]                   result_obs;
+  length_t                                          result_block;
+  length_t                                          result_window;
+
+  // ---------------------------------------------------------------------------
+  // Capture reads
+  // ---------------------------------------------------------------------------
+  logic                                             reader_flush;
+  logic                                             reader_load;
+  logic          [           2:0]                   reader_enable;
+  logic          [           2:0][CapWordWidth-1:0] reader_first;
+  logic          [           2:0][CapWordWidth-1:0] reader_last;
+  logic          [           2:0]                   word_valid;
+  group_t        [           2:0]                   word_data;
+  logic          [           2:0]                   word_pop;
+  logic                                             reader_idle;
+  logic          [           2:0]                   unpack_load;
+  logic          [           2:0][             1:0] unpack_lane;
+  logic          [           2:0][ LengthWidth-1:0] unpack_count;
+  logic          [           2:0]                   sample_valid;
+  sample_t       [           2:0]                   sample;
+  logic          [           2:0]                   sample_take;
+
+  tdpd_align_reader u_reader (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (reader_flush),
+      .load       (reader_load),
+      .load_enable(reader_enable),
+      .load_first (reader_first),
+      .load_last  (reader_last),
+      .word_valid (word_valid),
+      .word_data  (word_data),
+      .word_pop   (word_pop),
+      .idle       (reader_idle),
+      .caprd      (caprd)
+  );
+
+  for (genvar b = 0; b < 3; b++) begin : g_unpack
+    tdpd_align_unpack u_unpack (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (reader_flush),
+        .load        (unpack_load[b]),
+        .load_lane   (unpack_lane[b]),
+        .load_count  (unpack_count[b]),
+        .word_valid  (word_valid[b]),
+        .word_data   (word_data[b]),
+        .word_pop    (word_pop[b]),
+        .sample_valid(sample_valid[b]),
+        .sample      (sample[b]),
+        .sample_take (sample_take[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correlation and peak search
+  // ---------------------------------------------------------------------------
+  logic                                                corr_start;
+  logic                                                corr_done;
+  logic                                                corr_u_take;
+  logic                                                corr_obs_take;
+  logic signed [AlignLagLanes-1:0][1:0][CorrWidth-1:0] corr;
+  logic        [  EnergyWidth-1:0]                     energy_u;
+  logic        [  EnergyWidth-1:0]                     energy_obs;
+  logic        [    StepWidth-1:0]                     pass_obs_count;
+  length_t                                             pass_obs_first;
+  length_t                                             pass_obs_last;
+  logic                                                abort_corr;
+
+  tdpd_align_corr u_corr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort_corr),
+      .start          (corr_start),
+      .start_energy_u (pass_index == '0),
+      .start_window   (StepWidth'(window)),
+      .start_obs_count(pass_obs_count),
+      .u_valid        (sample_valid[BUF_U]),
+      .u_sample       (sample[BUF_U]),
+      .u_take         (corr_u_take),
+      .obs_valid      (sample_valid[BUF_OBS]),
+      .obs_sample     (sample[BUF_OBS]),
+      .obs_take       (corr_obs_take),
+      .done           (corr_done),
+      .corr           (corr),
+      .energy_u       (energy_u),
+      .energy_obs     (energy_obs)
+  );
+
+  logic                                              peak_scan_start;
+  logic                                              peak_load;
+  logic                                              peak_ready;
+  logic                                              peak_done;
+  logic signed [   LagWidth-1:0]                     peak_lag;
+  logic        [ PowerWidth-1:0]                     peak_power;
+  logic        [ PowerWidth-1:0]                     side_power;
+  logic        [ PowerWidth-1:0]                     minus_power;
+  logic        [ PowerWidth-1:0]                     plus_power;
+  logic        [EnergyWidth-1:0]                     peak_energy;
+  logic signed [ Neighbours-1:0][1:0][CorrWidth-1:0] neighbours;
+
+  tdpd_align_peak u_peak (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .abort      (abort_corr),
+      .scan_start (peak_scan_start),
+      .load       (peak_load),
+      .load_last  (pass_index == 5'(Passes - 1)),
+      .load_lag   (LagWidth'(32 * int'(pass_index) - int'(AlignMaxLag) - 1)),
+      .load_count ((pass_index == 5'(Passes - 1)) ? 6'd3 : 6'd32),
+      .load_corr  (corr),
+      .load_energy(energy_obs),
+      .ready      (peak_ready),
+      .done       (peak_done),
+      .peak_lag   (peak_lag),
+      .peak_power (peak_power),
+      .side_power (side_power),
+      .minus_power(minus_power),
+      .plus_power (plus_power),
+      .peak_energy(peak_energy),
+      .neighbours (neighbours)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks, fraction, taps, phase and gain
+  // ---------------------------------------------------------------------------
+  logic                                       solve_start;
+  logic                                       gain_start;
+  logic                                       solve_busy_unused;
+  logic                                       solve_done;
+  logic                                       solve_fail;
+  align_reason_e                              solve_reason;
+  logic          [        15:0]               solve_quality;
+  logic          [        15:0]               solve_curvature;
+  logic signed   [  FracBits:0]               solve_fraction;
+  logic signed   [LagWidth-1:0]               tap_lag;
+  logic signed   [    Taps-1:0][TapWidth-1:0] taps;
+  logic          [        19:0]               solve_phase;
+  logic                                       norm_update;
+  coef_t                                      solve_norm;
+  logic signed   [        15:0]               gain_re;
+  logic signed   [        15:0]               gain_im;
+  logic                                       abort_solve;
+  logic          [SumWidth-1:0]               err_energy;
+  logic          [SumWidth-1:0]               ref_energy;
+  logic          [SumWidth-1:0]               obs_energy;
+  logic signed   [  SumWidth:0]               cross_re;
+  logic signed   [  SumWidth:0]               cross_im;
+
+  // the quality figure uses the energies scaled by 2^-18
+  logic [17:0] energy_fraction_unused;
+
+  assign energy_fraction_unused = energy_u[17:0] ^ peak_energy[17:0];
+
+  tdpd_align_solve u_solve (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort_solve),
+      .solve_start    (solve_start),
+      .energy_u       (energy_u[EnergyWidth-1:18]),
+      .energy_obs     (peak_energy[EnergyWidth-1:18]),
+      .peak_lag       (peak_lag),
+      .peak_power     (peak_power),
+      .side_power     (side_power),
+      .minus_power    (minus_power),
+      .plus_power     (plus_power),
+      .neighbours     (neighbours),
+      .quality_limit  (cfg.cfg.align.quality),
+      .unique_ratio   (cfg.cfg.align.unique_ratio),
+      .curvature_limit(cfg.cfg.align.min_curvature),
+      .programmed     (cfg.cfg.align.norm),
+      .hold           (hold),
+      .gain_start     (gain_start),
+      .cross_re       (cross_re),
+      .cross_im       (cross_im),
+      .ref_energy     (ref_energy),
+      .busy           (solve_busy_unused),
+      .done           (solve_done),
+      .fail           (solve_fail),
+      .reason         (solve_reason),
+      .quality        (solve_quality),
+      .curvature      (solve_curvature),
+      .fraction       (solve_fraction),
+      .tap_lag        (tap_lag),
+      .taps           (taps),
+      .phase          (solve_phase),
+      .norm_update    (norm_update),
+      .norm           (solve_norm),
+      .gain_re        (gain_re),
+      .gain_im        (gain_im)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Aligned stream
+  // ---------------------------------------------------------------------------
+  logic stream_start;
+  logic stream_done;
+  logic stream_u_take;
+  logic stream_y_take;
+  logic stream_obs_take;
+  logic abort_stream;
+
+  tdpd_align_stream u_stream (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (abort_stream),
+      .start       (stream_start),
+      .start_pass  (pass),
+      .start_length(block),
+      .taps        (taps),
+      .factor      (factor),
+      .u_valid     (sample_valid[BUF_U]),
+      .u_sample    (sample[BUF_U]),
+      .u_take      (stream_u_take),
+      .y_valid     (sample_valid[BUF_Y]),
+      .y_sample    (sample[BUF_Y]),
+      .y_take      (stream_y_take),
+      .obs_valid   (sample_valid[BUF_OBS]),
+      .obs_sample  (sample[BUF_OBS]),
+      .obs_take    (stream_obs_take),
+      .done        (stream_done),
+      .err_energy  (err_energy),
+      .ref_energy  (ref_energy),
+      .obs_energy  (obs_energy),
+      .cross_re    (cross_re),
+      .cross_im    (cross_im),
+      .aligned     (aligned)
+  );
+
+  assign sample_take[BUF_U]   = corr_u_take || stream_u_take;
+  assign sample_take[BUF_Y]   = stream_y_take;
+  assign sample_take[BUF_OBS] = corr_obs_take || stream_obs_take;
+
+  // ---------------------------------------------------------------------------
+  // Read plans
+  // ---------------------------------------------------------------------------
+  length_t pass_obs_cap;
+  length_t stream_obs_first;
+  length_t stream_obs_last;
+
+  assign pass_obs_first = length_t'(FirstLagIndex + 32 * int'(pass_index));
+  assign pass_obs_cap = window + length_t'(LastLagIndex - 1);
+  assign pass_obs_last  = ((pass_obs_first + length_t'(AlignLagLanes - 1) + window - 1'b1) < pass_obs_cap)
+      ? (pass_obs_first + length_t'(AlignLagLanes - 1) + window - 1'b1) : pass_obs_cap;
+  assign pass_obs_count = StepWidth'(pass_obs_last - pass_obs_first + 1'b1);
+
+  assign stream_obs_first = length_t'(signed'(LengthWidth'(CapLeadIn - 3)) + LengthWidth'(tap_lag));
+  assign stream_obs_last = stream_obs_first + block + length_t'(Taps - 2);
+
+  always_comb begin
+    reader_load   = 1'b0;
+    reader_enable = '0;
+    reader_first  = '0;
+    reader_last   = '0;
+    unpack_load   = '0;
+    unpack_lane   = '0;
+    unpack_count  = '0;
+    if (state == ALIGN_CORR_LOAD) begin
+      reader_load            = 1'b1;
+      reader_enable[BUF_U]   = 1'b1;
+      reader_enable[BUF_OBS] = 1'b1;
+      reader_first[BUF_U]    = '0;
+      reader_last[BUF_U]     = CapWordWidth'((window >> 2) - 1'b1);
+      reader_first[BUF_OBS]  = CapWordWidth'(pass_obs_first >> 2);
+      reader_last[BUF_OBS]   = CapWordWidth'(pass_obs_last >> 2);
+      unpack_load[BUF_U]     = 1'b1;
+      unpack_load[BUF_OBS]   = 1'b1;
+      unpack_count[BUF_U]    = window;
+      unpack_lane[BUF_OBS]   = pass_obs_first[1:0];
+      unpack_count[BUF_OBS]  = length_t'(pass_obs_count);
+    end else if (state == ALIGN_STREAM_LOAD) begin
+      reader_load           = 1'b1;
+      reader_enable         = '1;
+      reader_last[BUF_U]    = CapWordWidth'((block >> 2) - 1'b1);
+      reader_last[BUF_Y]    = CapWordWidth'((block >> 2) - 1'b1);
+      reader_first[BUF_OBS] = CapWordWidth'(stream_obs_first >> 2);
+      reader_last[BUF_OBS]  = CapWordWidth'(stream_obs_last >> 2);
+      unpack_load           = '1;
+      unpack_count[BUF_U]   = block;
+      unpack_count[BUF_Y]   = block;
+      unpack_lane[BUF_OBS]  = stream_obs_first[1:0];
+      unpack_count[BUF_OBS] = block + length_t'(Taps - 1);
     end
   end
 
-  assign win.rdata  = '0;
-  assign win.err    = 1'b1;
-  assign win.events = '0;
+  // ---------------------------------------------------------------------------
+  // Pass sequencing
+  // ---------------------------------------------------------------------------
+  logic    length_ok;
+  length_t start_length;
+  length_t start_block;
+  length_t window_rounded;
+
+  assign start_sup = alignctl.start && (state == ALIGN_IDLE);
+  assign start_manual = window_start && !alignctl.start && (state == ALIGN_IDLE);
+  assign stop_request = (alignctl.stop || window_stop) && (state != ALIGN_IDLE)
+      && (state != ALIGN_FLUSH) && (state != ALIGN_FINISH);
+  assign start_length = start_sup ? alignctl.cap_length : manual_length;
+  assign length_ok    = (start_length >= length_t'(MinLength))
+      && (start_length <= length_t'(CapDepth)) && (start_length[1:0] == 2'b00);
+  assign start_block = start_length - length_t'(BlockTrim);
+
+  always_comb begin
+    length_t candidate;
+    candidate = length_t'({cfg.cfg.align.window[12:2], 2'b00});
+    if (candidate < length_t'(MinWindow)) candidate = length_t'(MinWindow);
+    if (candidate > length_t'(MaxWindow)) candidate = length_t'(MaxWindow);
+    if (candidate > start_block) candidate = start_block;
+    window_rounded = candidate;
+  end
+
+  assign corr_start      = (state == ALIGN_CORR_LOAD);
+  assign peak_load       = (state == ALIGN_CORR_HANDOFF) && peak_ready;
+  assign peak_scan_start = (start_sup || start_manual);
+  assign stream_start    = (state == ALIGN_STREAM_LOAD);
+  assign reader_flush    = (state == ALIGN_FLUSH);
+  assign abort_corr      = (state == ALIGN_FLUSH);
+  assign abort_stream    = (state == ALIGN_FLUSH);
+  assign abort_solve     = (state == ALIGN_FLUSH) && (pass == PASS_EVALUATE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state         <= ALIGN_IDLE;
+      pass          <= PASS_EVALUATE;
+      manual        <= 1'b0;
+      length        <= '0;
+      block         <= '0;
+      window        <= '0;
+      pass_index    <= '0;
+      hold          <= 1'b0;
+      block_valid   <= 1'b0;
+      block_reason  <= ALIGN_QUALITY;
+      finish_fail   <= 1'b0;
+      finish_reason <= ALIGN_OK;
+      factor        <= '0;
+      solve_start   <= 1'b0;
+      gain_start    <= 1'b0;
+      cycles        <= '0;
+      counting      <= 1'b0;
+    end else begin
+      solve_start <= 1'b0;
+      gain_start  <= 1'b0;
+      if (counting) begin
+        cycles <= cycles + 1'b1;
+      end
+      if (cfg.apply) begin
+        hold <= 1'b0;
+      end
+
+      if (stop_request) begin
+        state <= ALIGN_FLUSH;
+      end else begin
+        case (state)
+          ALIGN_IDLE: begin
+            if (start_sup || start_manual) begin
+              manual     <= start_manual;
+              pass       <= start_sup ? alignctl.pass : PASS_EVALUATE;
+              length     <= start_length;
+              pass_index <= '0;
+              cycles     <= '0;
+              if (start_sup && (alignctl.pass != PASS_EVALUATE)) begin
+                if (block_valid) begin
+                  state <= ALIGN_STREAM_LOAD;
+                end else begin
+                  finish_fail   <= 1'b1;
+                  finish_reason <= block_reason;
+                  state         <= ALIGN_FINISH;
+                end
+              end else if (!length_ok) begin
+                block_valid   <= 1'b0;
+                block_reason  <= ALIGN_QUALITY;
+                hold          <= 1'b0;
+                finish_fail   <= 1'b1;
+                finish_reason <= ALIGN_QUALITY;
+                state         <= ALIGN_FINISH;
+              end else begin
+                block       <= start_block;
+                window      <= window_rounded;
+                block_valid <= 1'b0;
+                counting    <= 1'b1;
+                state       <= ALIGN_CORR_LOAD;
+              end
+            end
+          end
+          ALIGN_CORR_LOAD: begin
+            state <= ALIGN_CORR_RUN;
+          end
+          ALIGN_CORR_RUN: begin
+            if (corr_done) begin
+              state <= ALIGN_CORR_HANDOFF;
+            end
+          end
+          ALIGN_CORR_HANDOFF: begin
+            if (peak_ready) begin
+              if (pass_index == 5'(Passes - 1)) begin
+                state <= ALIGN_SCAN;
+              end else begin
+                pass_index <= pass_index + 1'b1;
+                state      <= ALIGN_CORR_LOAD;
+              end
+            end
+          end
+          ALIGN_SCAN: begin
+            if (peak_done) begin
+              solve_start <= 1'b1;
+              state       <= ALIGN_SOLVE;
+            end
+          end
+          ALIGN_SOLVE: begin
+            if (solve_done) begin
+              counting <= 1'b0;
+              if (solve_fail) begin
+                hold          <= 1'b0;
+                block_reason  <= solve_reason;
+                finish_fail   <= 1'b1;
+                finish_reason <= solve_reason;
+                state         <= ALIGN_FINISH;
+              end else begin
+                block_valid <= 1'b1;
+                state       <= ALIGN_STREAM_LOAD;
+              end
+            end
+            if (norm_update) begin
+              factor <= solve_norm;
+              hold   <= 1'b1;
+            end
+          end
+          ALIGN_STREAM_LOAD: begin
+            state <= ALIGN_STREAM_RUN;
+          end
+          ALIGN_STREAM_RUN: begin
+            if (stream_done) begin
+              if (pass == PASS_EVALUATE) begin
+                gain_start <= 1'b1;
+                state      <= ALIGN_GAIN;
+              end else begin
+                finish_fail   <= 1'b0;
+                finish_reason <= ALIGN_OK;
+                state         <= ALIGN_FINISH;
+              end
+            end
+          end
+          ALIGN_GAIN: begin
+            if (solve_done) begin
+              finish_fail   <= 1'b0;
+              finish_reason <= ALIGN_OK;
+              state         <= ALIGN_FINISH;
+            end
+          end
+          ALIGN_FLUSH: begin
+            counting <= 1'b0;
+            if (reader_idle) begin
+              if (pass == PASS_EVALUATE) begin
+                hold         <= 1'b0;
+                block_valid  <= 1'b0;
+                block_reason <= ALIGN_STOPPED;
+              end
+              finish_fail   <= 1'b1;
+              finish_reason <= ALIGN_STOPPED;
+              state         <= ALIGN_FINISH;
+            end
+          end
+          ALIGN_FINISH: begin
+            state <= ALIGN_IDLE;
+          end
+          default: state <= ALIGN_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  logic finishing;
+
+  assign finishing = (state == ALIGN_FINISH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_lag       <= '0;
+      result_fraction  <= '0;
+      result_peak      <= '0;
+      result_side      <= '0;
+      result_quality   <= '0;
+      result_curvature <= '0;
+      result_phase     <= '0;
+      result_gain_re   <= '0;
+      result_gain_im   <= '0;
+      result_cycles    <= '0;
+      result_err       <= '0;
+      result_ref       <= '0;
+      result_obs       <= '0;
+      result_block     <= '0;
+      result_window    <= '0;
+      done_since_start <= 1'b0;
+      alignctl.done    <= 1'b0;
+      alignctl.fail    <= 1'b0;
+      alignctl.reason  <= ALIGN_OK;
+    end else begin
+      alignctl.done <= 1'b0;
+      if (start_sup || start_manual) begin
+        done_since_start <= 1'b0;
+      end
+      if ((state == ALIGN_SOLVE) && solve_done) begin
+        result_lag       <= peak_lag;
+        result_fraction  <= solve_fraction;
+        result_peak      <= peak_power;
+        result_side      <= side_power;
+        result_quality   <= solve_quality;
+        result_curvature <= solve_curvature;
+        result_phase     <= solve_phase;
+        result_cycles    <= cycles;
+        result_window    <= window;
+      end
+      if ((state == ALIGN_STREAM_RUN) && stream_done && (pass == PASS_EVALUATE)) begin
+        result_err   <= err_energy;
+        result_ref   <= ref_energy;
+        result_obs   <= obs_energy;
+        result_block <= block;
+      end
+      if ((state == ALIGN_GAIN) && solve_done) begin
+        result_gain_re <= gain_re;
+        result_gain_im <= gain_im;
+      end
+      if (finishing) begin
+        done_since_start <= 1'b1;
+        alignctl.done    <= !manual;
+        alignctl.fail    <= finish_fail;
+        alignctl.reason  <= finish_reason;
+      end
+    end
+  end
+
+  assign alignctl.busy         = (state != ALIGN_IDLE);
+  assign alignctl.err_energy   = result_err;
+  assign alignctl.ref_energy   = result_ref;
+  assign alignctl.obs_energy   = result_obs;
+  assign alignctl.block_length = result_block;
+
+  // ---------------------------------------------------------------------------
+  // Register window
+  // ---------------------------------------------------------------------------
+  logic [ 7:0] offset;
+  logic        offset_known;
+  logic [31:0] read_value;
+  logic        window_write;
+
+  assign offset       = win.addr[7:0];
+  assign window_write = win.req && win.write && (win.addr[WinAddrWidth-1:8] == '0);
+  assign window_start = window_write && (offset == REG_CONTROL) && win.wdata[0];
+  assign window_stop  = window_write && (offset == REG_CONTROL) && win.wdata[1];
+
+  always_comb begin
+    offset_known = (win.addr[WinAddrWidth-1:8] == '0) && (offset[1:0] == 2'b00)
+        && (offset <= REG_CYCLES);
+    read_value = '0;
+    case (offset)
+      REG_LENGTH:    read_value = 32'(manual_length);
+      REG_STATUS: begin
+        read_value[0]     = alignctl.busy;
+        read_value[1]     = done_since_start;
+        read_value[2]     = alignctl.fail;
+        read_value[6:4]   = alignctl.reason;
+        read_value[8]     = hold;
+        read_value[9]     = block_valid;
+        read_value[13:12] = pass;
+        read_value[16]    = manual;
+      end
+      REG_LAG:       read_value = 32'(result_lag);
+      REG_FRACTION:  read_value = 32'(result_fraction);
+      REG_PEAK_LO:   read_value = result_peak[31:0];
+      REG_PEAK_HI:   read_value = 32'(result_peak[PowerWidth-1:32]);
+      REG_SIDE_LO:   read_value = result_side[31:0];
+      REG_SIDE_HI:   read_value = 32'(result_side[PowerWidth-1:32]);
+      REG_QUALITY:   read_value = 32'(result_quality);
+      REG_CURVATURE: read_value = 32'(result_curvature);
+      REG_GAIN:      read_value = {result_gain_im, result_gain_re};
+      REG_PHASE:     read_value = 32'(result_phase);
+      REG_NORM_RE:   read_value = 32'(factor.re);
+      REG_NORM_IM:   read_value = 32'(factor.im);
+      REG_BLOCK:     read_value = 32'(result_block);
+      REG_WINDOW:    read_value = 32'(result_window);
+      REG_ERR_LO:    read_value = result_err[31:0];
+      REG_ERR_HI:    read_value = 32'(result_err[SumWidth-1:32]);
+      REG_REF_LO:    read_value = result_ref[31:0];
+      REG_REF_HI:    read_value = 32'(result_ref[SumWidth-1:32]);
+      REG_OBS_LO:    read_value = result_obs[31:0];
+      REG_OBS_HI:    read_value = 32'(result_obs[SumWidth-1:32]);
+      REG_CYCLES:    read_value = result_cycles;
+      default:       read_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win.ack       <= 1'b0;
+      win.rdata     <= '0;
+      win.err       <= 1'b0;
+      win.events    <= '0;
+      manual_length <= length_t'(CapDepth);
+    end else begin
+      win.ack    <= win.req;
+      win.events <= '0;
+      if (win.req) begin
+        win.err   <= !offset_known;
+        win.rdata <= (win.write || !offset_known) ? '0 : read_value;
+        if (window_write && (offset == REG_LENGTH)) begin
+          manual_length <= length_t'(win.wdata);
+        end
+      end
+      if (finishing) begin
+        win.events[0] <= 1'b1;
+        win.events[1] <= finish_fail;
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+"""Writes the alignment unit test cases and their expected results."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from align_model import AlignModel, LEAD_IN  # noqa: E402
+
+CFG = {'window': 1024, 'quality': 16384, 'unique_ratio': 32, 'min_curvature': 16}
+
+
+def band_noise(rng, n, band):
+    spec = rng.normal(size=n) + 1j * rng.normal(size=n)
+    freq = np.fft.fftfreq(n)
+    spec[np.abs(freq) > band] = 0
+    return spec
+
+
+def ofdm(rng, n, band):
+    spec = np.zeros(n, dtype=complex)
+    freq = np.fft.fftfreq(n)
+    used = (np.abs(freq) <= band) & (freq != 0)
+    qam = (rng.integers(0, 4, size=n) * 2 - 3) + 1j * (rng.integers(0, 4, size=n) * 2 - 3)
+    spec[used] = qam[used]
+    return spec
+
+
+def to_time(spec, delay, rms):
+    n = len(spec)
+    freq = np.fft.fftfreq(n)
+    sig = np.fft.ifft(spec * np.exp(-2j * np.pi * freq * delay))
+    sig = sig / np.sqrt(np.mean(np.abs(np.fft.ifft(spec)) ** 2)) * rms
+    return sig
+
+
+def quantize(sig):
+    re = np.clip(np.round(sig.real * 32768), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(sig.imag * 32768), -32768, 32767).astype(np.int64)
+    return re + 1j * im
+
+
+def make_case(rng, kind, length, delay, gain, noise=1e-3):
+    n = 4 * length
+    if kind == 'noise':
+        spec = band_noise(rng, n, 0.2)
+    elif kind == 'ofdm':
+        spec = ofdm(rng, n, 0.034)
+    else:
+        spec = np.zeros(n, dtype=complex)
+        spec[int(0.05 * n)] = 1.0
+    u_full = to_time(spec, 0, 0.2)
+    o_full = to_time(spec, LEAD_IN + delay, 0.2) * gain
+    if kind == 'dead':
+        o_full = 0 * o_full
+    o_full = o_full + noise * (rng.normal(size=n) + 1j * rng.normal(size=n))
+    u = quantize(u_full[:length])
+    y = quantize(u_full[:length] * (1.0 - 0.5 * np.abs(u_full[:length]) ** 2) * 0.9)
+    o = quantize(o_full[:length])
+    return u, y, o
+
+
+def write_hex(path, sig):
+    with open(path, 'w') as handle:
+        for value in sig:
+            re = int(value.real) & 0xFFFF
+            im = int(value.imag) & 0xFFFF
+            handle.write(f'{(im << 16) | re:08x}\n')
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--out', required=True)
+    parser.add_argument('--long', action='store_true', help='add a 16K capture at a 4K window')
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(7)
+    g1 = 0.8 * np.exp(0.5j)
+    g2 = 0.7 * np.exp(-2.0j)
+    norm1 = (int(round(32768 / 0.8)), 0)
+    norm2 = (int(round(32768 / 0.7 * np.cos(0.3))), int(round(32768 / 0.7 * np.sin(0.3))))
+    plan = [
+        # name, kind, length, delay, gain, norm, apply
+        ('lag0', 'noise', 2048, 0.0, g1, norm1, 1),
+        ('ofdm', 'ofdm', 2048, 37.3, g1, norm1, 0),
+        ('low_edge', 'noise', 2048, -255.8, g1, norm1, 0),
+        ('high_edge', 'noise', 2048, 255.7, g1, norm1, 0),
+        ('over_high', 'noise', 2048, 257.0, g1, norm1, 0),
+        ('over_low', 'noise', 2048, -257.0, g1, norm1, 0),
+        ('tone', 'tone', 2048, 10.0, g1, norm1, 0),
+        ('dead', 'dead', 2048, 0.0, g1, norm1, 0),
+        ('rotated', 'noise', 2048, -100.45, g2, norm2, 0),
+        ('held', 'noise', 2048, 12.6, g1, norm2, 0),
+        ('applied', 'ofdm', 3072, 150.85, g2, norm2, 1),
+        ('frac_plus', 'noise', 2048, 3.25, g2, norm2, 0),
+        ('frac_minus', 'noise', 2048, -3.4, g2, norm2, 0),
+    ]
+    if args.long:
+        plan.append(('long', 'noise', 16384, 200.6, g2, norm2, 0))
+    model = AlignModel()
+    lines = []
+    for index, (name, kind, length, delay, gain, norm, apply) in enumerate(plan):
+        u, y, o = make_case(rng, kind, length, delay, gain)
+        cfg = dict(CFG, norm=norm)
+        if name == 'long':
+            cfg['window'] = 4096
+        if apply:
+            model.apply()
+        res = model.evaluate(u, y, o, length, cfg)
+        base = os.path.join(args.out, f'case{index}')
+        write_hex(base + '_u.hex', u)
+        write_hex(base + '_y.hex', y)
+        write_hex(base + '_o.hex', o)
+        fields = [index, length, cfg['window'], cfg['quality'], cfg['unique_ratio'],
+                  cfg['min_curvature'], norm[0], norm[1], apply, res['fail'], res['reason']]
+        if not res['fail']:
+            write_hex(base + '_z.hex', res['z_re'] + 1j * res['z_im'])
+            fields += [res['lag'], res['fraction'], res['quality'], res['curvature'],
+                       res['phase'], res['factor'][0], res['factor'][1], res['block'],
+                       res['err'], res['ref'], res['obs'], res['gain'][0], res['gain'][1]]
+            estimate = res['lag'] + res['fraction'] / 64
+            nmse = 10 * np.log10(res['err'] / res['ref'])
+            print(f'{name:11s} delay {delay:8.3f} estimate {estimate:8.3f} '
+                  f'error {estimate - delay:+.3f} nmse {nmse:6.1f} dB '
+                  f'gain {res["gain"]} q {res["quality"]} kappa {res["curvature"]}')
+        else:
+            fields += [0] * 13
+            print(f'{name:11s} delay {delay:8.3f} fails with reason {res["reason"]}')
+        lines.append(' '.join(str(int(v)) for v in fields))
+    with open(os.path.join(args.out, 'cases.txt'), 'w') as handle:
+        handle.write(f'{len(lines)}\n')
+        handle.write('\n'.join(lines) + '\n')
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,303 @@
+// =============================================================================
+// tdpd_align_tb.sv : unit testbench of the alignment unit
+// =============================================================================
+
+module tdpd_align_tb;
+  import tdpd_pkg::*;
+
+  localparam int unsigned MaxLength = CapDepth;
+  localparam int unsigned Fields = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  tdpd_cfg_if cfg ();
+  tdpd_alignctl_if alignctl ();
+  tdpd_caprd_if caprd ();
+  tdpd_aligned_if aligned ();
+  tdpd_win_if win ();
+
+  tdpd_align dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg.unit),
+      .alignctl(alignctl.align),
+      .caprd   (caprd.reader),
+      .aligned (aligned.src),
+      .win     (win.dev)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Capture read port model
+  // ---------------------------------------------------------------------------
+  logic        [31:0] mem_u          [MaxLength];
+  logic        [31:0] mem_y          [MaxLength];
+  logic        [31:0] mem_o          [MaxLength];
+  logic        [31:0] mem_z          [MaxLength];
+  int unsigned        capture_length;
+  int unsigned        ready_percent;
+  group_t             rsp_queue      [        $];
+  int unsigned        rsp_delay      [        $];
+  int unsigned        now;
+  int unsigned        due;
+  int unsigned        errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      caprd.req_ready <= 1'b0;
+      caprd.rsp_valid <= 1'b0;
+      now = 0;
+    end else begin
+      caprd.rsp_valid <= 1'b0;
+      if (caprd.req_valid && caprd.req_ready) begin
+        group_t word;
+        if ((caprd.req_word + 1) * 4 > capture_length) begin
+          $error("read of word %0d beyond the capture", caprd.req_word);
+          errors++;
+        end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          int unsigned index;
+          index = 4 * caprd.req_word + lane;
+          case (caprd.req_buf)
+            BUF_U:   word[lane] = mem_u[index];
+            BUF_Y:   word[lane] = mem_y[index];
+            default: word[lane] = mem_o[index];
+          endcase
+        end
+        // responses stay in order, each one to four cycles after its request
+        due = now + 1 + $urandom_range(0, 3);
+        if ((rsp_delay.size() != 0) && (due <= rsp_delay[$])) due = rsp_delay[$] + 1;
+        rsp_queue.push_back(word);
+        rsp_delay.push_back(due);
+      end
+      if ((rsp_delay.size() != 0) && (rsp_delay[0] <= now + 1)) begin
+        caprd.rsp_valid <= 1'b1;
+        caprd.rsp_data  <= rsp_queue.pop_front();
+        void'(rsp_delay.pop_front());
+      end
+      now++;
+      caprd.req_ready <= ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream checker
+  // ---------------------------------------------------------------------------
+  int unsigned received;
+  int unsigned expect_block;
+  logic        check_stream;
+  int unsigned engine_ready_percent;
+
+  always @(posedge clk) begin
+    aligned.ready_pachar <= ($urandom_range(0, 99) < engine_ready_percent);
+    aligned.ready_learn  <= ($urandom_range(0, 99) < engine_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && aligned.valid
+        && (!aligned.take_pachar || aligned.ready_pachar)
+        && (!aligned.take_learn || aligned.ready_learn)) begin
+      if (check_stream) begin
+        if (received >= expect_block) begin
+          $error("tuple %0d beyond the block of %0d", received, expect_block);
+          errors++;
+        end else if ((aligned.z !== sample_t'(mem_z[received]))
+                     || (aligned.u !== sample_t'(mem_u[received]))
+                     || (aligned.yc !== sample_t'(mem_y[received]))
+                     || (aligned.first !== (received == 0))
+                     || (aligned.last !== (received == expect_block - 1))) begin
+          if (errors < 20) begin
+            $error("tuple %0d: z %h expected %h, u %h expected %h, first %b last %b", received,
+                   aligned.z, mem_z[received], aligned.u, mem_u[received], aligned.first,
+                   aligned.last);
+          end
+          errors++;
+        end
+      end
+      received++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register window access
+  // ---------------------------------------------------------------------------
+  task automatic window_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                               output logic [31:0] rdata);
+    @(posedge clk);
+    win.req   <= 1'b1;
+    win.write <= write;
+    win.addr  <= addr;
+    win.wdata <= wdata;
+    win.wstrb <= 4'hF;
+    @(posedge clk);
+    win.req <= 1'b0;
+    while (!win.ack) @(posedge clk);
+    rdata = win.rdata;
+  endtask
+
+  function automatic longint signed sign_extend(input logic [31:0] value, input int bits);
+    longint signed wide;
+    wide = longint'(value) <<< (64 - bits);
+    return wide >>> (64 - bits);
+  endfunction
+
+  task automatic check(input string what, input longint signed got, input longint signed want);
+    if (got != want) begin
+      $error("%s: got %0d, expected %0d", what, got, want);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Passes
+  // ---------------------------------------------------------------------------
+  task automatic run_pass(input pass_e pass, input int unsigned length, output logic fail,
+                          output align_reason_e reason);
+    @(posedge clk);
+    alignctl.start      <= 1'b1;
+    alignctl.pass       <= pass;
+    alignctl.cap_length <= (CapAddrWidth + 1)'(length);
+    @(posedge clk);
+    alignctl.start <= 1'b0;
+    while (!alignctl.done) @(posedge clk);
+    fail   = alignctl.fail;
+    reason = alignctl.reason;
+  endtask
+
+  string                dir;
+  int                   plan;
+  int                   count;
+  longint               field  [Fields];
+  logic                 fail;
+  align_reason_e        reason;
+  logic          [31:0] value;
+
+  initial begin
+    errors = 0;
+    if (!$value$plusargs("READY=%d", ready_percent)) ready_percent = 70;
+    engine_ready_percent = 100;
+    check_stream         = 1'b0;
+    capture_length       = 0;
+    cfg.cfg              = '0;
+    cfg.apply            = 1'b0;
+    cfg.structure_change = 1'b0;
+    alignctl.start       = 1'b0;
+    alignctl.pass        = PASS_EVALUATE;
+    alignctl.cap_length  = '0;
+    alignctl.stop        = 1'b0;
+    win.req              = 1'b0;
+    win.write            = 1'b0;
+    win.addr             = '0;
+    win.wdata            = '0;
+    win.wstrb            = '0;
+    if (!$value$plusargs("CASES=%s", dir)) dir = "build/align/cases";
+    plan = $fopen({dir, "/cases.txt"}, "r");
+    if (plan == 0) $fatal(1, "cannot open %s/cases.txt", dir);
+    void'($fscanf(plan, "%d", count));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int c = 0; c < count; c++) begin
+      for (int f = 0; f < Fields; f++) void'($fscanf(plan, "%d", field[f]));
+      $readmemh($sformatf("%s/case%0d_u.hex", dir, c), mem_u);
+      $readmemh($sformatf("%s/case%0d_y.hex", dir, c), mem_y);
+      $readmemh($sformatf("%s/case%0d_o.hex", dir, c), mem_o);
+      if (field[9] == 0) $readmemh($sformatf("%s/case%0d_z.hex", dir, c), mem_z);
+      capture_length              = int'(field[1]);
+      cfg.cfg.align.window        = 13'(field[2]);
+      cfg.cfg.align.quality       = 16'(field[3]);
+      cfg.cfg.align.unique_ratio  = 8'(field[4]);
+      cfg.cfg.align.min_curvature = 16'(field[5]);
+      cfg.cfg.align.norm.re       = CoefWidth'(field[6]);
+      cfg.cfg.align.norm.im       = CoefWidth'(field[7]);
+      if (field[8] != 0) begin
+        @(posedge clk);
+        cfg.apply <= 1'b1;
+        @(posedge clk);
+        cfg.apply <= 1'b0;
+      end
+
+      // evaluate pass
+      received     = 0;
+      expect_block = (field[9] == 0) ? int'(field[18]) : 0;
+      check_stream = 1'b1;
+      run_pass(PASS_EVALUATE, capture_length, fail, reason);
+      check($sformatf("case %0d fail", c), fail, field[9]);
+      check($sformatf("case %0d reason", c), reason, field[10]);
+      if (field[9] == 0) begin
+        check($sformatf("case %0d tuples", c), received, expect_block);
+        check($sformatf("case %0d block", c), alignctl.block_length, field[18]);
+        check($sformatf("case %0d err", c), alignctl.err_energy, field[19]);
+        check($sformatf("case %0d ref", c), alignctl.ref_energy, field[20]);
+        check($sformatf("case %0d obs", c), alignctl.obs_energy, field[21]);
+        window_access(1'b0, 16'h000C, '0, value);
+        check($sformatf("case %0d lag", c), sign_extend(value, 32), field[11]);
+        window_access(1'b0, 16'h0010, '0, value);
+        check($sformatf("case %0d fraction", c), sign_extend(value, 32), field[12]);
+        window_access(1'b0, 16'h0024, '0, value);
+        check($sformatf("case %0d quality", c), value, field[13]);
+        window_access(1'b0, 16'h0028, '0, value);
+        check($sformatf("case %0d curvature", c), value, field[14]);
+        window_access(1'b0, 16'h0030, '0, value);
+        check($sformatf("case %0d phase", c), value, field[15]);
+        window_access(1'b0, 16'h0034, '0, value);
+        check($sformatf("case %0d norm re", c), sign_extend(value, 32), field[16]);
+        window_access(1'b0, 16'h0038, '0, value);
+        check($sformatf("case %0d norm im", c), sign_extend(value, 32), field[17]);
+        window_access(1'b0, 16'h002C, '0, value);
+        check($sformatf("case %0d gain re", c), sign_extend(value, 16), field[22]);
+        check($sformatf("case %0d gain im", c), sign_extend(value >> 16, 16), field[23]);
+        window_access(1'b0, 16'h005C, '0, value);
+        $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks", c, field[11],
+                 field[12], value);
+
+        // learn pass with engine backpressure
+        engine_ready_percent = 60;
+        received = 0;
+        run_pass(PASS_LEARN, capture_length, fail, reason);
+        check($sformatf("case %0d learn fail", c), fail, 0);
+        check($sformatf("case %0d learn tuples", c), received, expect_block);
+        engine_ready_percent = 100;
+      end else begin
+        check($sformatf("case %0d tuples", c), received, 0);
+        $display("case %0d: fails with reason %0d as expected", c, field[10]);
+        run_pass(PASS_CHAR, capture_length, fail, reason);
+        check($sformatf("case %0d char after failure", c), fail, 1);
+      end
+      check_stream = 1'b0;
+    end
+
+    // stop in the middle of a correlation
+    @(posedge clk);
+    alignctl.start      <= 1'b1;
+    alignctl.pass       <= PASS_EVALUATE;
+    alignctl.cap_length <= (CapAddrWidth + 1)'(capture_length);
+    @(posedge clk);
+    alignctl.start <= 1'b0;
+    repeat (3000) @(posedge clk);
+    alignctl.stop <= 1'b1;
+    @(posedge clk);
+    alignctl.stop <= 1'b0;
+    for (int t = 0; t < 64 && !alignctl.done; t++) @(posedge clk);
+    check("stop done", alignctl.done, 1);
+    check("stop reason", alignctl.reason, ALIGN_STOPPED);
+    @(posedge clk);
+    check("stop busy", alignctl.busy, 0);
+
+    // manual start through the window
+    window_access(1'b1, 16'h0004, 32'(capture_length), value);
+    window_access(1'b1, 16'h0000, 32'h1, value);
+    do window_access(1'b0, 16'h0008, '0, value); while (value[0]);
+    check("manual done", value[1], 1);
+    window_access(1'b0, 16'h0060, '0, value);
+    check("unmapped error", win.err, 1);
+
+    $fclose(plan);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS: %0d cases", count);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,536 @@
+// =============================================================================
+// tdpd_align_solve.sv : checks, fraction, Farrow taps, phase and gain
+// =============================================================================
+
+module tdpd_align_solve
+  import tdpd_pkg::*;
+#(
+    localparam int unsigned CorrWidth = 24,
+    localparam int unsigned PowerWidth = 48,
+    localparam int unsigned ScaledWidth = 26,
+    localparam int unsigned SumWidth = 48,
+    localparam int unsigned LagWidth = 10,
+    localparam int unsigned Neighbours = 9,
+    localparam int unsigned Taps = 8,
+    localparam int unsigned TapWidth = 18,
+    localparam int unsigned AngleWidth = 20,
+    localparam int unsigned GainWidth = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+
+    // checks and phase after the scan
+    input logic                                              solve_start,
+    input logic        [ScaledWidth-1:0]                     energy_u,
+    input logic        [ScaledWidth-1:0]                     energy_obs,
+    input logic signed [   LagWidth-1:0]                     peak_lag,
+    input logic        [ PowerWidth-1:0]                     peak_power,
+    input logic        [ PowerWidth-1:0]                     side_power,
+    input logic        [ PowerWidth-1:0]                     minus_power,
+    input logic        [ PowerWidth-1:0]                     plus_power,
+    input logic signed [ Neighbours-1:0][1:0][CorrWidth-1:0] neighbours,
+    input logic        [           15:0]                     quality_limit,
+    input logic        [            7:0]                     unique_ratio,
+    input logic        [           15:0]                     curvature_limit,
+    input coef_t                                             programmed,
+    input logic                                              hold,
+
+    // residual gain after the evaluate stream
+    input logic                       gain_start,
+    input logic signed [  SumWidth:0] cross_re,
+    input logic signed [  SumWidth:0] cross_im,
+    input logic        [SumWidth-1:0] ref_energy,
+
+    output logic                                         busy,
+    output logic                                         done,
+    output logic                                         fail,
+    output align_reason_e                                reason,
+    output logic          [          15:0]               quality,
+    output logic          [          15:0]               curvature,
+    output logic signed   [    FracBits:0]               fraction,
+    output logic signed   [  LagWidth-1:0]               tap_lag,
+    output logic signed   [      Taps-1:0][TapWidth-1:0] taps,
+    output logic          [AngleWidth-1:0]               phase,
+    output logic                                         norm_update,
+    output coef_t                                        norm,
+    output logic signed   [ GainWidth-1:0]               gain_re,
+    output logic signed   [ GainWidth-1:0]               gain_im
+);
+
+  localparam int unsigned DenWidth = 52;
+  localparam int unsigned NumWidth = 68;
+  localparam int unsigned QuotWidth = 16;
+  localparam int unsigned HornerWidth = 42;
+  localparam int unsigned CrossWidth = CorrWidth + TapWidth + 4;
+  localparam int unsigned VectorWidth = CorrWidth + CoefWidth + 1;
+  localparam int unsigned CordicWidth = 48;
+  localparam int unsigned InverseGain = 79594;
+  localparam logic signed [LagWidth-1:0] EdgeLag = LagWidth'(AlignMaxLag + 1);
+
+  // cubic Farrow coefficients, row d = 0..3, tap k = -3..4
+  localparam logic [3:0][Taps-1:0][TapWidth-1:0] Farrow = {
+    18'sd319,
+    -18'sd3292,
+    18'sd22970,
+    -18'sd54681,
+    18'sd54681,
+    -18'sd22970,
+    18'sd3292,
+    -18'sd319,
+    18'sd778,
+    -18'sd3911,
+    18'sd1080,
+    18'sd54083,
+    -18'sd109959,
+    18'sd69990,
+    -18'sd13786,
+    18'sd1736,
+    -18'sd1096,
+    18'sd7188,
+    -18'sd24000,
+    18'sd66045,
+    -18'sd10169,
+    -18'sd47070,
+    18'sd10508,
+    -18'sd1418,
+    18'sd10,
+    -18'sd62,
+    18'sd117,
+    -18'sd39,
+    18'sd65408,
+    18'sd166,
+    -18'sd76,
+    18'sd12
+  };
+
+  typedef enum logic [4:0] {
+    SOLVE_IDLE,
+    SOLVE_DENOMINATOR,
+    SOLVE_QUALITY,
+    SOLVE_RATIO,
+    SOLVE_CHECK,
+    SOLVE_CURVATURE,
+    SOLVE_CURVATURE_CHECK,
+    SOLVE_FRACTION,
+    SOLVE_SPLIT,
+    SOLVE_HORNER_MUL,
+    SOLVE_HORNER_ADD,
+    SOLVE_CROSS_MUL,
+    SOLVE_CROSS_ADD,
+    SOLVE_VECTOR_MUL,
+    SOLVE_VECTOR_ADD,
+    SOLVE_VECTORING,
+    SOLVE_SCALE_MUL,
+    SOLVE_SCALE_ROUND,
+    SOLVE_ROTATING,
+    SOLVE_FINISH,
+    SOLVE_GAIN_RE,
+    SOLVE_GAIN_IM
+  } solve_state_e;
+
+  solve_state_e                 state;
+
+  // divider
+  logic                         div_start;
+  logic         [ NumWidth-1:0] div_numerator;
+  logic         [ DenWidth-1:0] div_denominator;
+  logic         [          4:0] div_bits;
+  logic                         div_busy_unused;
+  logic                         div_done;
+  logic         [QuotWidth-1:0] div_quotient;
+
+  tdpd_align_divider #(
+      .NumWidth (NumWidth),
+      .DenWidth (DenWidth),
+      .QuotWidth(QuotWidth)
+  ) u_divider (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (div_start),
+      .numerator  (div_numerator),
+      .denominator(div_denominator),
+      .bits       (div_bits),
+      .busy       (div_busy_unused),
+      .done       (div_done),
+      .quotient   (div_quotient)
+  );
+
+  // CORDIC
+  logic                          cordic_start;
+  logic                          cordic_rotate;
+  logic signed [CordicWidth-1:0] cordic_x;
+  logic signed [CordicWidth-1:0] cordic_y;
+  logic        [ AngleWidth-1:0] cordic_angle;
+  logic                          cordic_busy;
+  logic                          cordic_done;
+  logic signed [CordicWidth-1:0] cordic_x_out;
+  logic signed [CordicWidth-1:0] cordic_y_out;
+  logic        [ AngleWidth-1:0] cordic_angle_out;
+
+  tdpd_align_cordic #(
+      .Width(CordicWidth)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (cordic_start),
+      .rotate   (cordic_rotate),
+      .x_in     (cordic_x),
+      .y_in     (cordic_y),
+      .angle_in (cordic_angle),
+      .busy     (cordic_busy),
+      .done     (cordic_done),
+      .x_out    (cordic_x_out),
+      .y_out    (cordic_y_out),
+      .angle_out(cordic_angle_out)
+  );
+
+  // working registers
+  logic        [          DenWidth-1:0] denominator;
+  logic        [        PowerWidth+8:0] side_scaled;
+  logic        [        PowerWidth+1:0] bend;
+  logic signed [        PowerWidth+1:0] slope;
+  logic                                 div_pending;
+  logic        [                   2:0] tap;
+  logic        [                   1:0] degree;
+  logic        [          FracBits-1:0] offset;
+  logic signed [       HornerWidth-1:0] horner;
+  logic signed [       HornerWidth-1:0] horner_product;
+  logic        [                   3:0] neighbour_base;
+  logic signed [        CrossWidth-1:0] cross_acc_re;
+  logic signed [        CrossWidth-1:0] cross_acc_im;
+  logic signed [CorrWidth+TapWidth-1:0] cross_product_re;
+  logic signed [CorrWidth+TapWidth-1:0] cross_product_im;
+  logic signed [         CorrWidth-1:0] cs_re;
+  logic signed [         CorrWidth-1:0] cs_im;
+  logic signed [       VectorWidth-1:0] vector_rr;
+  logic signed [       VectorWidth-1:0] vector_ii;
+  logic signed [       VectorWidth-1:0] vector_ri;
+  logic signed [       VectorWidth-1:0] vector_ir;
+  logic signed [        CoefWidth+18:0] scale_re;
+  logic signed [        CoefWidth+18:0] scale_im;
+  logic signed [       CordicWidth-1:0] scaled_re;
+  logic signed [       CordicWidth-1:0] scaled_im;
+
+  function automatic logic signed [CorrWidth-1:0] sat_corr(
+      input logic signed [CrossWidth-1:0] value);
+    localparam logic signed [CrossWidth-1:0] Max = (1 <<< (CorrWidth - 1)) - 1;
+    localparam logic signed [CrossWidth-1:0] Min = -(1 <<< (CorrWidth - 1));
+    if (value > Max) return Max[CorrWidth-1:0];
+    if (value < Min) return Min[CorrWidth-1:0];
+    return value[CorrWidth-1:0];
+  endfunction
+
+  function automatic logic signed [CoefWidth-1:0] sat_coef(
+      input logic signed [CordicWidth-1:0] value);
+    localparam logic signed [CordicWidth-1:0] Max = (1 <<< (CoefWidth - 1)) - 1;
+    localparam logic signed [CordicWidth-1:0] Min = -(1 <<< (CoefWidth - 1));
+    if (value > Max) return Max[CoefWidth-1:0];
+    if (value < Min) return Min[CoefWidth-1:0];
+    return value[CoefWidth-1:0];
+  endfunction
+
+  function automatic logic [SumWidth:0] magnitude(input logic signed [SumWidth:0] value);
+    return value[SumWidth] ? unsigned'(-value) : unsigned'(value);
+  endfunction
+
+  assign busy = (state != SOLVE_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      state            <= SOLVE_IDLE;
+      done             <= 1'b0;
+      fail             <= 1'b0;
+      reason           <= ALIGN_OK;
+      quality          <= '0;
+      curvature        <= '0;
+      fraction         <= '0;
+      tap_lag          <= '0;
+      taps             <= '0;
+      phase            <= '0;
+      norm_update      <= 1'b0;
+      norm             <= '0;
+      gain_re          <= '0;
+      gain_im          <= '0;
+      div_start        <= 1'b0;
+      div_numerator    <= '0;
+      div_denominator  <= '0;
+      div_bits         <= '0;
+      div_pending      <= 1'b0;
+      cordic_start     <= 1'b0;
+      cordic_rotate    <= 1'b0;
+      cordic_x         <= '0;
+      cordic_y         <= '0;
+      cordic_angle     <= '0;
+      denominator      <= '0;
+      side_scaled      <= '0;
+      bend             <= '0;
+      slope            <= '0;
+      tap              <= '0;
+      degree           <= '0;
+      offset           <= '0;
+      horner           <= '0;
+      horner_product   <= '0;
+      neighbour_base   <= '0;
+      cross_acc_re     <= '0;
+      cross_acc_im     <= '0;
+      cross_product_re <= '0;
+      cross_product_im <= '0;
+      cs_re            <= '0;
+      cs_im            <= '0;
+      vector_rr        <= '0;
+      vector_ii        <= '0;
+      vector_ri        <= '0;
+      vector_ir        <= '0;
+      scale_re         <= '0;
+      scale_im         <= '0;
+      scaled_re        <= '0;
+      scaled_im        <= '0;
+    end else begin
+      done         <= 1'b0;
+      div_start    <= 1'b0;
+      cordic_start <= 1'b0;
+      norm_update  <= 1'b0;
+      case (state)
+        SOLVE_IDLE: begin
+          if (solve_start) begin
+            denominator <= DenWidth'(energy_u * energy_obs);
+            fail        <= 1'b0;
+            reason      <= ALIGN_OK;
+            state       <= SOLVE_DENOMINATOR;
+          end else if (gain_start) begin
+            div_start       <= 1'b1;
+            div_numerator   <= NumWidth'(magnitude(cross_re)) << 14;
+            div_denominator <= DenWidth'(ref_energy);
+            div_bits        <= 5'd15;
+            div_pending     <= 1'b1;
+            state           <= SOLVE_GAIN_RE;
+          end
+        end
+
+        // normalized peak
+        SOLVE_DENOMINATOR: begin
+          div_start       <= 1'b1;
+          div_numerator   <= NumWidth'(peak_power) << 16;
+          div_denominator <= denominator;
+          div_bits        <= 5'd16;
+          div_pending     <= 1'b1;
+          state           <= SOLVE_QUALITY;
+        end
+        SOLVE_QUALITY: begin
+          div_pending <= 1'b0;
+          if (div_done) begin
+            quality <= div_quotient;
+            side_scaled <= (PowerWidth + 9)'(side_power * unique_ratio);
+            bend        <= (PowerWidth + 2)'({peak_power, 1'b0}) - (PowerWidth + 2)'(minus_power)
+                - (PowerWidth + 2)'(plus_power);
+            slope       <= signed'((PowerWidth + 2)'(plus_power)) - signed'((PowerWidth + 2)'(minus_power));
+            state <= SOLVE_RATIO;
+          end
+        end
+        SOLVE_RATIO: begin
+          state <= SOLVE_CHECK;
+        end
+        SOLVE_CHECK: begin
+          if (quality < quality_limit) begin
+            reason <= ALIGN_QUALITY;
+            fail   <= 1'b1;
+            state  <= SOLVE_FINISH;
+          end else if ((peak_lag == EdgeLag) || (peak_lag == -EdgeLag)) begin
+            reason <= ALIGN_EDGE;
+            fail   <= 1'b1;
+            state  <= SOLVE_FINISH;
+          end else if ((PowerWidth + 9)'({peak_power, 4'b0}) <= side_scaled) begin
+            reason <= ALIGN_UNIQUE;
+            fail   <= 1'b1;
+            state  <= SOLVE_FINISH;
+          end else begin
+            div_start       <= 1'b1;
+            div_numerator   <= NumWidth'(bend) << 16;
+            div_denominator <= DenWidth'(peak_power);
+            div_bits        <= 5'd16;
+            div_pending     <= 1'b1;
+            state           <= SOLVE_CURVATURE;
+          end
+        end
+
+        // curvature and fraction
+        SOLVE_CURVATURE: begin
+          div_pending <= 1'b0;
+          if (div_done) begin
+            curvature <= div_quotient;
+            state     <= SOLVE_CURVATURE_CHECK;
+          end
+        end
+        SOLVE_CURVATURE_CHECK: begin
+          if (curvature < curvature_limit) begin
+            reason <= ALIGN_CURVATURE;
+            fail   <= 1'b1;
+            state  <= SOLVE_FINISH;
+          end else begin
+            div_start <= (bend != '0);
+            div_numerator <= (NumWidth'(magnitude((SumWidth + 1)'(slope))) << 6) + NumWidth'(bend);
+            div_denominator <= DenWidth'({bend, 1'b0});
+            div_bits <= 5'd6;
+            div_pending <= (bend != '0);
+            state <= SOLVE_FRACTION;
+          end
+        end
+        SOLVE_FRACTION: begin
+          div_pending <= 1'b0;
+          if (bend == '0) begin
+            fraction <= '0;
+            state    <= SOLVE_SPLIT;
+          end else if (div_done) begin
+            fraction <= slope[PowerWidth+1] ? -(FracBits + 1)'(div_quotient)
+                                            : (FracBits + 1)'(div_quotient);
+            state <= SOLVE_SPLIT;
+          end
+        end
+        SOLVE_SPLIT: begin
+          if (fraction < 0) begin
+            tap_lag        <= peak_lag - 1'b1;
+            offset         <= FracBits'(fraction + 64);
+            neighbour_base <= 4'd0;
+          end else begin
+            tap_lag        <= peak_lag;
+            offset         <= FracBits'(fraction);
+            neighbour_base <= 4'd1;
+          end
+          tap    <= '0;
+          degree <= 2'd3;
+          horner <= HornerWidth'(signed'(Farrow[3][0]));
+          state  <= SOLVE_HORNER_MUL;
+        end
+
+        // taps by Horner's rule in m
+        SOLVE_HORNER_MUL: begin
+          horner_product <= horner * signed'({1'b0, offset});
+          state          <= SOLVE_HORNER_ADD;
+        end
+        SOLVE_HORNER_ADD: begin
+          if (degree == 2'd1) begin
+            logic signed [HornerWidth-1:0] total;
+            total = horner_product + (HornerWidth'(signed'(Farrow[0][tap])) <<< 18);
+            taps[tap] <= TapWidth'((total + (1 <<< 17)) >>> 18);
+            if (tap == 3'(Taps - 1)) begin
+              tap          <= '0;
+              cross_acc_re <= '0;
+              cross_acc_im <= '0;
+              state        <= SOLVE_CROSS_MUL;
+            end else begin
+              tap    <= tap + 1'b1;
+              degree <= 2'd3;
+              horner <= HornerWidth'(signed'(Farrow[3][tap+1]));
+              state  <= SOLVE_HORNER_MUL;
+            end
+          end else begin
+            horner <= horner_product + (HornerWidth'(signed'(Farrow[degree-1][tap])) <<< (6 * (4 - degree)));
+            degree <= degree - 1'b1;
+            state <= SOLVE_HORNER_MUL;
+          end
+        end
+
+        // interpolated correlation at the peak
+        SOLVE_CROSS_MUL: begin
+          cross_product_re <= signed'(taps[tap]) * signed'(neighbours[neighbour_base+tap][0]);
+          cross_product_im <= signed'(taps[tap]) * signed'(neighbours[neighbour_base+tap][1]);
+          state            <= SOLVE_CROSS_ADD;
+        end
+        SOLVE_CROSS_ADD: begin
+          cross_acc_re <= cross_acc_re + CrossWidth'(cross_product_re);
+          cross_acc_im <= cross_acc_im + CrossWidth'(cross_product_im);
+          if (tap == 3'(Taps - 1)) begin
+            state <= SOLVE_VECTOR_MUL;
+          end else begin
+            tap   <= tap + 1'b1;
+            state <= SOLVE_CROSS_MUL;
+          end
+          if (tap == 3'(Taps - 1)) begin
+            cs_re <= sat_corr((cross_acc_re + CrossWidth'(cross_product_re)) >>> 16);
+            cs_im <= sat_corr((cross_acc_im + CrossWidth'(cross_product_im)) >>> 16);
+          end
+        end
+
+        // residual phase after the programmed factor
+        SOLVE_VECTOR_MUL: begin
+          vector_rr <= cs_re * programmed.re;
+          vector_ii <= cs_im * programmed.im;
+          vector_ri <= cs_re * programmed.im;
+          vector_ir <= cs_im * programmed.re;
+          state     <= SOLVE_VECTOR_ADD;
+        end
+        SOLVE_VECTOR_ADD: begin
+          cordic_start  <= 1'b1;
+          cordic_rotate <= 1'b0;
+          cordic_x      <= CordicWidth'(vector_rr) - CordicWidth'(vector_ii);
+          cordic_y      <= CordicWidth'(vector_ri) + CordicWidth'(vector_ir);
+          cordic_angle  <= '0;
+          state         <= SOLVE_VECTORING;
+        end
+        SOLVE_VECTORING: begin
+          if (cordic_done) begin
+            phase <= cordic_angle_out;
+            state <= hold ? SOLVE_FINISH : SOLVE_SCALE_MUL;
+          end
+        end
+
+        // programmed magnitude, measured phase
+        SOLVE_SCALE_MUL: begin
+          scale_re <= programmed.re * signed'(18'(InverseGain));
+          scale_im <= programmed.im * signed'(18'(InverseGain));
+          state    <= SOLVE_SCALE_ROUND;
+        end
+        SOLVE_SCALE_ROUND: begin
+          scaled_re <= ((CordicWidth'(scale_re) + (1 <<< 16)) >>> 17) <<< 4;
+          scaled_im <= ((CordicWidth'(scale_im) + (1 <<< 16)) >>> 17) <<< 4;
+          state     <= SOLVE_ROTATING;
+        end
+        SOLVE_ROTATING: begin
+          if (!cordic_busy && !cordic_start && !cordic_done) begin
+            cordic_start  <= 1'b1;
+            cordic_rotate <= 1'b1;
+            cordic_x      <= scaled_re;
+            cordic_y      <= scaled_im;
+            cordic_angle  <= -phase;
+          end
+          if (cordic_done) begin
+            norm.re     <= sat_coef((cordic_x_out + 8) >>> 4);
+            norm.im     <= sat_coef((cordic_y_out + 8) >>> 4);
+            norm_update <= 1'b1;
+            state       <= SOLVE_FINISH;
+          end
+        end
+
+        SOLVE_FINISH: begin
+          done  <= 1'b1;
+          state <= SOLVE_IDLE;
+        end
+
+        // residual gain
+        SOLVE_GAIN_RE: begin
+          div_pending <= 1'b0;
+          if (div_done) begin
+            gain_re <= cross_re[SumWidth] ? -GainWidth'(div_quotient) : GainWidth'(div_quotient);
+            div_start <= 1'b1;
+            div_numerator <= NumWidth'(magnitude(cross_im)) << 14;
+            div_denominator <= DenWidth'(ref_energy);
+            div_bits <= 5'd15;
+            div_pending <= 1'b1;
+            state <= SOLVE_GAIN_IM;
+          end
+        end
+        SOLVE_GAIN_IM: begin
+          div_pending <= 1'b0;
+          if (div_done && !div_pending) begin
+            gain_im <= cross_im[SumWidth] ? -GainWidth'(div_quotient) : GainWidth'(div_quotient);
+            done    <= 1'b1;
+            state   <= SOLVE_IDLE;
+          end
+        end
+        default: state <= SOLVE_IDLE;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,107 @@
+// =============================================================================
+// tdpd_align_sums.sv : evaluate sums over the aligned block
+// =============================================================================
+
+module tdpd_align_sums
+  import tdpd_pkg::*;
+#(
+    localparam int unsigned SumWidth = 48
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic                       in_valid,
+    input  sample_t                    u,
+    input  sample_t                    z,
+    output logic                       busy,
+    output logic        [SumWidth-1:0] err_energy,
+    output logic        [SumWidth-1:0] ref_energy,
+    output logic        [SumWidth-1:0] obs_energy,
+    output logic signed [  SumWidth:0] cross_re,
+    output logic signed [  SumWidth:0] cross_im
+);
+
+  localparam int unsigned DiffWidth = SampleWidth + 1;
+  localparam int unsigned SquareWidth = 2 * DiffWidth;
+  localparam int unsigned ProductWidth = 2 * SampleWidth;
+  localparam int unsigned TermWidth = SquareWidth + 1;
+
+  logic        [             2:0] valid;
+  logic signed [   DiffWidth-1:0] diff_re;
+  logic signed [   DiffWidth-1:0] diff_im;
+  sample_t                        u_reg;
+  sample_t                        z_reg;
+  logic signed [ SquareWidth-1:0] square_err_re;
+  logic signed [ SquareWidth-1:0] square_err_im;
+  logic signed [ProductWidth-1:0] square_u_re;
+  logic signed [ProductWidth-1:0] square_u_im;
+  logic signed [ProductWidth-1:0] square_z_re;
+  logic signed [ProductWidth-1:0] square_z_im;
+  logic signed [ProductWidth-1:0] product_rr;
+  logic signed [ProductWidth-1:0] product_ii;
+  logic signed [ProductWidth-1:0] product_ir;
+  logic signed [ProductWidth-1:0] product_ri;
+  logic signed [   TermWidth-1:0] term_err;
+  logic signed [   TermWidth-1:0] term_u;
+  logic signed [   TermWidth-1:0] term_z;
+  logic signed [   TermWidth-1:0] term_re;
+  logic signed [   TermWidth-1:0] term_im;
+
+  assign busy = (valid != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[1:0], in_valid};
+    end
+  end
+
+  // differences
+  always_ff @(posedge clk) begin
+    diff_re <= DiffWidth'(u.i) - DiffWidth'(z.i);
+    diff_im <= DiffWidth'(u.q) - DiffWidth'(z.q);
+    u_reg   <= u;
+    z_reg   <= z;
+  end
+
+  // squares and cross products
+  always_ff @(posedge clk) begin
+    square_err_re <= diff_re * diff_re;
+    square_err_im <= diff_im * diff_im;
+    square_u_re   <= u_reg.i * u_reg.i;
+    square_u_im   <= u_reg.q * u_reg.q;
+    square_z_re   <= z_reg.i * z_reg.i;
+    square_z_im   <= z_reg.q * z_reg.q;
+    product_rr    <= z_reg.i * u_reg.i;
+    product_ii    <= z_reg.q * u_reg.q;
+    product_ir    <= z_reg.q * u_reg.i;
+    product_ri    <= z_reg.i * u_reg.q;
+  end
+
+  always_ff @(posedge clk) begin
+    term_err <= TermWidth'(square_err_re) + TermWidth'(square_err_im);
+    term_u   <= TermWidth'(square_u_re) + TermWidth'(square_u_im);
+    term_z   <= TermWidth'(square_z_re) + TermWidth'(square_z_im);
+    term_re  <= TermWidth'(product_rr) + TermWidth'(product_ii);
+    term_im  <= TermWidth'(product_ir) - TermWidth'(product_ri);
+  end
+
+  // accumulators
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      err_energy <= '0;
+      ref_energy <= '0;
+      obs_energy <= '0;
+      cross_re   <= '0;
+      cross_im   <= '0;
+    end else if (valid[2]) begin
+      err_energy <= err_energy + SumWidth'(unsigned'(term_err));
+      ref_energy <= ref_energy + SumWidth'(unsigned'(term_u));
+      obs_energy <= obs_energy + SumWidth'(unsigned'(term_z));
+      cross_re   <= cross_re + (SumWidth + 1)'(term_re);
+      cross_im   <= cross_im + (SumWidth + 1)'(term_im);
+    end
+  end
+
+endmodule

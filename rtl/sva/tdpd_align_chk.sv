@@ -1,0 +1,106 @@
+// =============================================================================
+// tdpd_align_chk.sv : alignment unit assertions
+// =============================================================================
+
+module tdpd_align_chk
+  import tdpd_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input cap_buf_e                    req_buf,
+    input logic     [CapWordWidth-1:0] req_word,
+    input logic                        rsp_valid,
+    input logic                        rsp_expected,
+    input logic     [  CapAddrWidth:0] length,
+    input logic                        stream_valid,
+    input logic                        stream_taken,
+    input sample_t                     stream_u,
+    input sample_t                     stream_yc,
+    input sample_t                     stream_z,
+    input logic                        stream_first,
+    input logic                        stream_last,
+    input logic                        start,
+    input logic                        busy,
+    input logic                        done,
+    input logic                        manual
+);
+
+  logic pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+    end else if (start && !busy) begin
+      pending <= 1'b1;
+    end else if (done) begin
+      pending <= 1'b0;
+    end
+  end
+
+  // capture read port
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req_buf
+  ) && $stable(
+      req_word
+  ));
+
+  a_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_expected);
+
+  a_req_in_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> ((32'(req_word) + 1) * Lanes <= 32'(length)));
+
+  // aligned stream
+  a_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid && !stream_taken |=> stream_valid && $stable(
+      stream_u
+  ) && $stable(
+      stream_yc
+  ) && $stable(
+      stream_z
+  ) && $stable(
+      stream_first
+  ) && $stable(
+      stream_last
+  ));
+
+  // one done for every accepted start
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> pending && !manual);
+
+  a_done_single :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_busy_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pending && !busy |-> done || $past(done));
+
+endmodule
+
+bind tdpd_align tdpd_align_chk u_align_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req_valid   (caprd.req_valid),
+    .req_ready   (caprd.req_ready),
+    .req_buf     (caprd.req_buf),
+    .req_word    (caprd.req_word),
+    .rsp_valid   (caprd.rsp_valid),
+    .rsp_expected(!u_reader.tag_empty),
+    .length      (length),
+    .stream_valid(aligned.valid),
+    .stream_taken(u_stream.take),
+    .stream_u    (aligned.u),
+    .stream_yc   (aligned.yc),
+    .stream_z    (aligned.z),
+    .stream_first(aligned.first),
+    .stream_last (aligned.last),
+    .start       (alignctl.start),
+    .busy        (alignctl.busy),
+    .done        (alignctl.done),
+    .manual      (manual)
+);
