@@ -1,0 +1,10 @@
+rtl/pkg/tdpd_pkg.sv
+rtl/if/tdpd_win_if.sv
+rtl/if/tdpd_cfg_if.sv
+rtl/if/tdpd_ctl_if.sv
+rtl/if/tdpd_coef_if.sv
+rtl/if/tdpd_bankctl_if.sv
+rtl/if/tdpd_bankwr_if.sv
+rtl/coef/tdpd_coef.sv
+rtl/sva/tdpd_coef_chk.sv
+dv/unit/coef/tdpd_coef_tb.sv

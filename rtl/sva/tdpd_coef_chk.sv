@@ -1,0 +1,109 @@
+// =============================================================================
+// tdpd_coef_chk.sv : coefficient bank exclusivity and swap checks
+// =============================================================================
+
+module tdpd_coef_chk
+  import tdpd_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            active_q,
+    input logic            active_d,
+    input logic            structure,
+    input logic            last_good_q,
+    input logic            busy,
+    input logic      [1:0] bank_write,
+    input coef_set_t       bank0,
+    input coef_set_t       bank1,
+    input coef_set_t       coef_out,
+    input logic            tag,
+    input logic            apply,
+    input logic            structure_change,
+    input logic            wb_open,
+    input logic            wb_valid,
+    input logic            wb_refused,
+    input logic            win_req,
+    input logic            win_ack,
+    input logic            win_pend
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // exclusivity
+  a_active_never_written :
+  assert property (!bank_write[active_q]);
+
+  a_last_good_never_written :
+  assert property (!bank_write[last_good_q]);
+
+  a_active_set_stable :
+  assert property (##1 $stable(tag) |-> $stable(coef_out));
+
+  a_last_good_bank0_stable :
+  assert property (##1 (last_good_q == 1'b0) && $stable(last_good_q) |-> $stable(bank0));
+
+  a_last_good_bank1_stable :
+  assert property (##1 (last_good_q == 1'b1) && $stable(last_good_q) |-> $stable(bank1));
+
+  // swap atomicity
+  a_no_write_at_swap :
+  assert property (bank_write != '0 && active_d != active_q |-> structure);
+
+  a_swap_not_in_writeback :
+  assert property (##1 $changed(active_q) |-> !$past(wb_open));
+
+  a_tag_is_active :
+  assert property (tag == active_q);
+
+  a_output_is_active_bank :
+  assert property (coef_out == (active_q ? bank1 : bank0));
+
+  // held operation runs once the write-back closes
+  a_busy_only_in_writeback :
+  assert property (busy && !wb_open |=> !busy);
+
+  a_busy_needs_writeback :
+  assert property (!$past(busy) && busy |-> $past(wb_open));
+
+  // environment: a structure change only comes at the safe point
+  a_structure_at_safe_point :
+  assert property (apply && structure_change |-> active_q == last_good_q && !wb_open);
+
+  // write-back refusal follows a beat
+  a_refused_after_beat :
+  assert property (##1 wb_refused |-> $past(wb_valid));
+
+  // window: one request at a time, one ack per request
+  a_window_one_request :
+  assert property (win_req |-> !win_pend);
+
+  a_window_ack_after_request :
+  assert property (##1 win_ack |-> $past(win_pend));
+
+endmodule
+
+bind tdpd_coef tdpd_coef_chk u_coef_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active_q        (active_q),
+    .active_d        (active_d),
+    .structure       (structure),
+    .last_good_q     (last_good_q),
+    .busy            (busy),
+    .bank_write      (bank_write),
+    .bank0           (bank_q[0]),
+    .bank1           (bank_q[1]),
+    .coef_out        (coef.coef),
+    .tag             (coef.tag),
+    .apply           (cfg.apply),
+    .structure_change(cfg.structure_change),
+    .wb_open         (bankwr.open),
+    .wb_valid        (bankwr.valid),
+    .wb_refused      (bankwr.refused),
+    .win_req         (win.req),
+    .win_ack         (win.ack),
+    .win_pend        (win_pend_q)
+);
