@@ -29,6 +29,196 @@ Base         Window
 0xC0000      Capture control and status
 ===========  ===========================================
 
+The window index w is paddr[19:16]. Windows 0xD to 0xF are unmapped. An
+access whose paddr[1:0] is not zero completes with ``pslverr`` high in every
+window and has no effect.
+
+Access timing
+-------------
+
+The slave decodes a transfer in its setup phase. A transfer to the global
+window completes with no wait state, so ``pready`` is high in the first
+cycle of the access phase. A transfer to any other window is passed to the
+unit that owns the window, and ``pready`` stays low until the unit has
+answered, which adds at least two wait states. Only one transfer is in
+progress at a time. As the Reset section says, a transfer whose setup phase
+falls in the first cycle after reset is decoded in its first access cycle
+instead, so it completes one cycle later than usual.
+
+A write to a read-only register, or of a value that a field does not accept,
+completes with ``pslverr`` high and has no effect. A read of a write-only
+register returns zero with ``pslverr`` low. Bits that a register does not
+define read as zero and ignore what is written. In the global window a write
+changes only the bytes whose ``pstrb`` bit is set, and a command or
+write-one-to-clear bit acts only when its byte is strobed.
+
+Global registers
+----------------
+
+The global window holds the identification, command, status and interrupt
+registers listed in the table below.
+
+==========  ==============  ======  ============  ==========================================
+Offset      Name            Access  Reset         Function
+==========  ==============  ======  ============  ==========================================
+0x000       ``ID``          RO      0x54445044    Block identifier, "TDPD" in ASCII
+0x004       ``VERSION``     RO      0x00010000    Major version [31:16], minor [15:0]
+0x008       ``LATENCY``     RO      94            Transmit latency in cycles
+0x00C       ``COMMAND``     WO      0             Command pulses
+0x010       ``STATUS``      RO      see below     Apply, adaptation and bank status
+0x020       ``IRQ_STATUS0`` W1C     0             Events of windows 0 to 3
+0x024       ``IRQ_STATUS1`` W1C     0             Events of windows 4 to 7
+0x028       ``IRQ_STATUS2`` W1C     0             Events of windows 8 to 11
+0x02C       ``IRQ_STATUS3`` W1C     0             Events of window 12
+0x030       ``IRQ_ENABLE0`` RW      0             Enables of ``IRQ_STATUS0``
+0x034       ``IRQ_ENABLE1`` RW      0             Enables of ``IRQ_STATUS1``
+0x038       ``IRQ_ENABLE2`` RW      0             Enables of ``IRQ_STATUS2``
+0x03C       ``IRQ_ENABLE3`` RW      0             Enables of ``IRQ_STATUS3``
+0x040       ``IRQ_PENDING`` RO      0             Windows with an enabled event pending
+0x100       shadow          RW      see below     Shadow configuration, 0x100 to 0x1E0
+0x300       active          RO      see below     Active configuration, 0x300 to 0x3E0
+==========  ==============  ======  ============  ==========================================
+
+Command register
+----------------
+
+Writing one to a bit of ``COMMAND`` issues the command once. Several bits may
+be set in one write. Writing zero has no effect, and the register reads as
+zero. The start, stop, cold start, swap and clear trip commands are passed to
+the supervisor as one-cycle pulses in the cycle in which ``pready`` completes
+the write. The Supervisor section defines what each does.
+
+=====  ==============  ===================================================
+Bit    Name            Function
+=====  ==============  ===================================================
+0      ``START``       Start adaptation in the configured mode
+1      ``STOP``        Stop adaptation
+2      ``COLD_START``  Start adaptation with a fresh PA model and baseline
+3      ``SWAP``        Firmware swap of the coefficient banks
+4      ``CLEAR_TRIP``  Clear an output-power trip
+5      ``APPLY``       Request a configuration apply
+=====  ==============  ===================================================
+
+Status register
+---------------
+
+``STATUS`` is read-only. Its bank fields are read from the coefficient bank
+unit at the time of the read and equal bits [5:0] of ``BANK_STATUS`` in the
+Coefficient banks section. The fields are listed below with their values
+after reset.
+
+=======  ====================  =====  ====================================================
+Bits     Name                  Reset  Function
+=======  ====================  =====  ====================================================
+0        ``APPLY_PENDING``     0      An apply was requested and has not taken effect
+1        ``DRAINING``          0      The apply waits for the CFR generators to drain
+2        ``SAFE``              1      The supervisor is at the safe point
+3        ``RUNNING``           0      Adaptation is running
+8        ``ACTIVE_BANK``       0      Index of the active bank
+9        ``LAST_GOOD_BANK``    0      Index of the last good bank
+10       ``VERIFIED``          1      The active bank is the last good bank
+11       ``LEARNED_ACTIVE``    0      The active bank holds a set written by learning
+12       ``BANK_BUSY``         0      A bank command waits for a write-back to close
+13       ``NMSE_KNOWN``        0      ``BANK_STATUS.LAST_GOOD_NMSE`` holds a measurement
+=======  ====================  =====  ====================================================
+
+Interrupts
+----------
+
+Every unit window has eight event lines. An event sets its status bit, and
+the bit stays set until software writes one to it. An event in the same cycle
+as the clearing write leaves the bit set. Event e of window w sets bit
+(8 w + e) mod 32 of ``IRQ_STATUS`` word w / 4 (integer division), so byte
+w mod 4 of the word belongs to window w. The global window (window 0) has its
+own events in byte 0 of ``IRQ_STATUS0``. The unit sections define their own
+event bits, and the event bits that a unit does not define never set.
+
+The table below lists the events of the global window.
+
+=====  ==================  ===============================================
+Bit    Name                Set when
+=====  ==================  ===============================================
+0      ``APPLY_DONE``      The active configuration was updated by an apply
+1      ``ACCESS_ERROR``    An APB transfer completed with ``pslverr`` high
+=====  ==================  ===============================================
+
+``irq`` is high when any status bit is set together with its enable bit. It
+is registered, so it rises in the cycle after the status bit and the enable
+are both set and falls in the cycle after the last such pair clears. ``irq``
+is low during reset. Bit w of ``IRQ_PENDING`` (w = 0 to 12) is set when
+window w has an enabled status bit set, and bit 31 repeats ``irq``.
+
+Configuration registers
+-----------------------
+
+Every field of the configuration has one shadow register in the range 0x100
+to 0x1E0 and a read-only copy of its active value at the shadow offset plus
+0x200. A field sits in the low bits of its register. Values are unsigned
+unless the table says otherwise, and a signed field reads sign-extended to
+32 bits. A field given a range refuses a write of a
+value outside it with ``pslverr``, and the shadow keeps its previous value. A
+partial write is checked on the value that the strobed bytes would produce.
+The table below lists every shadow register with its width and its value
+after reset, which is also the active value after reset.
+
+======  ===========================  =====  ===========  ============================================
+Offset  Name                         Width  Reset        Meaning and range
+======  ===========================  =====  ===========  ============================================
+0x100   ``ACT_ORDER``                4      1            Order P, 1 to 13
+0x104   ``ACT_MEMORY``               3      0            Memory M, 0 to 7
+0x108   ``ACT_LAG``                  3      0            Lagging cross-term depth, 0 to 4
+0x10C   ``ACT_LEAD``                 3      0            Leading cross-term depth, 0 to 4
+0x110   ``ACT_CROSS_ORDER``          3      1            Cross-term order K_x, 1 to 7
+0x114   ``ACT_GAIN_FLOOR``           17     0x04000      Ramp-down floor, 0.25 (1.0 = 0x10000)
+0x118   ``ACT_GAIN_STEP``            16     0x0010       Ramp step per cycle (1.0 = 0x10000)
+0x120   ``CFR_A_ENABLE``             1      0            CFR stage A enable
+0x124   ``CFR_A_THRESHOLD``          16     0x7FFF       CFR stage A threshold, full scale
+0x128   ``CFR_A_GENERATORS``         4      8            CFR stage A generators, 1 to 8
+0x12C   ``CFR_B_ENABLE``             1      0            CFR stage B enable
+0x130   ``CFR_B_THRESHOLD``          16     0x7FFF       CFR stage B threshold, full scale
+0x134   ``CFR_B_GENERATORS``         4      8            CFR stage B generators, 1 to 8
+0x138   ``CLIP_ENABLE``              1      0            Hard clip enable
+0x13C   ``CLIP_LEVEL``               16     0x7FFF       Hard clip level, full scale
+0x140   ``CAP_LENGTH_K``             5      16           Capture length in units of 1024 samples, 1 to 16
+0x144   ``CAP_POWER_WINDOW_LOG2``    4      10           Trigger power window, log2 of samples
+0x148   ``CAP_POWER_LOW``            32     0            Trigger power lower bound
+0x14C   ``CAP_POWER_HIGH``           32     0xFFFFFFFF   Trigger power upper bound
+0x150   ``CAP_LOOP_DELAY``           14     260          Coarse loop delay in samples
+0x154   ``CAP_OVERRANGE``            16     0x7FFF       Observation overrange threshold
+0x158   ``CAP_TIMEOUT``              32     0x00100000   Trigger timeout in cycles
+0x160   ``ALIGN_WINDOW``             13     4096         Correlation window in samples
+0x164   ``ALIGN_QUALITY``            16     0x2000       Minimum correlation quality
+0x168   ``ALIGN_UNIQUE_RATIO``       8      0x40         Minimum peak uniqueness ratio
+0x16C   ``ALIGN_MIN_CURVATURE``      16     0x0100       Minimum parabola curvature
+0x170   ``ALIGN_NORM_RE``            18     32768        Observation gain normalization, re, signed
+0x174   ``ALIGN_NORM_IM``            18     0            Observation gain normalization, im, signed
+0x180   ``ENG_PA_ORDER``             4      5            PA model order, 1 to 13
+0x184   ``ENG_PA_MEMORY``            3      2            PA model memory, 0 to 7
+0x1A0   ``SUP_MODE``                 2      0            Adaptation mode, 0 to 2
+0x1A4   ``SUP_PA_NMSE_LIMIT``        16     0xE700       PA model NMSE threshold, -25 dB, signed
+0x1A8   ``SUP_DIVERGENCE_MARGIN``    16     0x0100       Divergence margin, 1 dB
+0x1AC   ``SUP_OBS_POWER_FLOOR``      32     0x00100000   Minimum observation power
+0x1B0   ``SUP_RETRY_INTERVAL``       32     0x00400000   Retry interval in cycles
+0x1B4   ``SUP_ROLLBACK_LIMIT``       8      4            Consecutive rollbacks before learning stops
+0x1C0   ``STAT_POWER_WINDOW_LOG2``   4      10           Power meter window, log2 of samples
+0x1C4   ``STAT_TRIP_LEVEL``          32     0xFFFFFFFF   Output power trip level
+0x1C8   ``STAT_FFT_TAP``             2      0            Spectrum tap point
+0x1CC   ``STAT_HIST_TAP``            2      0            Histogram tap point
+0x1D0   ``STAT_CARRIERS``            3      0            Number of carriers, 0 to 4
+0x1D4   ``STAT_CARRIER_BIN0``        16     0            Centre bin of carrier 0
+0x1D8   ``STAT_CARRIER_BIN1``        16     0            Centre bin of carrier 1
+0x1DC   ``STAT_CARRIER_BIN2``        16     0            Centre bin of carrier 2
+0x1E0   ``STAT_CARRIER_BIN3``        16     0            Centre bin of carrier 3
+======  ===========================  =====  ===========  ============================================
+
+Word offsets inside 0x100 to 0x1E0 that the table does not list are unmapped.
+The unit sections define the meaning of their fields. ``SUP_MODE`` takes 0
+for frozen, 1 for characterize only and 2 for learn. NMSE thresholds and
+margins are in dB with 8 fraction bits, the limit signed and the margin
+unsigned. The register file does not relate ``ACT_CROSS_ORDER`` to
+``ACT_ORDER``, so software must keep K_x at most P - 1 when cross terms are
+enabled.
+
 Configuration apply
 -------------------
 
@@ -48,3 +238,46 @@ identity set into the shadow bank and swaps it in on the apply cycle. The
 new active bank becomes the last good bank, and the next usable capture is a
 baseline. A structure change therefore never transmits a truncated set or
 stale slots from an earlier structure.
+
+The apply proceeds in the steps below. Each step is taken on a rising edge
+and is seen by software in the following cycle.
+
+1. The apply command sets ``STATUS.APPLY_PENDING``. An apply command while
+   the bit is already set has no further effect.
+2. While ``APPLY_PENDING`` is set and the supervisor reports the safe point,
+   the drain request to the CFR stages is raised (``STATUS.DRAINING``).
+3. If the supervisor leaves the safe point before the drain completes, the
+   drain request is withdrawn, ``APPLY_PENDING`` stays set and the apply goes
+   back to step 2.
+4. When the CFR stages report that they have drained while the supervisor is
+   still at the safe point, every shadow value is copied to its active
+   register on one edge. On the same edge ``APPLY_PENDING`` and
+   ``DRAINING`` clear and ``APPLY_DONE`` is set in ``IRQ_STATUS0``.
+
+A shadow write that completes before the apply command is always part of the
+apply. A shadow write that completes after the apply command and before
+``APPLY_DONE`` may or may not be part of it, and software that needs a known
+result waits for ``APPLY_PENDING`` to clear. Shadow writes never change the
+active values by themselves, and an apply with no shadow change still takes
+the steps above and sets ``APPLY_DONE``. Only a change of ``ACT_ORDER``,
+``ACT_MEMORY``, ``ACT_LAG``, ``ACT_LEAD`` or ``ACT_CROSS_ORDER`` between the
+old active value and the applied shadow value counts as a structure change.
+
+Supervisor window
+-----------------
+
+In this version the supervisor keeps adaptation stopped in frozen mode. It
+refuses the start and cold start commands and records the refusal in the
+supervisor status register below. The firmware
+swap command is passed to the coefficient banks. The stop and clear trip
+commands have no effect. Every other word of the supervisor window completes
+with ``pslverr`` high.
+
+=========  ==============  ======  =====  ================================================
+Offset     Name            Access  Reset  Function
+=========  ==============  ======  =====  ================================================
+0x70000    ``SUP_STATUS``  RO/W1C  0      Bit 0 ``START_REFUSED``, sticky, write one to clear
+=========  ==============  ======  =====  ================================================
+
+A refused start or cold start also pulses event 0 of the supervisor window,
+which sets bit 24 of ``IRQ_STATUS1``.

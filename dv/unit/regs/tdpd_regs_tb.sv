@@ -1,0 +1,481 @@
+// =============================================================================
+// tdpd_regs_tb.sv : APB register file testbench
+// =============================================================================
+
+module tdpd_regs_tb;
+  import tdpd_pkg::*;
+
+  localparam int unsigned Windows = 13;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and unit
+  // ---------------------------------------------------------------------------
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic                    psel = 1'b0;
+  logic                    penable = 1'b0;
+  logic                    pwrite = 1'b0;
+  logic [ApbAddrWidth-1:0] paddr = '0;
+  logic [            31:0] pwdata = '0;
+  logic [             3:0] pstrb = '0;
+  logic [            31:0] prdata;
+  logic                    pready;
+  logic                    pslverr;
+  logic                    irq;
+  logic [             7:0] events         [Windows];
+
+  always #5 clk = ~clk;
+
+  tdpd_cfg_if cfg ();
+  tdpd_ctl_if ctl ();
+  tdpd_win_if wins[Windows] ();
+
+  tdpd_regs dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (3'b000),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .irq        (irq),
+      .cfg        (cfg.regs),
+      .ctl        (ctl.regs),
+      .win_act    (wins[1].host),
+      .win_cfr    (wins[2].host),
+      .win_coef   (wins[3].host),
+      .win_pachar (wins[4].host),
+      .win_learn  (wins[5].host),
+      .win_align  (wins[6].host),
+      .win_sup    (wins[7].host),
+      .win_stat   (wins[8].host),
+      .win_cap_u  (wins[9].host),
+      .win_cap_y  (wins[10].host),
+      .win_cap_obs(wins[11].host),
+      .win_cap    (wins[12].host)
+  );
+
+  for (genvar w = 1; w < Windows; w++) begin : g_model
+    tdpd_regs_win_model #(
+        .Window(4'(w))
+    ) u_model (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .win   (wins[w].dev),
+        .events(events[w])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected configuration map
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [15:0] offset;
+    int          width;
+    logic [31:0] reset;
+    int          low;
+    int          high;
+    bit          is_signed;
+  } field_t;
+
+  field_t fields[$];
+
+  task automatic add(logic [15:0] offset, int width, logic [31:0] reset, int low = -1,
+                     int high = -1, bit is_signed = 1'b0);
+    field_t f;
+    f.offset    = offset;
+    f.width     = width;
+    f.reset     = reset;
+    f.low       = low;
+    f.high      = high;
+    f.is_signed = is_signed;
+    fields.push_back(f);
+  endtask
+
+  task automatic build_map();
+    add(16'h100, 4, 1, 1, 13);
+    add(16'h104, 3, 0);
+    add(16'h108, 3, 0, 0, 4);
+    add(16'h10C, 3, 0, 0, 4);
+    add(16'h110, 3, 1, 1, 7);
+    add(16'h114, 17, 32'h04000);
+    add(16'h118, 16, 32'h0010);
+    add(16'h120, 1, 0);
+    add(16'h124, 16, 32'h7FFF);
+    add(16'h128, 4, 8, 1, 8);
+    add(16'h12C, 1, 0);
+    add(16'h130, 16, 32'h7FFF);
+    add(16'h134, 4, 8, 1, 8);
+    add(16'h138, 1, 0);
+    add(16'h13C, 16, 32'h7FFF);
+    add(16'h140, 5, 16, 1, 16);
+    add(16'h144, 4, 10);
+    add(16'h148, 32, 0);
+    add(16'h14C, 32, 32'hFFFF_FFFF);
+    add(16'h150, 14, 260);
+    add(16'h154, 16, 32'h7FFF);
+    add(16'h158, 32, 32'h0010_0000);
+    add(16'h160, 13, 4096);
+    add(16'h164, 16, 32'h2000);
+    add(16'h168, 8, 32'h40);
+    add(16'h16C, 16, 32'h0100);
+    add(16'h170, 18, 32768, -1, -1, 1'b1);
+    add(16'h174, 18, 0, -1, -1, 1'b1);
+    add(16'h180, 4, 5, 1, 13);
+    add(16'h184, 3, 2);
+    add(16'h1A0, 2, 0, 0, 2);
+    add(16'h1A4, 16, 32'hFFFF_E700, -1, -1, 1'b1);
+    add(16'h1A8, 16, 32'h0100);
+    add(16'h1AC, 32, 32'h0010_0000);
+    add(16'h1B0, 32, 32'h0040_0000);
+    add(16'h1B4, 8, 4);
+    add(16'h1C0, 4, 10);
+    add(16'h1C4, 32, 32'hFFFF_FFFF);
+    add(16'h1C8, 2, 0);
+    add(16'h1CC, 2, 0);
+    add(16'h1D0, 3, 0, 0, 4);
+    add(16'h1D4, 16, 0);
+    add(16'h1D8, 16, 0);
+    add(16'h1DC, 16, 0);
+    add(16'h1E0, 16, 0);
+  endtask
+
+  function automatic logic [31:0] field_value(field_t f, logic [31:0] raw);
+    logic [31:0] mask;
+    logic [31:0] v;
+    mask = (f.width == 32) ? 32'hFFFF_FFFF : (32'h1 << f.width) - 1;
+    v    = raw & mask;
+    if (f.is_signed && v[f.width-1]) v = v | ~mask;
+    return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+
+  task automatic fail(string what);
+    $error("%s", what);
+    errors++;
+  endtask
+
+  task automatic apb(logic write, logic [19:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                     output logic [31:0] rdata, output logic err, output int waits);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > 20) begin
+        fail($sformatf("no pready for 0x%05h", addr));
+        break;
+      end
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic rd(logic [19:0] addr, logic [31:0] want, logic want_err = 1'b0);
+    logic [31:0] rdata;
+    logic        err;
+    int          waits;
+    apb(1'b0, addr, 32'h0, 4'h0, rdata, err, waits);
+    if (err !== want_err || rdata !== want) begin
+      fail($sformatf(
+           "read 0x%05h: got 0x%08h err %0b, expected 0x%08h err %0b",
+           addr,
+           rdata,
+           err,
+           want,
+           want_err
+           ));
+    end
+  endtask
+
+  task automatic wr(logic [19:0] addr, logic [31:0] wdata, logic want_err = 1'b0,
+                    logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic        err;
+    int          waits;
+    apb(1'b1, addr, wdata, strb, rdata, err, waits);
+    if (err !== want_err) begin
+      fail($sformatf("write 0x%05h: err %0b, expected %0b", addr, err, want_err));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Apply and command monitors
+  // ---------------------------------------------------------------------------
+  int apply_count = 0;
+  logic last_structure;
+  cfg_t last_cfg;
+  int cmd_count[5];
+
+  always @(posedge clk) begin
+    if (rst_n && cfg.apply) begin
+      apply_count++;
+      last_structure = cfg.structure_change;
+      last_cfg = cfg.cfg;
+      if (cfg.drain_req) fail("drain request still high at apply");
+    end
+    if (rst_n) begin
+      if (ctl.cmd_start) cmd_count[0]++;
+      if (ctl.cmd_stop) cmd_count[1]++;
+      if (ctl.cmd_cold_start) cmd_count[2]++;
+      if (ctl.cmd_swap) cmd_count[3]++;
+      if (ctl.cmd_clear_trip) cmd_count[4]++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequences
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_access();
+    logic [31:0] rdata;
+    logic        err;
+    int          waits;
+    // setup phase in the first cycle after reset
+    @(negedge clk);
+    if (pready !== 1'b0) fail("pready high in reset");
+    rst_n   = 1'b1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 20'h00000;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready && waits < 10) begin
+      @(negedge clk);
+      waits++;
+    end
+    if (waits != 1 || prdata !== 32'h5444_5044) begin
+      fail($sformatf("first access after reset: %0d waits, data 0x%08h", waits, prdata));
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    apb(1'b0, 20'h00004, 0, 0, rdata, err, waits);
+    if (waits != 0 || rdata !== 32'h0001_0000 || err) fail("VERSION or its timing");
+    rd(20'h00008, 94);
+    rd(20'h0000C, 0);
+    wr(20'h00000, 32'h1, 1'b1);
+    rd(20'h00002, 0, 1'b1);
+    rd(20'h00044, 0, 1'b1);
+    rd(20'h00200, 0, 1'b1);
+    rd(20'h001E4, 0, 1'b1);
+    rd(20'h01100, 0, 1'b1);
+    rd(20'hD0000, 0, 1'b1);
+    rd(20'hF1234, 0, 1'b1);
+    wr(20'h30001, 32'h1, 1'b1);
+  endtask
+
+  task automatic test_config();
+    logic [31:0] value;
+    foreach (fields[i]) begin
+      field_t f;
+      f = fields[i];
+      rd(20'(f.offset), f.reset);
+      rd(20'(f.offset) + 20'h200, f.reset);
+      wr(20'(f.offset) + 20'h200, 32'h1, 1'b1);
+      value = $urandom;
+      if (f.low >= 0) value = 32'($urandom_range(f.low, f.high)) | (value & 32'hFFFF_FF00);
+      wr(20'(f.offset), value);
+      rd(20'(f.offset), field_value(f, value));
+      rd(20'(f.offset) + 20'h200, f.reset);
+      if (f.low > 0) begin
+        wr(20'(f.offset), 32'(f.low - 1), 1'b1);
+        rd(20'(f.offset), field_value(f, value));
+      end
+      if (f.high >= 0 && f.high < (1 << f.width) - 1) begin
+        wr(20'(f.offset), 32'(f.high + 1), 1'b1);
+        rd(20'(f.offset), field_value(f, value));
+      end
+    end
+
+    // byte strobes
+    wr(20'h00148, 32'h1122_3344);
+    wr(20'h00148, 32'hAABB_CCDD, 1'b0, 4'b0101);
+    rd(20'h00148, 32'h11BB_33DD);
+  endtask
+
+  task automatic test_apply();
+    int previous;
+    // apply waits for the safe point and the drain
+    wr(20'h00020, 32'hFFFF_FFFF);
+    ctl.safe    = 1'b0;
+    cfg.drained = 1'b0;
+    wr(20'h00100, 7);
+    previous = apply_count;
+    wr(20'h0000C, 32'h20);
+    rd(20'h00010, 32'h0000_0401);
+    repeat (5) @(negedge clk);
+    if (cfg.drain_req) fail("drain requested outside the safe point");
+    ctl.safe = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!cfg.drain_req) fail("no drain request at the safe point");
+    rd(20'h00010, 32'h0000_0407);
+    // leaving the safe point as the drain completes withdraws the request
+    ctl.safe = 1'b0;
+    cfg.drained = 1'b1;
+    repeat (2) @(negedge clk);
+    if (cfg.drain_req) fail("drain request kept after the safe point was left");
+    if (apply_count != previous) fail("apply outside the safe point");
+    cfg.drained = 1'b0;
+    ctl.safe = 1'b1;
+    repeat (3) @(negedge clk);
+    cfg.drained = 1'b1;
+    repeat (3) @(negedge clk);
+    if (apply_count != previous + 1) fail("apply did not happen once");
+    if (!last_structure) fail("order change not flagged as a structure change");
+    if (last_cfg.act.order != 4'd7) fail("applied order wrong");
+    if (last_cfg.cap.power_low != 32'h11BB_33DD) fail("applied power_low wrong");
+    rd(20'h00010, 32'h0000_0404);
+    rd(20'h00300, 7);
+    foreach (fields[i]) begin
+      logic [31:0] rdata;
+      logic        err;
+      int          waits;
+      apb(1'b0, 20'(fields[i].offset), 0, 0, rdata, err, waits);
+      rd(20'(fields[i].offset) + 20'h200, rdata);
+    end
+    rd(20'h00020, 32'h0000_0001);
+
+    // apply without a structure change
+    wr(20'h00118, 32'h40);
+    wr(20'h0000C, 32'h20);
+    repeat (4) @(negedge clk);
+    if (apply_count != previous + 2 || last_structure) fail("plain apply wrong");
+    if (last_cfg.act.gain_step != 16'h40) fail("applied gain step wrong");
+
+    // every structure field counts, one at a time
+    for (int i = 1; i < 5; i++) begin
+      logic [31:0] rdata;
+      logic        err;
+      int          waits;
+      apb(1'b0, 20'h00300 + 20'(4 * i), 0, 0, rdata, err, waits);
+      wr(20'h00100 + 20'(4 * i), (rdata == 1) ? 32'h2 : 32'h1);
+      wr(20'h0000C, 32'h20);
+      repeat (4) @(negedge clk);
+      if (apply_count != previous + 2 + i || !last_structure) begin
+        fail($sformatf(
+             "structure field %0d not flagged (%0d applies, structure %0b)",
+             i,
+             apply_count - previous,
+             last_structure
+             ));
+      end
+    end
+    cfg.drained = 1'b0;
+  endtask
+
+  task automatic test_commands();
+    int previous[5];
+    for (int i = 0; i < 5; i++) previous[i] = cmd_count[i];
+    wr(20'h0000C, 32'h1F, 1'b0, 4'b0001);
+    wr(20'h0000C, 32'h0A);
+    wr(20'h0000C, 32'h1F, 1'b0, 4'b1110);
+    repeat (2) @(negedge clk);
+    if (cmd_count[0] != previous[0] + 1 || cmd_count[1] != previous[1] + 2 ||
+        cmd_count[2] != previous[2] + 1 || cmd_count[3] != previous[3] + 2 ||
+        cmd_count[4] != previous[4] + 1) begin
+      fail("command pulses wrong");
+    end
+  endtask
+
+  task automatic test_windows();
+    logic [31:0] rdata;
+    logic        err;
+    int          waits;
+    for (int w = 1; w < Windows; w++) begin
+      apb(1'b0, {4'(w), 16'h0124}, 0, 0, rdata, err, waits);
+      if (err || rdata !== {4'(w), 12'h5A5, 16'h0124} || waits < 2) begin
+        fail($sformatf("window %0d read: 0x%08h err %0b after %0d waits", w, rdata, err, waits));
+      end
+      wr({4'(w), 16'h0010}, 32'h1234);
+      rd({4'(w), 16'hFFFC}, 0, 1'b1);
+    end
+    // bank fields of STATUS come from the coefficient window
+    ctl.running = 1'b1;
+    rd(20'h00010, 32'h0000_040C);
+    ctl.running = 1'b0;
+  endtask
+
+  task automatic test_interrupts();
+    // clear everything, then raise events of several windows
+    wr(20'h00020, 32'hFFFF_FFFF);
+    wr(20'h00024, 32'hFFFF_FFFF);
+    wr(20'h00028, 32'hFFFF_FFFF);
+    wr(20'h0002C, 32'hFFFF_FFFF);
+    rd(20'h00020, 0);
+    @(negedge clk);
+    events[3]  = 8'h05;
+    events[7]  = 8'h01;
+    events[12] = 8'h80;
+    @(negedge clk);
+    events[3]  = 8'h00;
+    events[7]  = 8'h00;
+    events[12] = 8'h00;
+    rd(20'h00020, 32'h0500_0000);
+    rd(20'h00024, 32'h0100_0000);
+    rd(20'h0002C, 32'h0000_0080);
+    rd(20'h00040, 0);
+    if (irq) fail("irq without an enable");
+    wr(20'h00034, 32'hFFFF_FFFF);
+    rd(20'h00034, 32'hFFFF_FFFF);
+    wr(20'h0003C, 32'hFFFF_FFFF);
+    rd(20'h0003C, 32'h0000_00FF);
+    @(negedge clk);
+    if (!irq) fail("irq not raised");
+    rd(20'h00040, 32'h8000_1080);
+    wr(20'h00024, 32'h0100_0000);
+    wr(20'h0002C, 32'h0000_0080);
+    @(negedge clk);
+    if (irq) fail("irq not cleared");
+    // error transfers set the access error event
+    rd(20'h00044, 0, 1'b1);
+    rd(20'h00020, 32'h0500_0002);
+    wr(20'h00020, 32'h0500_0002);
+    rd(20'h00020, 0);
+  endtask
+
+  initial begin
+    for (int w = 0; w < Windows; w++) events[w] = '0;
+    for (int i = 0; i < 5; i++) cmd_count[i] = 0;
+    ctl.safe    = 1'b1;
+    ctl.running = 1'b0;
+    cfg.drained = 1'b0;
+    build_map();
+    repeat (3) @(negedge clk);
+    test_reset_access();
+    test_config();
+    test_apply();
+    test_commands();
+    test_windows();
+    test_interrupts();
+    if (errors == 0) begin
+      $display("tdpd_regs_tb: 1 passed, 0 failed");
+    end else begin
+      $error("tdpd_regs_tb: 0 passed, 1 failed (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule
