@@ -1,0 +1,157 @@
+// =============================================================================
+// tdpd_cfr_tb.sv : CFR unit testbench against the cycle model
+// =============================================================================
+
+module tdpd_cfr_tb;
+  import tdpd_pkg::*;
+
+  localparam int unsigned MaxReports = 20;
+
+  logic clk;
+  logic rst_n;
+  logic tx_ready;
+
+  tdpd_cfg_if cfg ();
+  tdpd_stream_if tx_in ();
+  tdpd_stream_if tx_out ();
+  tdpd_win_if win ();
+
+  tdpd_cfr dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tx_ready(tx_ready),
+      .cfg     (cfg.cfr),
+      .in      (tx_in.snk),
+      .out     (tx_out.src),
+      .win     (win.dev)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and comparison, one file line per edge
+  // ---------------------------------------------------------------------------
+  initial begin
+    string                       stim_path;
+    string                       exp_path;
+    int                          stim_file;
+    int                          exp_file;
+    int                          fields;
+    int unsigned                 cycle;
+    int unsigned                 errors;
+    int unsigned                 compared;
+    logic                        s_rst_n;
+    logic                        s_valid;
+    logic        [BeatWidth-1:0] s_data;
+    logic                        s_enable_a;
+    logic        [         15:0] s_threshold_a;
+    logic                        s_enable_b;
+    logic        [         15:0] s_threshold_b;
+    logic                        s_clip_enable;
+    logic        [         15:0] s_clip_level;
+    logic                        s_req;
+    logic                        s_write;
+    logic        [         15:0] s_addr;
+    logic                        e_ready;
+    logic                        e_valid;
+    logic        [BeatWidth-1:0] e_data;
+    logic                        e_ack;
+    logic                        e_err;
+    logic        [         31:0] e_rdata;
+    logic        [          7:0] e_events;
+
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "missing +stim=FILE");
+    if (!$value$plusargs("exp=%s", exp_path)) $fatal(1, "missing +exp=FILE");
+    stim_file = $fopen(stim_path, "r");
+    exp_file  = $fopen(exp_path, "r");
+    if (stim_file == 0 || exp_file == 0) $fatal(1, "cannot open %s or %s", stim_path, exp_path);
+
+    cfg.cfg              = '0;
+    cfg.apply            = 1'b0;
+    cfg.structure_change = 1'b0;
+    cfg.drain_req        = 1'b0;
+    win.req              = 1'b0;
+    win.write            = 1'b0;
+    win.addr             = '0;
+    win.wdata            = '0;
+    win.wstrb            = '0;
+    rst_n                = 1'b0;
+    tx_in.valid          = 1'b0;
+    tx_in.data           = '0;
+
+    cycle                = 0;
+    errors               = 0;
+    compared             = 0;
+    forever begin
+      fields = $fscanf(
+          stim_file,
+          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
+          s_rst_n,
+          s_valid,
+          s_data,
+          s_enable_a,
+          s_threshold_a,
+          s_enable_b,
+          s_threshold_b,
+          s_clip_enable,
+          s_clip_level,
+          s_req,
+          s_write,
+          s_addr
+      );
+      if (fields != 12) break;
+
+      rst_n                          = s_rst_n;
+      tx_in.valid                    = s_valid;
+      tx_in.data                     = group_t'(s_data);
+      cfg.cfg.cfr.stage[0].enable    = s_enable_a;
+      cfg.cfg.cfr.stage[0].threshold = s_threshold_a;
+      cfg.cfg.cfr.stage[1].enable    = s_enable_b;
+      cfg.cfg.cfr.stage[1].threshold = s_threshold_b;
+      cfg.cfg.cfr.clip_enable        = s_clip_enable;
+      cfg.cfg.cfr.clip_level         = s_clip_level;
+      win.req                        = s_req;
+      win.write                      = s_write;
+      win.addr                       = s_addr;
+      win.wdata                      = {s_addr, s_addr};
+
+      @(posedge clk);
+      @(negedge clk);
+
+      fields = $fscanf(
+          exp_file,
+          "%h %h %h %h %h %h %h\n",
+          e_ready,
+          e_valid,
+          e_data,
+          e_ack,
+          e_err,
+          e_rdata,
+          e_events
+      );
+      if (fields != 7) $fatal(1, "expected file ends before the stimulus at cycle %0d", cycle);
+
+      if (tx_ready !== e_ready || tx_out.valid !== e_valid || BeatWidth'(tx_out.data) !== e_data ||
+          win.ack !== e_ack || win.err !== e_err || win.rdata !== e_rdata ||
+          win.events !== e_events) begin
+        errors++;
+        if (errors <= MaxReports) begin
+          $display("cycle %0d: got ready %b valid %b data %h ack %b err %b rdata %h events %h",
+                   cycle, tx_ready, tx_out.valid, BeatWidth'(tx_out.data), win.ack, win.err,
+                   win.rdata, win.events);
+          $display("cycle %0d: exp ready %b valid %b data %h ack %b err %b rdata %h events %h",
+                   cycle, e_ready, e_valid, e_data, e_ack, e_err, e_rdata, e_events);
+        end
+      end
+      compared++;
+      cycle++;
+    end
+
+    if (compared == 0) $fatal(1, "no cycle was compared");
+    if (errors != 0) $fatal(1, "CFR unit FAIL: %0d of %0d cycles differ", errors, compared);
+    $display("CFR unit PASS: %0d cycles compared", compared);
+    $finish;
+  end
+
+endmodule
