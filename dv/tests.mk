@@ -1,0 +1,67 @@
+# =============================================================================
+# tests.mk : unit tests and top-level cases
+# =============================================================================
+
+TEST_DIR := $(BUILD)/test
+
+# -----------------------------------------------------------------------------
+# Unit testbenches
+# -----------------------------------------------------------------------------
+UNIT_TESTS := unit_align unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
+
+unit_align_FILES := dv/unit/align/files.f
+unit_align_TOP   := tdpd_align_tb
+unit_align_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align/cases --long
+unit_align_ARGS  := +CASES=$(TEST_DIR)/unit_align/cases
+
+unit_coef_FILES  := dv/unit/coef/tdpd_coef_tb.f
+unit_coef_TOP    := tdpd_coef_tb
+
+unit_regs_FILES  := dv/unit/regs/tdpd_regs_tb.f
+unit_regs_TOP    := tdpd_regs_tb
+
+unit_cfr_FILES   := dv/unit/cfr/tdpd_cfr_tb.f
+unit_cfr_TOP     := tdpd_cfr_tb
+unit_cfr_PREP    := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/unit_cfr/case --seed 1
+unit_cfr_ARGS    := +stim=$(TEST_DIR)/unit_cfr/case/stim.txt +exp=$(TEST_DIR)/unit_cfr/case/exp.txt
+
+# same stimulus style from a random start state of the unit
+unit_cfr_random_FILES  := dv/unit/cfr/tdpd_cfr_tb.f
+unit_cfr_random_TOP    := tdpd_cfr_tb
+unit_cfr_random_PREP   := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/unit_cfr_random/case --seed 2 --cycles 12000
+unit_cfr_random_ARGS   := +stim=$(TEST_DIR)/unit_cfr_random/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_random/case/exp.txt
+unit_cfr_random_RANDOM := tdpd_cfr
+
+unit_halfband_FILES := dv/unit/cfr/tdpd_cfr_halfband_tb.f
+unit_halfband_TOP   := tdpd_cfr_halfband_tb
+unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1
+unit_halfband_ARGS  := +stim=$(TEST_DIR)/unit_halfband/case/hb_stim.txt +exp=$(TEST_DIR)/unit_halfband/case/hb_exp.txt
+
+# A unit test passes when the simulator exits with 0 and the testbench printed
+# its pass line.
+UNIT_PASS := PASS|passed, 0 failed
+
+unit: $(UNIT_TESTS:%=$(TEST_DIR)/%/result)
+
+$(TEST_DIR)/unit_%/result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(if $(unit_$*_PREP),$(unit_$*_PREP) > $(@D)/prep.log 2>&1 || { echo "FAIL prep" > $@; exit 0; };) \
+	 if $(if $(unit_$*_RANDOM),$(call sim_run_random,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log,$(unit_$*_RANDOM)),$(call sim_run,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log)) \
+	    && grep -Eq '$(UNIT_PASS)' $(@D)/sim.log; then \
+	   echo PASS > $@; else echo "FAIL sim" > $@; fi
+	@echo "unit_$*: $$(cat $@)"
+
+# -----------------------------------------------------------------------------
+# Top-level cases
+# -----------------------------------------------------------------------------
+TOP_CASES :=
+
+top: $(TOP_CASES:%=$(TEST_DIR)/%/result)
+
+.PHONY: FORCE
+FORCE:
+
+# a target that fails when the named test fails, for the mutants
+check-%: $(TEST_DIR)/%/result
+	@grep -q '^PASS' $<
