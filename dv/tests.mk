@@ -55,9 +55,26 @@ $(TEST_DIR)/unit_%/result: FORCE
 # -----------------------------------------------------------------------------
 # Top-level cases
 # -----------------------------------------------------------------------------
-TOP_CASES :=
+TOP_CASES := $(shell $(PYTHON) dv/model/make_case.py list | cut -d' ' -f1)
+TOP_FILES := $(RTL_F) $(SVA_F) $(TB_F)
 
 top: $(TOP_CASES:%=$(TEST_DIR)/%/result)
+
+# A case passes when the generator, the testbench and the post-check pass.
+$(TEST_DIR)/%/result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if ! $(PYTHON) dv/model/make_case.py $* $(@D) > $(@D)/prep.log 2>&1; then \
+	   echo "FAIL prep" > $@; \
+	 elif ! $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)),$(@D)/sim.log) \
+	      || ! grep -q "CASE .* PASS" $(@D)/sim.log; then \
+	   echo "FAIL sim" > $@; \
+	 elif ! $(PYTHON) dv/model/check_case.py $* $(@D) > $(@D)/check.log 2>&1; then \
+	   echo "FAIL check" > $@; \
+	 else \
+	   echo PASS > $@; \
+	 fi
+	@echo "$*: $$(cat $@)"
 
 .PHONY: FORCE
 FORCE:

@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_case.py : post-check a case dump against the model
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+from tdpd_model import checks  # noqa: E402
+from tdpd_model.case import load_regimes  # noqa: E402
+from tdpd_model.stream import read_stream  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Post-check a case dump.")
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    parser.add_argument("--dump", default="dump.txt")
+    args = parser.parse_args()
+
+    meta, arrays, regimes, windows = load_regimes(args.outdir)
+    if meta["name"] != args.case:
+        print("CHECK %s FAIL folder holds case %s" % (args.case, meta["name"]))
+        return 1
+    dump_path = os.path.join(args.outdir, args.dump)
+    if not os.path.exists(dump_path):
+        print("CHECK %s FAIL no dump %s" % (args.case, dump_path))
+        return 1
+
+    dump = read_stream(dump_path)
+    expect = read_stream(os.path.join(args.outdir, "expect.txt"))
+    valid = arrays["valid"]
+    data = arrays["data"]
+
+    failed = 0
+    for name in meta["checks"]:
+        if name == "expect":
+            ok, message = checks.check_expect(dump, expect)
+        elif name == "windows":
+            ok, message = checks.check_windows(dump, valid, data, regimes, windows, meta["context"])
+        elif name == "groups":
+            ok, message = checks.check_groups(dump, valid, data, regimes, windows, meta["context"])
+        elif name == "dbc":
+            ok, message = checks.check_dbc(dump, valid, data, regimes[0])
+        else:
+            ok, message = False, "unknown check"
+        print("  %-8s %s %s" % (name, "pass" if ok else "FAIL", message))
+        failed += not ok
+    print("CHECK %s %s" % (args.case, "PASS" if failed == 0 else "FAIL %d" % failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

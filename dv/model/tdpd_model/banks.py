@@ -1,0 +1,77 @@
+# =============================================================================
+# banks.py : coefficient bank state as firmware sees it
+# =============================================================================
+
+from .actuator import identity_set
+
+WRITTEN = "written"
+REFUSED_RUNNING = "running"
+REFUSED_ACTIVE = "active"
+REFUSED_PROTECTED = "protected"
+
+
+class Banks:
+    """Both banks, the active index and the last good index.
+
+    Adaptation never runs in the cases, so the running row of the access
+    rules is never reached.
+    """
+
+    def __init__(self):
+        self.sets = [identity_set(), identity_set()]
+        self.active = 0
+        self.last_good = 0
+
+    @property
+    def shadow(self):
+        return 1 - self.active
+
+    def active_set(self):
+        return self.sets[self.active].copy()
+
+    def write_outcome(self, bank):
+        if bank == self.active:
+            return REFUSED_ACTIVE
+        if bank == self.last_good:
+            return REFUSED_PROTECTED
+        return WRITTEN
+
+    def write(self, bank, slot, part, value):
+        outcome = self.write_outcome(bank)
+        if outcome == WRITTEN:
+            self.sets[bank][slot, part] = value
+        return outcome
+
+    def swap(self):
+        self.active = self.shadow
+        self.last_good = self.active
+
+    def structure_change(self):
+        self.sets[self.shadow] = identity_set()
+        self.swap()
+
+    def copy(self):
+        if self.shadow == self.last_good:
+            return REFUSED_PROTECTED
+        self.sets[self.shadow] = self.active_set()
+        return WRITTEN
+
+    def status(self):
+        verified = int(self.active == self.last_good)
+        return self.active | (self.last_good << 1) | (verified << 2)
+
+
+def sign18(value):
+    value = int(value) & 0x3FFFF
+    return value - (1 << 18) if value & 0x20000 else value
+
+
+def word(value):
+    """A slot component as written on APB: the 18-bit pattern in bits [17:0]."""
+    return int(value) & 0x3FFFF
+
+
+def read_word(value):
+    """A slot component as read on APB: sign-extended to 32 bits."""
+    return int(value) & 0xFFFFFFFF
+

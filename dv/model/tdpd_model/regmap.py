@@ -1,0 +1,89 @@
+# =============================================================================
+# regmap.py : APB addresses and fields used by the cases
+# =============================================================================
+
+# global window
+ID = 0x00000
+LATENCY = 0x00008
+COMMAND = 0x0000C
+STATUS = 0x00010
+IRQ_STATUS0 = 0x00020
+IRQ_ENABLE0 = 0x00030
+
+CMD_START = 1 << 0
+CMD_STOP = 1 << 1
+CMD_COLD_START = 1 << 2
+CMD_SWAP = 1 << 3
+CMD_CLEAR_TRIP = 1 << 4
+CMD_APPLY = 1 << 5
+
+STATUS_APPLY_PENDING = 1 << 0
+STATUS_DRAINING = 1 << 1
+STATUS_SAFE = 1 << 2
+STATUS_RUNNING = 1 << 3
+STATUS_ACTIVE_BANK = 1 << 8
+STATUS_LAST_GOOD_BANK = 1 << 9
+STATUS_VERIFIED = 1 << 10
+
+IRQ_APPLY_DONE = 1 << 0
+IRQ_ACCESS_ERROR = 1 << 1
+
+# shadow configuration; the active copy is at +0x200
+ACTIVE_OFFSET = 0x200
+ACT_ORDER = 0x100
+ACT_MEMORY = 0x104
+ACT_LAG = 0x108
+ACT_LEAD = 0x10C
+ACT_CROSS_ORDER = 0x110
+ACT_GAIN_FLOOR = 0x114
+ACT_GAIN_STEP = 0x118
+CFR_A_ENABLE = 0x120
+CFR_A_THRESHOLD = 0x124
+CFR_A_GENERATORS = 0x128
+CFR_B_ENABLE = 0x12C
+CFR_B_THRESHOLD = 0x130
+CFR_B_GENERATORS = 0x134
+CLIP_ENABLE = 0x138
+CLIP_LEVEL = 0x13C
+
+# CFR window
+CFR_BASE = 0x20000
+CFR_CLIP_COUNT = CFR_BASE + 0x0000
+CFR_A_OVER_COUNT = CFR_BASE + 0x0004
+CFR_B_OVER_COUNT = CFR_BASE + 0x0008
+
+# coefficient bank window
+BANK_BASE = 0x30000
+BANK_STRIDE = 0x1000
+BANK_CONTROL = BANK_BASE + 0x8000
+BANK_STATUS = BANK_BASE + 0x8004
+BANK_FLAGS = BANK_BASE + 0x8008
+
+BANK_COPY = 1 << 0
+BANK_STATUS_ACTIVE = 1 << 0
+BANK_STATUS_LAST_GOOD = 1 << 1
+BANK_STATUS_VERIFIED = 1 << 2
+BANK_STATUS_BUSY = 1 << 4
+FLAG_ACTIVE = 1 << 0
+FLAG_PROTECTED = 1 << 1
+FLAG_RUNNING = 1 << 2
+BANK_EVENT_REFUSED = 1 << 24
+BANK_EVENT_CHANGED = 1 << 25
+
+# supervisor window
+SUP_STATUS = 0x70000
+
+# actuator window
+ACT_BASE = 0x10000
+ACT_STATUS = ACT_BASE + 0x000
+ACT_GAIN = ACT_BASE + 0x004
+ACT_SAT_COUNT = ACT_BASE + 0x008
+ACT_CONTROL = ACT_BASE + 0x00C
+ACT_CLEAR_SAT = 1 << 0
+ACT_AT_UNITY = 1 << 0
+ACT_OUT_BANK = 1 << 3
+ACT_EVENT_SATURATED = 1 << 8
+
+
+def slot_address(bank, slot, imaginary=False):
+    return BANK_BASE + BANK_STRIDE * bank + 8 * slot + (4 if imaginary else 0)
