@@ -3,7 +3,8 @@
 // =============================================================================
 
 // A tuple is taken when valid is high and every engine named by take has its
-// ready high in the same cycle.
+// ready high in the same cycle. An engine's ready must not depend on the
+// other engine's ready.
 interface tdpd_aligned_if;
   import tdpd_pkg::*;
 
@@ -38,6 +39,8 @@ interface tdpd_aligned_if;
       input  first,
       input  last,
       input  take_pachar,
+      input  take_learn,
+      input  ready_learn,
       output ready_pachar
   );
 
@@ -49,6 +52,8 @@ interface tdpd_aligned_if;
       input  first,
       input  last,
       input  take_learn,
+      input  take_pachar,
+      input  ready_pachar,
       output ready_learn
   );
 endinterface

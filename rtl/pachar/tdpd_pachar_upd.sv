@@ -1,0 +1,224 @@
+// =============================================================================
+// tdpd_pachar_upd.sv : LMS update lanes with saturation
+// =============================================================================
+
+// The working value of a group is written five cycles after its issue and
+// the rounded value six cycles after it, so a forward read of the group must
+// come at least six cycles after the update issue.
+module tdpd_pachar_upd
+  import tdpd_pkg::*;
+  import tdpd_pachar_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          issue,
+    input logic         [GroupWidth-1:0] group,
+    input logic         [   PaLanes-1:0] enabled,
+    input error_t                        error,
+    input basis_group_t                  basis,
+    input step_group_t                   step,
+
+    output logic        [GroupWidth-1:0] work_group,
+    input  work_group_t                  work_read,
+    output logic                         work_write,
+    output logic        [GroupWidth-1:0] work_write_group,
+    output logic        [   PaLanes-1:0] work_lanes,
+    output work_group_t                  work_data,
+    output logic                         round_write,
+    output logic        [GroupWidth-1:0] round_group,
+    output logic        [   PaLanes-1:0] round_lanes,
+    output coef_group_t                  round_data,
+    output logic                         saturation
+);
+
+  localparam int unsigned ProdWidth = ErrorWidth + BasisWidth;
+  localparam int unsigned SumWidth = WorkWidth + 1;
+
+  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [GradWidth-1:0] grad_t;
+  typedef logic signed [WorkWidth-1:0] delta_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic [StepShiftWidth-1:0] shift_amount_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [GroupWidth-1:0] group;
+    logic [PaLanes-1:0]    lanes;
+  } tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Operands
+  // ---------------------------------------------------------------------------
+  tag_t                        tag_op;
+  basis_group_t                basis_op;
+  shift_amount_t [PaLanes-1:0] shift_op;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_op <= '0;
+    end else begin
+      tag_op <= '{valid: issue, group: group, lanes: issue ? enabled : '0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    basis_op <= basis;
+    for (int unsigned lane = 0; lane < PaLanes; lane++) begin
+      shift_op[lane] <= step[lane] + shift_amount_t'(ShiftTable[{group, LaneWidthBits'(lane)}])
+          - shift_amount_t'(StepMin);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products e conj(phi)
+  // ---------------------------------------------------------------------------
+  tag_t                        tag_prod;
+  prod_t         [PaLanes-1:0] prod_rr;
+  prod_t         [PaLanes-1:0] prod_ii;
+  prod_t         [PaLanes-1:0] prod_ir;
+  prod_t         [PaLanes-1:0] prod_ri;
+  shift_amount_t [PaLanes-1:0] shift_prod;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_prod <= '0;
+    end else begin
+      tag_prod <= tag_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < PaLanes; lane++) begin
+      prod_rr[lane] <= prod_t'(error.re) * prod_t'(basis_op[lane].re);
+      prod_ii[lane] <= prod_t'(error.im) * prod_t'(basis_op[lane].im);
+      prod_ir[lane] <= prod_t'(error.im) * prod_t'(basis_op[lane].re);
+      prod_ri[lane] <= prod_t'(error.re) * prod_t'(basis_op[lane].im);
+    end
+    shift_prod <= shift_op;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gradient
+  // ---------------------------------------------------------------------------
+  tag_t                        tag_grad;
+  grad_t         [PaLanes-1:0] grad_re;
+  grad_t         [PaLanes-1:0] grad_im;
+  shift_amount_t [PaLanes-1:0] shift_grad;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_grad <= '0;
+    end else begin
+      tag_grad <= tag_prod;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < PaLanes; lane++) begin
+      grad_re[lane] <= grad_t'(prod_rr[lane]) + grad_t'(prod_ii[lane]);
+      grad_im[lane] <= grad_t'(prod_ir[lane]) - grad_t'(prod_ri[lane]);
+    end
+    shift_grad <= shift_prod;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step scaling and working read
+  // ---------------------------------------------------------------------------
+  tag_t                      tag_delta;
+  delta_t      [PaLanes-1:0] delta_re;
+  delta_t      [PaLanes-1:0] delta_im;
+  work_group_t               work_old;
+
+  assign work_group = tag_grad.group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_delta <= '0;
+    end else begin
+      tag_delta <= tag_grad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < PaLanes; lane++) begin
+      delta_re[lane] <= scale(grad_re[lane], shift_grad[lane]);
+      delta_im[lane] <= scale(grad_im[lane], shift_grad[lane]);
+    end
+    work_old <= work_read;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Working write
+  // ---------------------------------------------------------------------------
+  logic [PaLanes-1:0] clamped;
+
+  assign work_write       = tag_delta.valid;
+  assign work_write_group = tag_delta.group;
+  assign work_lanes       = tag_delta.lanes;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < PaLanes; lane++) begin
+      logic clamped_re;
+      logic clamped_im;
+      {clamped_re, work_data[lane].re} = accumulate(work_old[lane].re, delta_re[lane]);
+      {clamped_im, work_data[lane].im} = accumulate(work_old[lane].im, delta_im[lane]);
+      clamped[lane]                    = clamped_re || clamped_im;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rounded write
+  // ---------------------------------------------------------------------------
+  tag_t        tag_round;
+  work_group_t work_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_round  <= '0;
+      saturation <= 1'b0;
+    end else begin
+      tag_round  <= tag_delta;
+      saturation <= tag_delta.valid && ((clamped & tag_delta.lanes) != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    work_new <= work_data;
+  end
+
+  assign round_write = tag_round.valid;
+  assign round_group = tag_round.group;
+  assign round_lanes = tag_round.lanes;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < PaLanes; lane++) begin
+      round_data[lane] = round_work(work_new[lane]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // floor((g + floor(2^(d-1))) / 2^d)
+  function automatic delta_t scale(input grad_t value, input shift_amount_t shift);
+    delta_t half;
+    delta_t sum;
+    half = (shift == '0) ? delta_t'(0) : delta_t'(1) <<< (shift - 1'b1);
+    sum  = delta_t'(value) + half;
+    return sum >>> shift;
+  endfunction
+
+  function automatic logic [WorkWidth:0] accumulate(input logic signed [WorkWidth-1:0] value,
+                                                    input delta_t delta);
+    sum_t sum;
+    sum = sum_t'(value) + sum_t'(delta);
+    if (sum > sum_t'({1'b0, {(WorkWidth - 1) {1'b1}}})) begin
+      return {1'b1, 1'b0, {(WorkWidth - 1) {1'b1}}};
+    end
+    if (sum < -sum_t'({1'b0, 1'b1, (WorkWidth - 1)'(0)})) begin
+      return {1'b1, 1'b1, (WorkWidth - 1)'(0)};
+    end
+    return {1'b0, sum[WorkWidth-1:0]};
+  endfunction
+
+endmodule

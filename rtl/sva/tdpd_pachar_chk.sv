@@ -1,0 +1,123 @@
+// =============================================================================
+// tdpd_pachar_chk.sv : PA characterization handshake and block checks
+// =============================================================================
+
+module tdpd_pachar_chk
+  import tdpd_pkg::*;
+(
+    input logic    clk,
+    input logic    rst_n,
+    input logic    valid,
+    input logic    take_pachar,
+    input logic    ready,
+    input logic    first,
+    input sample_t yc,
+    input logic    start,
+    input logic    stop,
+    input logic    busy,
+    input logic    done,
+    input logic    stopping,
+    input logic    last_taken,
+    input logic    work_write,
+    input logic    round_write,
+    input logic    window_write,
+    input logic    saturated
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic take;
+  logic started;
+  logic took_any;
+  logic stop_seen;
+
+  assign take = valid && take_pachar && ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started   <= 1'b0;
+      took_any  <= 1'b0;
+      stop_seen <= 1'b0;
+    end else begin
+      if (start && !busy) begin
+        started   <= 1'b1;
+        took_any  <= 1'b0;
+        stop_seen <= 1'b0;
+      end else if (done) begin
+        started <= 1'b0;
+      end
+      if (stop && busy) begin
+        stop_seen <= 1'b1;
+      end
+      if (take) begin
+        took_any <= 1'b1;
+      end
+    end
+  end
+
+  // aligned stream
+  a_tuple_held :
+  assert property (valid && take_pachar && !ready |=> valid && $stable(yc));
+
+  a_first_tuple_first :
+  assert property (take && !took_any |-> first);
+
+  a_no_take_idle :
+  assert property (take |-> busy);
+
+  a_no_take_after_last :
+  assert property (last_taken |-> !ready);
+
+  a_no_take_after_stop :
+  assert property (stopping |-> !ready);
+
+  // block
+  a_start_raises_busy :
+  assert property (start && !busy |=> busy);
+
+  a_done_once :
+  assert property (done |-> started && !busy);
+
+  a_done_pulse :
+  assert property (done |=> !done);
+
+  a_no_done_when_stopped :
+  assert property (done |-> !stop_seen);
+
+  a_done_ends_busy :
+  assert property (busy ##1 !busy && !stop_seen |-> done);
+
+  // model
+  a_update_while_busy :
+  assert property (work_write || round_write |-> busy);
+
+  a_window_write_idle :
+  assert property (window_write |-> !busy);
+
+  a_saturated_cleared_at_start :
+  assert property (start && !busy |=> !saturated);
+
+endmodule
+
+bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (aligned.valid),
+    .take_pachar (aligned.take_pachar),
+    .ready       (aligned.ready_pachar),
+    .first       (aligned.first),
+    .yc          (aligned.yc),
+    .start       (engctl.start),
+    .stop        (engctl.stop),
+    .busy        (busy),
+    .done        (engctl.done),
+    .stopping    (stopping),
+    .last_taken  (last_taken),
+    .work_write  (work_write),
+    .round_write (round_write),
+    .window_write(window_write_re || window_write_im || window_write_step),
+    .saturated   (saturated)
+);
