@@ -25,7 +25,7 @@ lint:
 	  flag=$${d:+-D$$d}; \
 	  echo "lint: verilator $$flag"; \
 	  verilator --lint-only -Wall $$flag --top-module $(TOP) -f $(RTL_F) -f $(SVA_F) \
-	    rtl/verilator.vlt || exit 1; \
+	    rtl/lint_waivers.vlt || exit 1; \
 	  echo "lint: slang $$flag"; \
 	  slang -q $$flag --top $(TOP) -f $(RTL_F) -f $(SVA_F) || exit 1; \
 	done

@@ -26,16 +26,20 @@ module tdpd_cfr
   logic  [Phases-1:0] over_a;
   logic  [Phases-1:0] over_b;
   logic  [ Lanes-1:0] clipped;
+  logic               ready_q;
 
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
+  // Ready is gated by reset itself so that no beat is taken at an edge that
+  // resets the pipeline.
   always_ff @(posedge clk) begin
-    if (!rst_n) tx_ready <= 1'b0;
-    else tx_ready <= 1'b1;
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
   end
 
-  assign accept = in.valid && tx_ready;
+  assign tx_ready = ready_q && rst_n;
+  assign accept   = in.valid && tx_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

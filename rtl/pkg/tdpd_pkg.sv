@@ -246,8 +246,8 @@ package tdpd_pkg;
   } win_e;
 
   // each window is 64 KiB at base (index << 16); capture buffers take 16K words
-  function automatic win_e window_of(input logic [ApbAddrWidth-1:0] addr);
-    case (addr[19:16])
+  function automatic win_e window_of(input logic [ApbAddrWidth-1:WinAddrWidth] index);
+    case (index)
       4'h0:    return WIN_REGS;
       4'h1:    return WIN_ACT;
       4'h2:    return WIN_CFR;

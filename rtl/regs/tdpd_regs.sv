@@ -242,7 +242,7 @@ module tdpd_regs
   logic [            31:0] byte_mask;
 
   assign start         = up_q & psel & ~pready_q & ~wait_q;
-  assign window        = window_of(paddr);
+  assign window        = window_of(paddr[ApbAddrWidth-1:WinAddrWidth]);
   assign offset        = paddr[WinAddrWidth-1:0];
   assign unaligned     = (paddr[1:0] != 2'b00);
   assign global_access = start & ~unaligned & (window == WIN_REGS);
@@ -489,7 +489,7 @@ module tdpd_regs
   // Outputs
   // ---------------------------------------------------------------------------
   assign prdata             = prdata_q;
-  assign pready             = pready_q;
+  assign pready             = pready_q && rst_n;
   assign pslverr            = pslverr_q;
   assign irq                = irq_q;
 

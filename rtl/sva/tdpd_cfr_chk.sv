@@ -58,7 +58,7 @@ module tdpd_cfr_chk
 
   // transmit path
   a_ready_follows_reset :
-  assert property (tx_ready == $past(rst_n));
+  assert property (tx_ready == ($past(rst_n) && rst_n));
 
   a_valid_latency :
   assert property (settle == SettleWidth'(LatCfr) |-> out_valid == accept_history[LatCfr-1]);

@@ -45,9 +45,9 @@ module tdpd_top
   tdpd_stream_if   tx_out ();
   tdpd_stream_if   obs_in ();
 
-  tdpd_cfg_if      cfg ();
+  tdpd_cfg_if      cfg_link ();
   tdpd_ctl_if      ctl ();
-  tdpd_coef_if     coef ();
+  tdpd_coef_if     coef_link ();
   tdpd_bankctl_if  bankctl ();
   tdpd_bankwr_if   bankwr ();
   tdpd_gain_if     gain ();
@@ -58,7 +58,7 @@ module tdpd_top
   tdpd_engctl_if   pachar_ctl ();
   tdpd_engctl_if   learn_ctl ();
   tdpd_hmodel_if   hmodel ();
-  tdpd_trip_if     trip ();
+  tdpd_trip_if     trip_link ();
 
   tdpd_win_if      win_act ();
   tdpd_win_if      win_cfr ();
@@ -90,7 +90,7 @@ module tdpd_top
       .clk     (clk),
       .rst_n   (rst_n),
       .tx_ready(s_axis_tx_tready),
-      .cfg     (cfg.cfr),
+      .cfg     (cfg_link.cfr),
       .in      (tx_in.snk),
       .out     (act_in.src),
       .win     (win_cfr.dev)
@@ -99,10 +99,10 @@ module tdpd_top
   tdpd_act u_act (
       .clk  (clk),
       .rst_n(rst_n),
-      .cfg  (cfg.unit),
+      .cfg  (cfg_link.unit),
       .in   (act_in.snk),
       .out  (tx_out.src),
-      .coef (coef.act),
+      .coef (coef_link.act),
       .gain (gain.act),
       .win  (win_act.dev)
   );
@@ -110,9 +110,9 @@ module tdpd_top
   tdpd_coef u_coef (
       .clk    (clk),
       .rst_n  (rst_n),
-      .cfg    (cfg.unit),
+      .cfg    (cfg_link.unit),
       .ctl    (ctl.mon),
-      .coef   (coef.bank),
+      .coef   (coef_link.bank),
       .bankctl(bankctl.bank),
       .bankwr (bankwr.bank),
       .win    (win_coef.dev)
@@ -125,7 +125,7 @@ module tdpd_top
       .clk      (clk),
       .rst_n    (rst_n),
       .obs_ready(s_axis_obs_tready),
-      .cfg      (cfg.unit),
+      .cfg      (cfg_link.unit),
       .u_tap    (act_in.mon),
       .y_tap    (tx_out.mon),
       .obs      (obs_in.snk),
@@ -140,7 +140,7 @@ module tdpd_top
   tdpd_align u_align (
       .clk     (clk),
       .rst_n   (rst_n),
-      .cfg     (cfg.unit),
+      .cfg     (cfg_link.unit),
       .alignctl(alignctl.align),
       .caprd   (caprd.reader),
       .aligned (aligned.src),
@@ -150,7 +150,7 @@ module tdpd_top
   tdpd_pachar u_pachar (
       .clk    (clk),
       .rst_n  (rst_n),
-      .cfg    (cfg.unit),
+      .cfg    (cfg_link.unit),
       .ctl    (ctl.mon),
       .engctl (pachar_ctl.eng),
       .aligned(aligned.pachar),
@@ -161,12 +161,12 @@ module tdpd_top
   tdpd_learn u_learn (
       .clk    (clk),
       .rst_n  (rst_n),
-      .cfg    (cfg.unit),
+      .cfg    (cfg_link.unit),
       .ctl    (ctl.mon),
       .engctl (learn_ctl.eng),
       .aligned(aligned.learn),
       .hmodel (hmodel.learn),
-      .coef   (coef.learn),
+      .coef   (coef_link.learn),
       .bankwr (bankwr.learn),
       .win    (win_learn.dev)
   );
@@ -174,7 +174,7 @@ module tdpd_top
   tdpd_sup u_sup (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg       (cfg.unit),
+      .cfg       (cfg_link.unit),
       .ctl       (ctl.sup),
       .bankctl   (bankctl.sup),
       .gain      (gain.sup),
@@ -182,7 +182,7 @@ module tdpd_top
       .alignctl  (alignctl.sup),
       .pachar_ctl(pachar_ctl.sup),
       .learn_ctl (learn_ctl.sup),
-      .trip      (trip.sup),
+      .trip      (trip_link.sup),
       .win       (win_sup.dev)
   );
 
@@ -192,11 +192,11 @@ module tdpd_top
   tdpd_stat u_stat (
       .clk     (clk),
       .rst_n   (rst_n),
-      .cfg     (cfg.unit),
+      .cfg     (cfg_link.unit),
       .tx_tap  (tx_in.mon),
       .act_tap (act_in.mon),
       .out_tap (tx_out.mon),
-      .trip    (trip.stat),
+      .trip    (trip_link.stat),
       .win     (win_stat.dev)
   );
 
@@ -214,7 +214,7 @@ module tdpd_top
       .pready     (pready),
       .pslverr    (pslverr),
       .irq        (irq),
-      .cfg        (cfg.regs),
+      .cfg        (cfg_link.regs),
       .ctl        (ctl.regs),
       .win_act    (win_act.host),
       .win_cfr    (win_cfr.host),
