@@ -37,6 +37,16 @@ unit_halfband_TOP   := tdpd_cfr_halfband_tb
 unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1
 unit_halfband_ARGS  := +stim=$(TEST_DIR)/unit_halfband/case/hb_stim.txt +exp=$(TEST_DIR)/unit_halfband/case/hb_exp.txt
 
+PACHAR_CASES := sweep throughput stream stop saturate
+define pachar_case
+unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f
+unit_pachar_$(1)_TOP   := tdpd_pachar_tb
+unit_pachar_$(1)_PREP  := $(PYTHON) dv/unit/pachar/gen_pachar_case.py $(1) --out $(TEST_DIR)/unit_pachar_$(1)/case.txt
+unit_pachar_$(1)_ARGS  := +case=$(TEST_DIR)/unit_pachar_$(1)/case.txt
+endef
+$(foreach c,$(PACHAR_CASES),$(eval $(call pachar_case,$(c))))
+UNIT_TESTS += $(PACHAR_CASES:%=unit_pachar_%)
+
 # A unit test passes when the simulator exits with 0 and the testbench printed
 # its pass line.
 UNIT_PASS := PASS|passed, 0 failed
