@@ -266,18 +266,14 @@ old active value and the applied shadow value counts as a structure change.
 Supervisor window
 -----------------
 
-In this version the supervisor keeps adaptation stopped in frozen mode. It
-refuses the start and cold start commands and records the refusal in the
-supervisor status register below. The firmware
-swap command is passed to the coefficient banks. The stop and clear trip
-commands have no effect. Every other word of the supervisor window completes
+The supervisor window at 0x70000 holds the supervisor status, the engine
+pass bound, the adaptation counters and the last NMSE values, which the
+Supervisor section defines. The start and cold start commands are taken in
+the stopped state and refused while adaptation runs, and the swap command is
+taken only while adaptation is stopped. A refused command sets its sticky
+bit in ``SUP_STATUS`` and pulses event 0 of the window, which sets bit 24 of
+``IRQ_STATUS1``. The supervisor events 0 to 7 set bits 24 to 31 of
+``IRQ_STATUS1``. The stop command ends adaptation after an unverified set has
+been rolled back, and the clear trip command ends an output-power trip.
+Every word of the window that the Supervisor section does not list completes
 with ``pslverr`` high.
-
-=========  ==============  ======  =====  ================================================
-Offset     Name            Access  Reset  Function
-=========  ==============  ======  =====  ================================================
-0x70000    ``SUP_STATUS``  RO/W1C  0      Bit 0 ``START_REFUSED``, sticky, write one to clear
-=========  ==============  ======  =====  ================================================
-
-A refused start or cold start also pulses event 0 of the supervisor window,
-which sets bit 24 of ``IRQ_STATUS1``.

@@ -2,67 +2,379 @@ Supervisor
 ==========
 
 The supervisor runs capture cycles in the adaptation mode that firmware
-selects. This section states the rules that the supervisor follows. In this
-release only its stopped state is built (Section "Stopped state" below), and
-the start command is refused.
+selects, judges every new coefficient set by the NMSE that it measures, and
+keeps a verified set on air through every fault. It holds no storage beyond
+its state registers. It commands the capture, the alignment, both engines,
+the coefficient banks, the output gain and the trip flag through the
+interfaces of the Ports section.
+
+Modes
+-----
+
+``SUP_MODE`` is sampled when a capture cycle starts. The three modes are
+listed below.
+
+=====  ======================  ==========================================================
+Value  Mode                    Cycle
+=====  ======================  ==========================================================
+0      Frozen                  Arm, capture, align and evaluate. The NMSE is reported
+1      Characterize only       As frozen, followed by a PA characterization pass
+2      Learn                   Characterize-only cycles until the PA model is ready, then
+                               learn cycles
+=====  ======================  ==========================================================
+
+The PA model is ready when the last PA characterization pass ended without
+saturation and its PA NMSE was below ``SUP_PA_NMSE_LIMIT``. A cold start, a
+rollback after a divergence and every configuration apply make the model
+not ready, so the PA is characterized again before learning resumes.
 
 Capture cycle
 -------------
 
-One cycle is arm, capture, align, evaluate, engine pass and commit. The
-evaluate pass gives the system NMSE (the sum of |u - z|^2 over the sum of
-|u|^2 across the aligned block) and the observation power. NMSE is compared
-in a log domain against thresholds given in dB.
+A capture cycle starts from the idle state and takes the steps below in
+order. A step that waits on another unit has a bound, given in the Timeouts
+section.
 
-A capture is unusable when its observation overranges, when its observation
-power is below the floor, when its alignment fails or when it aborts. On an
-unusable capture while the active set is unverified, the supervisor first
-rolls back to the last good bank. Adaptation then freezes with a status
-reason and is retried at the programmed interval.
+1. The capture is armed as soon as the capture unit is not busy.
+2. When the capture ends, its result is checked. A reason other than
+   ``CAP_OK`` or an overrange count above zero makes the capture unusable.
+3. An evaluate pass is started with the capture length. A pass that ends
+   with ``fail`` makes the capture unusable.
+4. The system NMSE is formed from ``err_energy`` and ``ref_energy`` of the
+   evaluate pass, and the observation power is checked. The capture is
+   unusable when ``obs_energy`` is below ``SUP_OBS_POWER_FLOOR`` times the
+   block length B, that is when the mean observation power per sample is
+   below the floor.
+5. The usable capture is judged, as the Verification section describes.
+6. The engine pass of the mode follows, unless the set was rolled back, an
+   apply is pending or the mode is frozen.
 
-In learn mode after a cold start, characterize-only cycles run until the PA
-model NMSE is below its limit. Learn cycles then run both engines in lockstep
-and commit by a swap. The next usable capture verifies the new set.
+In a characterize-only cycle, and in a learn-mode cycle while the PA model is
+not ready, the engine pass is a ``PASS_CHAR`` stream to the PA
+characterization engine, which is started in the same cycle as the pass.
+The PA NMSE is formed from the engine's ``err_energy`` and ``ref_energy``
+when both have reported ``done``.
+
+A learn cycle first copies the active bank into the shadow, so that slots
+that the learning engine does not write hold the active set. It then starts
+a ``PASS_LEARN`` stream together with both engines, which run in lockstep on
+one aligned pass. When the stream and both engines have reported ``done``,
+the PA NMSE is formed, and the learned set is committed by a bank commit
+unless either engine reported ``saturated`` or an apply is pending. A
+saturation leaves the active bank and raises the saturation event. Its
+half-written shadow is overwritten by the copy of the next learn cycle.
+
+The mode, the stream passes and the bank operations of each step are given
+in the table below.
+
+==================  ================  ================  ==================  ==============
+Cycle               Stream pass       Engines started   Bank operations     Next
+==================  ================  ================  ==================  ==============
+Frozen              none              none              confirm, baseline   idle
+Characterize        ``PASS_CHAR``     PA                confirm, baseline   idle
+Learn               ``PASS_LEARN``    PA and learning   copy, commit        idle
+==================  ================  ================  ==================  ==============
 
 Verification and baseline
 -------------------------
 
-A new set is accepted when its NMSE is within the divergence margin of the
-best accepted NMSE since the last baseline. Comparing with the best accepted
+Every usable capture measures the active set. When the active set is not the
+last good bank (``verified`` low), the capture verifies it. The set is
+accepted when its NMSE is at most the best accepted NMSE since the last
+baseline plus ``SUP_DIVERGENCE_MARGIN``. An accepted set is confirmed with
+its NMSE, the best accepted NMSE becomes the lower of the two, and the count
+of consecutive rollbacks clears. A set that fails is rolled back, the PA
+model is made not ready, and the cycle ends. Comparing with the best accepted
 value, and not with the previous set, stops a slow divergence from being
-accepted one small step at a time. A set that fails the comparison is rolled
-back, the PA is characterized again, and learning resumes from the restored
-set.
+accepted one small step at a time. With a 1 dB margin, sets at -30.0,
+-29.2 and -28.4 dB accept the second and reject the third.
 
-The first usable capture after a cold start, a rollback or an apply is a
-baseline. It measures the active set and records its NMSE with no verdict.
-After a rollback the baseline raises the reference only when the restored
-set itself measures beyond the margin, which shows that the PA has changed. A
-programmable limit on consecutive rollbacks without an accepted set stops
-learning with a status reason and an interrupt.
+A usable capture of a verified set while a baseline is pending is a baseline
+capture. It issues a bank baseline with the measured NMSE and clears the
+pending baseline. A baseline becomes pending at a cold start, at every
+rollback, at every configuration apply, and at a start while no best
+accepted NMSE is held (after reset or a firmware swap). After a cold start,
+an apply or a start the measured NMSE becomes the best accepted NMSE. After
+a rollback the best accepted NMSE is raised to the measured value only when
+the measurement exceeds it by more than the margin, which shows that the PA
+has changed. Otherwise it is kept.
 
-Applies and stop
-----------------
+Every supervisor rollback adds one to the count of consecutive rollbacks.
+When a rollback decided by a verification or an unusable capture brings the
+count to ``SUP_ROLLBACK_LIMIT``, learning stops: the rollback is completed,
+the supervisor enters the stopped state with freeze reason
+``FREEZE_ROLLBACKS``, and the learning-stopped event is raised. A limit of
+zero disables the check.
 
-While an apply is pending, the supervisor completes the current cycle by
-verifying or rolling back the active set, skips the engine pass and the
-commit, and goes idle, so that an apply always reaches the safe point. The
-stop command resolves an unverified set by a rollback before adaptation
-stops.
+Unusable captures and freeze
+----------------------------
+
+An unusable capture freezes adaptation with the reason of the first failed
+check, in the order capture abort, overrange, alignment failure and low
+observation power. When the active set is unverified, the supervisor first
+rolls back to the last good bank and only then enters the frozen idle state.
+A stream pass that fails during an engine pass freezes with
+``FREEZE_ALIGN`` after the engines are stopped, as for a fault.
+
+While frozen, the supervisor waits ``SUP_RETRY_INTERVAL`` cycles in the idle
+state and then starts the next cycle. The first usable capture clears the
+freeze and its reason. The freeze reasons are listed below.
+
+=====  =====================  ===============================================
+Code   Reason                 Cause
+=====  =====================  ===============================================
+0      ``FREEZE_NONE``        Not frozen
+1      ``FREEZE_OVERRANGE``   Observation overrange count above zero
+2      ``FREEZE_LOW_POWER``   Observation power below the floor
+3      ``FREEZE_ALIGN``       Alignment failed
+4      ``FREEZE_ABORT``       Capture aborted, or a wait timed out
+5      ``FREEZE_TRIP``        Output-power trip
+6      ``FREEZE_ROLLBACKS``   Rollback limit reached, learning stopped
+=====  =====================  ===============================================
+
+Reason code 7 (``FREEZE_SATURATE``) is not used as a freeze reason, because a
+saturation only discards the pass.
+
+Idle state and safe point
+-------------------------
+
+Between cycles the supervisor waits in the idle state. It starts the next
+cycle when every condition below holds:
+
+* the retry interval has run out (it is zero when not frozen),
+* no apply is pending while the supervisor is at the safe point, and
+  ``cfg.apply`` is low,
+* no trip is active, and the output gain is at unity,
+* no bank operation is held and no firmware swap waits.
+
+The supervisor reports the safe point on ``ctl.safe`` while it is stopped or
+idle, the active bank is the last good bank, no bank operation is held and
+no firmware swap waits. While an apply is pending at the safe point the
+supervisor stays idle, so ``ctl.safe`` stays high until the apply has taken
+effect and the CFR has drained. A stop or trip that arrives in the idle state
+at the safe point is handled without leaving it.
+
+With an apply pending, the current cycle verifies or rolls back the active
+set, skips the engine pass and the commit, and returns to the idle state.
+An apply that becomes pending during an engine pass suppresses the commit of
+that pass. The apply therefore always reaches the safe point within one
+cycle.
+
+Commands
+--------
+
+The commands from the register file are one-cycle pulses and act as the
+table below gives.
+
+================  ==========================================================================
+Command           Effect
+================  ==========================================================================
+Start             From the stopped state, starts adaptation in the configured mode and
+                  clears the freeze. Refused while running
+Cold start        As start, and also pulses ``reset_model`` to both engines, makes the PA
+                  model not ready, clears the best accepted NMSE and the consecutive count,
+                  and makes the next usable capture a baseline
+Stop              Ends the running cycle. The units in use are stopped, an unverified set is
+                  rolled back, and the supervisor enters the stopped state
+Swap              Firmware swap, passed to the bank unit as soon as it is not busy. Taken
+                  only while stopped and refused while running
+Clear trip        Ends an active trip. Pulses ``trip.clear`` and ``gain.ramp_up``
+================  ==========================================================================
+
+A refused command sets its sticky bit in ``SUP_STATUS`` and raises the
+refused event, and has no other effect. ``ctl.running`` is high in every
+state except the stopped state.
 
 Output-power trip
 -----------------
 
-An output-power trip from the statistics unit ramps the output gain down to
-its floor, freezes adaptation and raises the interrupt. After firmware clears
-the trip, the gain ramps back to unity. Captures are taken only while the
-gain is unity.
+A rising edge of ``trip.trip`` while no trip is active starts a trip. The
+supervisor pulses ``gain.ramp_down``, raises the trip event and marks the
+trip active. While running, it then stops the units in use, rolls back an
+unverified set and enters the frozen idle state with ``FREEZE_TRIP``. No
+capture is armed while the trip is active or while the gain is not at unity.
+The clear trip command pulses ``trip.clear`` and ``gain.ramp_up``, and the
+next cycle starts once ``gain.at_unity`` is high. A trip while stopped only
+ramps the gain down and marks the trip.
 
-Stopped state
--------------
+Timeouts and the safe state
+---------------------------
 
-In this release the supervisor stays stopped. It reports the safe point at
-all times, so an apply waits only for the CFR generators to drain. The swap
-command makes the shadow bank active as a firmware swap. The start command
-sets the sticky "adaptation not available" status bit of the supervisor
-window and has no other effect.
+Every wait on another unit is bounded as the table below gives. T_cap is
+``CAP_TIMEOUT``. A wait counts from the cycle in which it begins, and the
+capture bound includes the wait for a busy capture unit before the arm.
+
+====================================  ==================================  ==============
+Wait                                  Bound in cycles                     Unit code
+====================================  ==================================  ==============
+Capture, arm to ``done``              T_cap + 32,768, or 2^24 + 32,768    1
+                                      when T_cap is 0
+Evaluate pass, start to ``done``      131,072                             2
+PA engine in a stream pass            ``SUP_PASS_TIMEOUT``                3
+Learning engine in a learn pass       ``SUP_PASS_TIMEOUT``                4
+Stream pass of an engine pass         ``SUP_PASS_TIMEOUT``                2
+Bank operation held (busy)            1,024                               5
+====================================  ==================================  ==============
+
+When a wait expires, the supervisor freezes with ``FREEZE_ABORT``, records
+the unit code in ``SUP_STATUS.TIMEOUT``, raises the timeout event and takes
+the recovery path below. A stop, a trip and a failed stream pass take the
+same path.
+
+1. Every unit that is busy receives a one-cycle stop pulse (``capctl.stop``,
+   ``alignctl.stop``, ``stop`` of either engine).
+2. The supervisor waits until none of them is busy, for at most 256 cycles.
+3. If the active set is unverified, it is rolled back. The supervisor waits
+   for ``busy`` of the bank unit to be low before it issues the rollback and
+   after it, for at most 1,024 cycles each.
+4. The supervisor enters the stopped state (stop, rollback limit) or the
+   frozen idle state.
+
+The safe state (verified set active, engines idle, no bank operation held)
+is reached within 2,314 cycles of the fault. A bank wait that expires is
+reported with unit code 5, and it is then the only case in which the
+supervisor can leave the path with an unverified set. The learning engine of
+this release never answers, so every learn pass at the top level ends by the
+``SUP_PASS_TIMEOUT`` bound.
+
+Reset
+-----
+
+Reset ends a cycle in progress without stop pulses and enters the stopped
+state. The PA model is not ready, no best accepted NMSE is held, a baseline
+is pending, every counter is zero, and every NMSE register reads 0x7FFF.
+
+NMSE arithmetic
+---------------
+
+NMSE values are in dB with 8 fraction bits as signed 16-bit integers, the
+format of ``SUP_PA_NMSE_LIMIT`` and ``SUP_DIVERGENCE_MARGIN``. An NMSE is
+formed from two unsigned 48-bit sums E_err and E_ref with no divider, by the
+steps below. All values are integers, and >> is a shift toward minus
+infinity.
+
+For a sum E > 0 let p be the index of its leading one (0 to 47) and
+m = E << (47 - p), truncated to 48 bits, so bit 47 of m is set. The table
+index is i = m[46:39] and the interpolation fraction is f = m[38:31]. The
+constant table holds, for i = 0 to 256,
+
+.. math::
+
+   T(i) = \lfloor 2^{16} \log_2(1 + i / 256) + 1/2 \rfloor
+
+so T(0) = 0 and T(256) = 65,536, and the log is
+
+.. math::
+
+   \Lambda(E) = 2^{16} p + T(i) + ((T(i + 1) - T(i))\, f) >> 8
+
+which is log2 E with 16 fraction bits (22 bits). With
+D = Lambda(E_err) - Lambda(E_ref) the NMSE is
+
+.. math::
+
+   N = (197283\, D + 2^{23}) >> 24
+
+saturated to -32,768 to 32,767. 197,283 is round(2^16 * 10 log10 2). When
+E_ref is 0 the NMSE is 32,767, and otherwise when E_err is 0 it is -32,768.
+The result is within 0.003 dB of 10 log10(E_err / E_ref) inside the
+saturation range. The unit is pipelined and gives its result eight cycles
+after its inputs.
+
+NMSE comparisons are signed. A set is accepted when
+N <= N_best + ``SUP_DIVERGENCE_MARGIN``, formed in 18 bits, and always when
+no best accepted NMSE is held. The PA model is ready when
+N_pa < ``SUP_PA_NMSE_LIMIT``. The observation power is low when
+``obs_energy`` < ``SUP_OBS_POWER_FLOOR`` times B, a 48-bit product.
+
+Registers
+---------
+
+The supervisor window is at APB base 0x70000. Its registers are listed in
+the table below. An access to an unlisted offset and a write to a read-only
+register complete with ``pslverr`` high. NMSE registers read sign-extended.
+
+======  =====================  ======  ============  ===============================================
+Offset  Name                   Access  Reset         Function
+======  =====================  ======  ============  ===============================================
+0x00    ``SUP_STATUS``         RO/W1C  0x00002200    State, reasons and sticky flags
+0x04    ``SUP_PASS_TIMEOUT``   RW      0x00100000    Bound of an engine pass in cycles
+0x08    ``SUP_CYCLES``         RO      0             Capture cycles started (arms)
+0x0C    ``SUP_ACCEPTED``       RO      0             Sets confirmed
+0x10    ``SUP_COMMITS``        RO      0             Learned sets committed
+0x14    ``SUP_ROLLBACKS``      RO      0             Rollbacks issued
+0x18    ``SUP_FREEZES``        RO      0             Freezes of every reason
+0x1C    ``SUP_TIMEOUTS``       RO      0             Expired waits
+0x20    ``SUP_SYSTEM_NMSE``    RO      0x00007FFF    NMSE of the last usable capture
+0x24    ``SUP_PA_NMSE``        RO      0x00007FFF    PA NMSE of the last engine pass
+0x28    ``SUP_BEST_NMSE``      RO      0x00007FFF    Best accepted NMSE since the last baseline
+0x2C    ``SUP_CONSECUTIVE``    RO      0             Consecutive rollbacks
+======  =====================  ======  ============  ===============================================
+
+Counters are 32 bits wide, wrap, and clear only at reset. ``SUP_PASS_TIMEOUT``
+honours ``pstrb``. A value of 0 expires every engine pass at once. The fields
+of ``SUP_STATUS`` are listed below. Writing one to a sticky bit, with
+``pstrb[0]`` set, clears it, and a flag set in the clearing cycle stays set.
+
+=======  =====================  ======================================================
+Bits     Name                   Function
+=======  =====================  ======================================================
+0        ``START_REFUSED``      Sticky. A start or cold start was refused
+1        ``SWAP_REFUSED``       Sticky. A swap command was refused
+2        ``SATURATED``          Sticky. An engine pass saturated and was discarded
+8        ``RUNNING``            Adaptation is running (``ctl.running``)
+9        ``SAFE``               At the safe point (``ctl.safe``)
+10       ``FROZEN``             Adaptation is frozen or stopped by the rollback limit
+11       ``TRIPPED``            An output-power trip is active
+12       ``PA_READY``           The PA model is ready for learning
+13       ``BASELINE``           The next usable capture is a baseline
+14       ``VERIFY_PENDING``     The active set awaits verification
+15       ``BEST_KNOWN``         ``SUP_BEST_NMSE`` holds a measurement
+20:16    ``STATE``              Sequencer state, see below
+26:24    ``FREEZE_REASON``      Freeze reason code
+30:28    ``TIMEOUT``            Unit code of the last expired wait, 0 when none
+=======  =====================  ======================================================
+
+``FREEZE_REASON`` and ``TIMEOUT`` clear at the next usable capture and at a
+start. The state codes are given below for diagnosis.
+
+=====  ================  =====  ================  =====  ================
+Code   State             Code   State             Code   State
+=====  ================  =====  ================  =====  ================
+0      Stopped           7      Verdict           14     PA evaluate
+1      Idle              8      Start char pass   15     Commit
+2      Arm               9      Char pass         16     Rollback
+3      Capture           10     Copy              17     Bank wait
+4      Start evaluate    11     Copy wait         18     Halt
+5      Evaluate pass     12     Start learn pass  19     Halt wait
+6      NMSE              13     Learn pass
+=====  ================  =====  ================  =====  ================
+
+Events
+------
+
+The window has the eight events below. Each sets its bit in byte 3 of
+``IRQ_STATUS1``.
+
+=====  ======================  ==============================================
+Event  Name                    Pulses when
+=====  ======================  ==============================================
+0      ``REFUSED``             A start, cold start or swap was refused
+1      ``FROZEN``              Adaptation froze
+2      ``ROLLED_BACK``         The supervisor issued a rollback
+3      ``ACCEPTED``            A set was confirmed
+4      ``LEARNING_STOPPED``    The rollback limit stopped learning
+5      ``TRIP``                An output-power trip started
+6      ``TIMEOUT``             A wait on another unit expired
+7      ``SATURATED``           An engine pass ended with saturation
+=====  ======================  ==============================================
+
+Interfaces to the engines
+-------------------------
+
+The supervisor relies on the engine control handshake below. ``start`` is
+sent only while ``busy`` is low. ``done`` is a one-cycle pulse at the end of
+every started pass, and ``saturated``, ``err_energy`` and ``ref_energy`` are
+valid with it. A ``stop`` is sent only while ``busy`` is high and is expected
+to end the pass, with ``busy`` low within 256 cycles. The learning engine is
+expected to have closed or aborted its write-back before its ``done``.

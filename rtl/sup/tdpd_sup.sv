@@ -20,170 +20,885 @@ module tdpd_sup
 );
 
   // ---------------------------------------------------------------------------
-  // Window map and events
+  // Wait bounds in cycles
   // ---------------------------------------------------------------------------
-  localparam logic [WinAddrWidth-1:0] AddrStatus = 16'h0000;
+  localparam int unsigned TimerWidth = 33;
+  localparam int unsigned CaptureTail = 32768;
+  localparam int unsigned CaptureOpen = 1 << 24;
+  localparam int unsigned AlignBound = 1 << 17;
+  localparam int unsigned BankBound = 1024;
+  localparam int unsigned HaltBound = 256;
 
-  localparam int unsigned EvStartRefused = 0;
-
-  typedef struct packed {
-    logic [30:0] reserved;
-    logic        start_refused;
-  } status_t;
+  typedef logic [TimerWidth-1:0] timer_t;
 
   // ---------------------------------------------------------------------------
-  // Adaptation state
+  // States and reasons
   // ---------------------------------------------------------------------------
-  // Adaptation stays stopped, so the safe point holds from the first cycle
-  // after reset.
-  logic safe_q;
-  logic running_q;
+  typedef enum logic [4:0] {
+    ST_STOPPED     = 5'd0,
+    ST_IDLE        = 5'd1,
+    ST_ARM         = 5'd2,
+    ST_CAPTURE     = 5'd3,
+    ST_ALIGN_START = 5'd4,
+    ST_ALIGN       = 5'd5,
+    ST_EVALUATE    = 5'd6,
+    ST_VERDICT     = 5'd7,
+    ST_CHAR_START  = 5'd8,
+    ST_CHAR        = 5'd9,
+    ST_COPY        = 5'd10,
+    ST_COPY_WAIT   = 5'd11,
+    ST_LEARN_START = 5'd12,
+    ST_LEARN       = 5'd13,
+    ST_PA_EVALUATE = 5'd14,
+    ST_COMMIT      = 5'd15,
+    ST_ROLLBACK    = 5'd16,
+    ST_BANK_WAIT   = 5'd17,
+    ST_HALT        = 5'd18,
+    ST_HALT_WAIT   = 5'd19
+  } state_e;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      safe_q    <= 1'b0;
-      running_q <= 1'b0;
-    end else begin
-      safe_q    <= 1'b1;
-      running_q <= 1'b0;
-    end
-  end
+  typedef enum logic [2:0] {
+    TIMEOUT_NONE    = 3'd0,
+    TIMEOUT_CAPTURE = 3'd1,
+    TIMEOUT_ALIGN   = 3'd2,
+    TIMEOUT_PACHAR  = 3'd3,
+    TIMEOUT_LEARN   = 3'd4,
+    TIMEOUT_BANK    = 3'd5
+  } timeout_e;
 
-  assign ctl.safe    = safe_q;
-  assign ctl.running = running_q;
+  // where a bank sequence or a halt ends
+  typedef enum logic {
+    FINISH_IDLE    = 1'b0,
+    FINISH_STOPPED = 1'b1
+  } finish_e;
+
+  state_e         state_q;
+  state_e         state_d;
+  logic    [31:0] pass_timeout;
+  finish_e        finish_q;
+  finish_e        finish_d;
+  timer_t         timer_q;
+  timer_t         timer_d;
+  logic           expired;
+
+  assign expired = (timer_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Adaptation state registers
+  // ---------------------------------------------------------------------------
+  logic                         frozen_q;
+  freeze_e                      reason_q;
+  timeout_e                     timeout_q;
+  logic                         tripped_q;
+  logic                         trip_seen_q;
+  logic                         trip_req_q;
+  logic                         stop_req_q;
+  logic                         pa_ready_q;
+  logic                         baseline_q;
+  logic                         baseline_kept_q;
+  logic                         best_known_q;
+  logic signed [          15:0] best_q;
+  logic signed [          15:0] system_nmse_q;
+  logic signed [          15:0] pa_nmse_q;
+  logic        [           7:0] consecutive_q;
+  logic                         swap_pending_q;
+  adapt_mode_e                  mode_q;
+
+  // pass results
+  logic                         cap_ok_q;
+  logic        [CapAddrWidth:0] cap_length_q;
+  logic        [          47:0] obs_energy_q;
+  logic        [CapAddrWidth:0] block_q;
+  logic        [          47:0] power_floor_q;
+  logic                         align_done_q;
+  logic                         align_fail_q;
+  logic                         pachar_done_q;
+  logic                         pachar_sat_q;
+  logic        [          47:0] pachar_err_q;
+  logic        [          47:0] pachar_ref_q;
+  logic                         learn_done_q;
+  logic                         learn_sat_q;
+  logic                         commit_next_q;
+  pass_e                        pass_q;
+
+  // ---------------------------------------------------------------------------
+  // NMSE unit
+  // ---------------------------------------------------------------------------
+  logic                         nmse_start;
+  logic                         nmse_from_pa;
+  logic        [          47:0] nmse_err;
+  logic        [          47:0] nmse_ref;
+  logic                         nmse_valid;
+  logic signed [          15:0] nmse;
+
+  assign nmse_from_pa = (state_q == ST_CHAR) || (state_q == ST_LEARN);
+  assign nmse_err     = nmse_from_pa ? pachar_err_q : alignctl.err_energy;
+  assign nmse_ref     = nmse_from_pa ? pachar_ref_q : alignctl.ref_energy;
+
+  tdpd_sup_nmse u_nmse (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (nmse_start),
+      .err_energy(nmse_err),
+      .ref_energy(nmse_ref),
+      .valid     (nmse_valid),
+      .nmse      (nmse)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Comparisons
+  // ---------------------------------------------------------------------------
+  logic signed [17:0] reference;
+  logic               within_margin;
+  logic               beyond_margin;
+  logic               pa_below_limit;
+  logic               power_low;
+
+  assign reference      = 18'(best_q) + $signed({2'b00, cfg.cfg.sup.divergence_margin});
+  assign within_margin  = !best_known_q || (18'(nmse) <= reference);
+  assign beyond_margin  = best_known_q && (18'(nmse) > reference);
+  assign pa_below_limit = (nmse < $signed(cfg.cfg.sup.pa_nmse_limit));
+  assign power_low      = (obs_energy_q < power_floor_q);
 
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
+  logic stopped;
+  logic running;
+  logic safe;
+  logic start_taken;
+  logic cold_taken;
   logic start_refused;
-
-  assign start_refused = ctl.cmd_start | ctl.cmd_cold_start;
-
-  // firmware swap, held until the bank unit is free
-  logic swap_pending_q;
+  logic swap_refused;
   logic swap_issue;
+  logic trip_new;
+  logic trip_clear;
 
-  assign swap_issue = swap_pending_q & ~bankctl.busy;
+  assign stopped = (state_q == ST_STOPPED);
+  assign running = !stopped;
+  assign start_taken = stopped && (ctl.cmd_start || ctl.cmd_cold_start);
+  assign cold_taken = stopped && ctl.cmd_cold_start;
+  assign start_refused = running && (ctl.cmd_start || ctl.cmd_cold_start);
+  assign swap_refused = running && ctl.cmd_swap;
+  assign swap_issue = swap_pending_q && !bankctl.busy;
+  assign trip_new = trip.trip && !trip_seen_q && !tripped_q;
+  assign trip_clear = ctl.cmd_clear_trip && tripped_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      swap_pending_q <= 1'b0;
-    end else if (ctl.cmd_swap) begin
-      swap_pending_q <= 1'b1;
-    end else if (swap_issue) begin
-      swap_pending_q <= 1'b0;
+  // the safe point: no cycle in progress and no set awaiting verification
+  assign safe = (stopped || (state_q == ST_IDLE)) && bankctl.verified && !bankctl.busy &&
+      !swap_pending_q;
+
+  assign ctl.safe = safe;
+  assign ctl.running = running;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  logic     abortable;
+  logic     halt_stop;
+  logic     halt_trip;
+  logic     unusable;
+  freeze_e  unusable_reason;
+  logic     timeout;
+  timeout_e timeout_unit;
+  logic     verdict_reject;
+  logic     verdict_accept;
+  logic     rollback_limit_hit;
+  logic     units_idle;
+  logic     idle_leave;
+  logic     finish;
+
+  // one-cycle outputs
+  logic     arm_d;
+  logic     align_start_d;
+  logic     pachar_start_d;
+  logic     learn_start_d;
+  logic     stop_units_d;
+  logic     copy_d;
+  logic     commit_d;
+  logic     rollback_d;
+  logic     confirm_d;
+  logic     baseline_d;
+
+  assign abortable = !(state_q inside {ST_STOPPED, ST_ROLLBACK, ST_BANK_WAIT, ST_HALT,
+      ST_HALT_WAIT});
+  assign halt_stop = abortable && stop_req_q;
+  assign halt_trip = abortable && !stop_req_q && trip_req_q;
+  assign units_idle = !capctl.busy && !alignctl.busy && !pachar_ctl.busy && !learn_ctl.busy;
+  assign idle_leave = expired && !(ctl.apply_pending && safe) && !cfg.apply && !tripped_q &&
+      gain.at_unity && !bankctl.busy && !swap_pending_q;
+  assign rollback_limit_hit = (cfg.cfg.sup.rollback_limit != '0) &&
+      ({1'b0, consecutive_q} + 9'd1 >= {1'b0, cfg.cfg.sup.rollback_limit});
+
+  // unusable captures, in order of the checks
+  always_comb begin
+    unusable        = 1'b0;
+    unusable_reason = FREEZE_NONE;
+    case (state_q)
+      ST_CAPTURE: begin
+        if (capctl.done && capctl.reason != CAP_OK) begin
+          unusable        = 1'b1;
+          unusable_reason = FREEZE_ABORT;
+        end else if (capctl.done && capctl.overrange_count != '0) begin
+          unusable        = 1'b1;
+          unusable_reason = FREEZE_OVERRANGE;
+        end
+      end
+      ST_ALIGN: begin
+        if (alignctl.done && alignctl.fail) begin
+          unusable        = 1'b1;
+          unusable_reason = FREEZE_ALIGN;
+        end
+      end
+      ST_EVALUATE: begin
+        if (nmse_valid && power_low) begin
+          unusable        = 1'b1;
+          unusable_reason = FREEZE_LOW_POWER;
+        end
+      end
+      ST_CHAR, ST_LEARN: begin
+        if (align_done_q && align_fail_q) begin
+          unusable        = 1'b1;
+          unusable_reason = FREEZE_ALIGN;
+        end
+      end
+      default: begin
+        unusable        = 1'b0;
+        unusable_reason = FREEZE_NONE;
+      end
+    endcase
+  end
+
+  // expired waits on other units
+  always_comb begin
+    timeout      = 1'b0;
+    timeout_unit = TIMEOUT_NONE;
+    case (state_q)
+      ST_ARM, ST_CAPTURE: begin
+        timeout      = expired && !capctl.done;
+        timeout_unit = TIMEOUT_CAPTURE;
+      end
+      ST_ALIGN_START, ST_ALIGN: begin
+        timeout      = expired && !alignctl.done;
+        timeout_unit = TIMEOUT_ALIGN;
+      end
+      ST_CHAR, ST_LEARN: begin
+        timeout = expired && !(align_done_q && (align_fail_q || (pachar_done_q &&
+            (learn_done_q || state_q == ST_CHAR))));
+        if (state_q == ST_LEARN && !learn_done_q) begin
+          timeout_unit = TIMEOUT_LEARN;
+        end else if (!pachar_done_q) begin
+          timeout_unit = TIMEOUT_PACHAR;
+        end else begin
+          timeout_unit = TIMEOUT_ALIGN;
+        end
+      end
+      ST_COPY, ST_COPY_WAIT, ST_COMMIT: begin
+        timeout      = expired && bankctl.busy;
+        timeout_unit = TIMEOUT_BANK;
+      end
+      default: begin
+        timeout      = 1'b0;
+        timeout_unit = TIMEOUT_NONE;
+      end
+    endcase
+  end
+
+  assign verdict_accept = (state_q == ST_VERDICT) && !bankctl.verified && within_margin;
+  assign verdict_reject = (state_q == ST_VERDICT) && !bankctl.verified && !within_margin;
+
+  // end of a bank sequence or a halt
+  assign finish = ((state_q == ST_BANK_WAIT) && (!bankctl.busy || expired)) ||
+      ((state_q == ST_ROLLBACK) && expired && bankctl.busy);
+
+  always_comb begin
+    state_d        = state_q;
+    finish_d       = finish_q;
+    timer_d        = expired ? timer_q : timer_q - 1'b1;
+    arm_d          = 1'b0;
+    align_start_d  = 1'b0;
+    pachar_start_d = 1'b0;
+    learn_start_d  = 1'b0;
+    stop_units_d   = 1'b0;
+    copy_d         = 1'b0;
+    commit_d       = 1'b0;
+    rollback_d     = 1'b0;
+    confirm_d      = 1'b0;
+    baseline_d     = 1'b0;
+    nmse_start     = 1'b0;
+
+    if ((halt_stop || halt_trip) && state_q == ST_IDLE && bankctl.verified) begin
+      // nothing runs between cycles, so the safe point is kept
+      state_d = halt_stop ? ST_STOPPED : ST_IDLE;
+      timer_d = timer_t'(cfg.cfg.sup.retry_interval);
+    end else if (halt_stop || halt_trip || timeout) begin
+      // fault or stop: stop every unit, then reach the safe state
+      state_d  = ST_HALT;
+      finish_d = halt_stop ? FINISH_STOPPED : FINISH_IDLE;
+    end else if (unusable) begin
+      if (state_q inside {ST_CHAR, ST_LEARN}) begin
+        // engines may still run on a failed stream
+        state_d  = ST_HALT;
+        finish_d = FINISH_IDLE;
+      end else if (!bankctl.verified) begin
+        state_d  = ST_ROLLBACK;
+        finish_d = rollback_limit_hit ? FINISH_STOPPED : FINISH_IDLE;
+        timer_d  = timer_t'(BankBound);
+      end else begin
+        state_d = ST_IDLE;
+        timer_d = timer_t'(cfg.cfg.sup.retry_interval);
+      end
+    end else begin
+      case (state_q)
+        ST_STOPPED: begin
+          if (start_taken) begin
+            state_d = ST_IDLE;
+            timer_d = '0;
+          end
+        end
+
+        ST_IDLE: begin
+          if (idle_leave) begin
+            state_d = ST_ARM;
+            timer_d = (cfg.cfg.cap.timeout == '0) ? timer_t'(CaptureOpen + CaptureTail) :
+                timer_t'(cfg.cfg.cap.timeout) + timer_t'(CaptureTail);
+          end
+        end
+
+        ST_ARM: begin
+          if (!capctl.busy) begin
+            arm_d   = 1'b1;
+            state_d = ST_CAPTURE;
+          end
+        end
+
+        ST_CAPTURE: begin
+          if (capctl.done) begin
+            state_d = ST_ALIGN_START;
+            timer_d = timer_t'(AlignBound);
+          end
+        end
+
+        ST_ALIGN_START: begin
+          if (!alignctl.busy) begin
+            align_start_d = 1'b1;
+            state_d       = ST_ALIGN;
+          end
+        end
+
+        ST_ALIGN: begin
+          if (alignctl.done) begin
+            nmse_start = 1'b1;
+            state_d    = ST_EVALUATE;
+          end
+        end
+
+        ST_EVALUATE: begin
+          if (nmse_valid) begin
+            state_d = ST_VERDICT;
+          end
+        end
+
+        ST_VERDICT: begin
+          if (verdict_reject) begin
+            state_d  = ST_ROLLBACK;
+            finish_d = rollback_limit_hit ? FINISH_STOPPED : FINISH_IDLE;
+            timer_d  = timer_t'(BankBound);
+          end else begin
+            confirm_d  = verdict_accept;
+            baseline_d = bankctl.verified && baseline_q;
+            if (ctl.apply_pending || mode_q == MODE_FROZEN) begin
+              state_d = ST_IDLE;
+              timer_d = '0;
+            end else if (mode_q == MODE_LEARN && pa_ready_q) begin
+              state_d = ST_COPY;
+              timer_d = timer_t'(BankBound);
+            end else begin
+              state_d = ST_CHAR_START;
+            end
+          end
+        end
+
+        ST_CHAR_START: begin
+          align_start_d  = 1'b1;
+          pachar_start_d = 1'b1;
+          state_d        = ST_CHAR;
+          timer_d        = timer_t'(pass_timeout);
+        end
+
+        ST_COPY: begin
+          if (!bankctl.busy) begin
+            copy_d  = 1'b1;
+            state_d = ST_COPY_WAIT;
+          end
+        end
+
+        ST_COPY_WAIT: begin
+          if (!bankctl.busy) begin
+            state_d = ST_LEARN_START;
+          end
+        end
+
+        ST_LEARN_START: begin
+          align_start_d  = 1'b1;
+          pachar_start_d = 1'b1;
+          learn_start_d  = 1'b1;
+          state_d        = ST_LEARN;
+          timer_d        = timer_t'(pass_timeout);
+        end
+
+        ST_CHAR, ST_LEARN: begin
+          if (align_done_q && pachar_done_q && (learn_done_q || state_q == ST_CHAR)) begin
+            nmse_start = 1'b1;
+            state_d    = ST_PA_EVALUATE;
+          end
+        end
+
+        ST_PA_EVALUATE: begin
+          if (nmse_valid) begin
+            if (commit_next_q && !ctl.apply_pending) begin
+              state_d = ST_COMMIT;
+              timer_d = timer_t'(BankBound);
+            end else begin
+              state_d = ST_IDLE;
+              timer_d = '0;
+            end
+          end
+        end
+
+        ST_COMMIT: begin
+          if (!bankctl.busy) begin
+            commit_d = 1'b1;
+            state_d  = ST_BANK_WAIT;
+            finish_d = FINISH_IDLE;
+            timer_d  = timer_t'(BankBound);
+          end
+        end
+
+        ST_ROLLBACK: begin
+          if (!bankctl.busy) begin
+            rollback_d = 1'b1;
+            state_d    = ST_BANK_WAIT;
+            timer_d    = timer_t'(BankBound);
+          end
+        end
+
+        ST_HALT: begin
+          stop_units_d = 1'b1;
+          state_d      = ST_HALT_WAIT;
+          timer_d      = timer_t'(HaltBound);
+        end
+
+        ST_HALT_WAIT: begin
+          if (units_idle || expired) begin
+            state_d = bankctl.verified ? ST_BANK_WAIT : ST_ROLLBACK;
+            timer_d = timer_t'(BankBound);
+          end
+        end
+
+        default: begin
+          state_d = state_q;
+        end
+      endcase
+
+      // bank sequence done: stop and trip requests first
+      if (finish) begin
+        if (stop_req_q || finish_q == FINISH_STOPPED) begin
+          finish_d = FINISH_STOPPED;
+          if (stop_req_q && !bankctl.verified && !bankctl.busy) begin
+            state_d = ST_ROLLBACK;
+            timer_d = timer_t'(BankBound);
+          end else begin
+            state_d = ST_STOPPED;
+          end
+        end else if (trip_req_q) begin
+          state_d = ST_HALT;
+        end else begin
+          state_d = ST_IDLE;
+          timer_d = frozen_q ? timer_t'(cfg.cfg.sup.retry_interval) : '0;
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Bank commands
+  // Sequencer registers
   // ---------------------------------------------------------------------------
-  assign bankctl.copy           = 1'b0;
-  assign bankctl.swap           = swap_issue;
-  assign bankctl.commit         = 1'b0;
-  assign bankctl.rollback       = 1'b0;
-  assign bankctl.confirm        = 1'b0;
-  assign bankctl.baseline       = 1'b0;
-  assign bankctl.nmse           = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q  <= ST_STOPPED;
+      finish_q <= FINISH_IDLE;
+      timer_q  <= '0;
+    end else begin
+      state_q  <= state_d;
+      finish_q <= finish_d;
+      timer_q  <= timer_d;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Engines, capture and gain at rest
+  // Adaptation state
   // ---------------------------------------------------------------------------
-  assign gain.ramp_down         = 1'b0;
-  assign gain.ramp_up           = 1'b0;
-  assign capctl.arm             = 1'b0;
-  assign capctl.stop            = 1'b0;
-  assign alignctl.start         = 1'b0;
-  assign alignctl.pass          = PASS_EVALUATE;
-  assign alignctl.cap_length    = '0;
-  assign alignctl.stop          = 1'b0;
-  assign pachar_ctl.start       = 1'b0;
-  assign pachar_ctl.stop        = 1'b0;
-  assign pachar_ctl.reset_model = 1'b0;
-  assign learn_ctl.start        = 1'b0;
-  assign learn_ctl.stop         = 1'b0;
-  assign learn_ctl.reset_model  = 1'b0;
-  assign trip.clear             = 1'b0;
+  logic rollback_issued;
+  logic divergence;
+  logic learning_stopped;
+  logic accepted;
+  logic freeze_set;
+  freeze_e freeze_reason;
+  logic usable;
+  logic saturation;
+  logic trip_halt;
+
+  assign rollback_issued = rollback_d;
+  assign divergence = verdict_reject;
+  assign accepted = verdict_accept;
+  assign usable = (state_q == ST_VERDICT);
+  assign trip_halt = trip_req_q && !stop_req_q && ((state_d == ST_HALT) || halt_trip);
+  assign learning_stopped = (unusable && !bankctl.verified && rollback_limit_hit) ||
+      (verdict_reject && rollback_limit_hit);
+  assign saturation       = (state_q inside {ST_CHAR, ST_LEARN}) && (state_d == ST_PA_EVALUATE) &&
+      (pachar_sat_q || learn_sat_q);
+
+  logic bank_timeout;
+
+  assign bank_timeout = finish && expired && bankctl.busy;
+
+  always_comb begin
+    freeze_set    = 1'b1;
+    freeze_reason = FREEZE_NONE;
+    if (learning_stopped) begin
+      freeze_reason = FREEZE_ROLLBACKS;
+    end else if (timeout && !halt_stop) begin
+      freeze_reason = FREEZE_ABORT;
+    end else if (unusable && !halt_stop && !halt_trip) begin
+      freeze_reason = unusable_reason;
+    end else if (trip_halt) begin
+      freeze_reason = FREEZE_TRIP;
+    end else begin
+      freeze_set = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_q        <= 1'b0;
+      reason_q        <= FREEZE_NONE;
+      timeout_q       <= TIMEOUT_NONE;
+      tripped_q       <= 1'b0;
+      trip_seen_q     <= 1'b0;
+      trip_req_q      <= 1'b0;
+      stop_req_q      <= 1'b0;
+      pa_ready_q      <= 1'b0;
+      baseline_q      <= 1'b1;
+      baseline_kept_q <= 1'b0;
+      best_known_q    <= 1'b0;
+      best_q          <= 16'sh7FFF;
+      system_nmse_q   <= 16'sh7FFF;
+      pa_nmse_q       <= 16'sh7FFF;
+      consecutive_q   <= '0;
+      swap_pending_q  <= 1'b0;
+      mode_q          <= MODE_FROZEN;
+    end else begin
+      trip_seen_q <= trip.trip;
+
+      // output-power trip
+      if (trip_new) begin
+        tripped_q <= 1'b1;
+      end else if (trip_clear) begin
+        tripped_q <= 1'b0;
+      end
+
+      if (trip_new && running) begin
+        trip_req_q <= 1'b1;
+      end else if (halt_trip || state_d == ST_HALT || state_d == ST_STOPPED) begin
+        trip_req_q <= 1'b0;
+      end
+
+      // stop
+      if (ctl.cmd_stop && running) begin
+        stop_req_q <= 1'b1;
+      end else if (state_d == ST_STOPPED) begin
+        stop_req_q <= 1'b0;
+      end
+
+      // firmware swap
+      if (ctl.cmd_swap && stopped) begin
+        swap_pending_q <= 1'b1;
+      end else if (swap_issue) begin
+        swap_pending_q <= 1'b0;
+      end
+
+      // mode is sampled when a cycle starts
+      if (state_q == ST_IDLE && state_d == ST_ARM) begin
+        mode_q <= cfg.cfg.sup.mode;
+      end
+
+      // freeze and resume
+      if (start_taken) begin
+        frozen_q  <= 1'b0;
+        reason_q  <= FREEZE_NONE;
+        timeout_q <= TIMEOUT_NONE;
+      end else if (freeze_set) begin
+        frozen_q <= 1'b1;
+        reason_q <= freeze_reason;
+        if (timeout) begin
+          timeout_q <= timeout_unit;
+        end
+      end else if (bank_timeout) begin
+        timeout_q <= TIMEOUT_BANK;
+      end else if (usable) begin
+        frozen_q  <= 1'b0;
+        reason_q  <= FREEZE_NONE;
+        timeout_q <= TIMEOUT_NONE;
+      end
+
+      // baseline and reference
+      if (cold_taken) begin
+        baseline_q      <= 1'b1;
+        baseline_kept_q <= 1'b0;
+        best_known_q    <= 1'b0;
+        best_q          <= 16'sh7FFF;
+      end else if (start_taken && !best_known_q) begin
+        baseline_q      <= 1'b1;
+        baseline_kept_q <= 1'b0;
+      end else if (cfg.apply) begin
+        baseline_q      <= 1'b1;
+        baseline_kept_q <= 1'b0;
+      end else if (rollback_issued) begin
+        baseline_q      <= 1'b1;
+        baseline_kept_q <= best_known_q;
+      end else if (accepted) begin
+        best_q <= (nmse < best_q) ? nmse : best_q;
+      end else if (baseline_d) begin
+        baseline_q   <= 1'b0;
+        best_known_q <= 1'b1;
+        if (!baseline_kept_q || beyond_margin) begin
+          best_q <= nmse;
+        end
+      end else if (swap_issue) begin
+        best_known_q <= 1'b0;
+        best_q       <= 16'sh7FFF;
+      end
+
+      // consecutive rollbacks
+      if (cold_taken || accepted) begin
+        consecutive_q <= '0;
+      end else if (rollback_issued && consecutive_q != 8'hFF) begin
+        consecutive_q <= consecutive_q + 8'd1;
+      end
+
+      // PA model readiness
+      if (cold_taken || divergence || cfg.apply) begin
+        pa_ready_q <= 1'b0;
+      end else if (state_q == ST_PA_EVALUATE && nmse_valid) begin
+        pa_ready_q <= !pachar_sat_q && pa_below_limit;
+      end
+
+      // measurements
+      if (usable) begin
+        system_nmse_q <= nmse;
+      end
+      if (state_q == ST_PA_EVALUATE && nmse_valid) begin
+        pa_nmse_q <= nmse;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass results
+  // ---------------------------------------------------------------------------
+  logic pass_start;
+
+  assign pass_start = align_start_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_ok_q      <= 1'b0;
+      cap_length_q  <= '0;
+      obs_energy_q  <= '0;
+      block_q       <= '0;
+      power_floor_q <= '0;
+      align_done_q  <= 1'b0;
+      align_fail_q  <= 1'b0;
+      pachar_done_q <= 1'b0;
+      pachar_sat_q  <= 1'b0;
+      pachar_err_q  <= '0;
+      pachar_ref_q  <= '0;
+      learn_done_q  <= 1'b0;
+      learn_sat_q   <= 1'b0;
+      commit_next_q <= 1'b0;
+      pass_q        <= PASS_EVALUATE;
+    end else begin
+      if (state_q == ST_CAPTURE && capctl.done) begin
+        cap_ok_q     <= 1'b1;
+        cap_length_q <= capctl.length;
+      end else if (arm_d) begin
+        cap_ok_q <= 1'b0;
+      end
+
+      if (state_q == ST_ALIGN && alignctl.done) begin
+        obs_energy_q <= alignctl.obs_energy;
+        block_q      <= alignctl.block_length;
+      end
+      power_floor_q <= 48'(cfg.cfg.sup.obs_power_floor) * 48'(block_q);
+
+      if (pass_start) begin
+        pass_q <= (state_q == ST_ALIGN_START) ? PASS_EVALUATE :
+            (state_q == ST_CHAR_START) ? PASS_CHAR : PASS_LEARN;
+      end
+
+      if (pass_start) begin
+        align_done_q  <= 1'b0;
+        align_fail_q  <= 1'b0;
+        pachar_done_q <= 1'b0;
+        pachar_sat_q  <= 1'b0;
+        learn_done_q  <= 1'b0;
+        learn_sat_q   <= 1'b0;
+        commit_next_q <= 1'b0;
+      end else begin
+        if (alignctl.done && (state_q inside {ST_CHAR, ST_LEARN})) begin
+          align_done_q <= 1'b1;
+          align_fail_q <= alignctl.fail;
+        end
+        if (pachar_ctl.done && (state_q inside {ST_CHAR, ST_LEARN})) begin
+          pachar_done_q <= 1'b1;
+          pachar_sat_q  <= pachar_ctl.saturated;
+          pachar_err_q  <= pachar_ctl.err_energy;
+          pachar_ref_q  <= pachar_ctl.ref_energy;
+        end
+        if (learn_ctl.done && state_q == ST_LEARN) begin
+          learn_done_q <= 1'b1;
+          learn_sat_q  <= learn_ctl.saturated;
+        end
+        if (state_q == ST_LEARN && state_d == ST_PA_EVALUATE) begin
+          commit_next_q <= !pachar_sat_q && !learn_sat_q;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit commands
+  // ---------------------------------------------------------------------------
+  logic arm_q;
+  logic align_start_q;
+  logic pachar_start_q;
+  logic learn_start_q;
+  logic cap_stop_q;
+  logic align_stop_q;
+  logic pachar_stop_q;
+  logic learn_stop_q;
+  logic reset_model_q;
+  logic ramp_down_q;
+  logic ramp_up_q;
+  logic trip_clear_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_q          <= 1'b0;
+      align_start_q  <= 1'b0;
+      pachar_start_q <= 1'b0;
+      learn_start_q  <= 1'b0;
+      cap_stop_q     <= 1'b0;
+      align_stop_q   <= 1'b0;
+      pachar_stop_q  <= 1'b0;
+      learn_stop_q   <= 1'b0;
+      reset_model_q  <= 1'b0;
+      ramp_down_q    <= 1'b0;
+      ramp_up_q      <= 1'b0;
+      trip_clear_q   <= 1'b0;
+    end else begin
+      arm_q          <= arm_d;
+      align_start_q  <= align_start_d;
+      pachar_start_q <= pachar_start_d;
+      learn_start_q  <= learn_start_d;
+      cap_stop_q     <= stop_units_d && capctl.busy;
+      align_stop_q   <= stop_units_d && alignctl.busy;
+      pachar_stop_q  <= stop_units_d && pachar_ctl.busy;
+      learn_stop_q   <= stop_units_d && learn_ctl.busy;
+      reset_model_q  <= cold_taken;
+      ramp_down_q    <= trip_new;
+      ramp_up_q      <= trip_clear;
+      trip_clear_q   <= trip_clear;
+    end
+  end
+
+  // bank commands leave without a register so that busy is seen a cycle later
+  assign bankctl.copy           = copy_d;
+  assign bankctl.swap           = swap_issue;
+  assign bankctl.commit         = commit_d;
+  assign bankctl.rollback       = rollback_d;
+  assign bankctl.confirm        = confirm_d;
+  assign bankctl.baseline       = baseline_d;
+  assign bankctl.nmse           = nmse;
+
+  assign capctl.arm             = arm_q;
+  assign capctl.stop            = cap_stop_q;
+  assign alignctl.start         = align_start_q;
+  assign alignctl.pass          = pass_q;
+  assign alignctl.cap_length    = cap_length_q;
+  assign alignctl.stop          = align_stop_q;
+  assign pachar_ctl.start       = pachar_start_q;
+  assign pachar_ctl.stop        = pachar_stop_q;
+  assign pachar_ctl.reset_model = reset_model_q;
+  assign learn_ctl.start        = learn_start_q;
+  assign learn_ctl.stop         = learn_stop_q;
+  assign learn_ctl.reset_model  = reset_model_q;
+  assign gain.ramp_down         = ramp_down_q;
+  assign gain.ramp_up           = ramp_up_q;
+  assign trip.clear             = trip_clear_q;
 
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
-  status_t                 status_q;
-  logic                    status_hit;
-  logic                    status_clear;
-  logic    [WinEvents-1:0] events_d;
+  tdpd_sup_win u_win (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .win             (win),
+      .state           (state_q),
+      .running         (running),
+      .safe            (safe),
+      .frozen          (frozen_q),
+      .tripped         (tripped_q),
+      .pa_ready        (pa_ready_q),
+      .baseline        (baseline_q),
+      .verify_pending  (!bankctl.verified),
+      .best_known      (best_known_q),
+      .reason          (reason_q),
+      .timeout_unit    (timeout_q),
+      .system_nmse     (system_nmse_q),
+      .pa_nmse         (pa_nmse_q),
+      .best_nmse       (best_q),
+      .consecutive     (consecutive_q),
+      .start_refused   (start_refused),
+      .swap_refused    (swap_refused),
+      .cycle_started   (arm_d),
+      .committed       (commit_d),
+      .rolled_back     (rollback_issued),
+      .froze           (freeze_set),
+      .accepted        (accepted),
+      .learning_stopped(learning_stopped),
+      .trip_event      (trip_new),
+      .timed_out       (timeout),
+      .saturated       (saturation),
+      .pass_timeout    (pass_timeout)
+  );
 
-  assign status_hit   = (win.addr == AddrStatus);
-  assign status_clear = win.req & win.write & status_hit & win.wdata[0];
-
-  always_comb begin
-    events_d                 = '0;
-    events_d[EvStartRefused] = start_refused;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_q   <= '0;
-      win.ack    <= 1'b0;
-      win.rdata  <= '0;
-      win.err    <= 1'b0;
-      win.events <= '0;
-    end else begin
-      // a refusal in the clearing cycle keeps the bit
-      if (start_refused) begin
-        status_q.start_refused <= 1'b1;
-      end else if (status_clear) begin
-        status_q.start_refused <= 1'b0;
-      end
-      win.ack    <= win.req;
-      win.rdata  <= (win.req && !win.write && status_hit) ? 32'(status_q) : '0;
-      win.err    <= win.req & ~status_hit;
-      win.events <= events_d;
-    end
-  end
-
-  // inputs that the adaptation sequence will read
+  // inputs that only the checks or the status read
   logic unused;
   assign unused = ^{
-    cfg.cfg,
-    cfg.apply,
     cfg.structure_change,
-    ctl.cmd_stop,
-    ctl.cmd_clear_trip,
-    ctl.apply_pending,
     bankctl.active,
     bankctl.last_good,
     bankctl.last_good_nmse,
-    bankctl.verified,
     bankctl.learned_active,
-    gain.at_unity,
     gain.at_floor,
-    capctl.busy,
-    capctl.done,
     capctl.reason,
-    capctl.length,
-    capctl.overrange_count,
-    alignctl.busy,
-    alignctl.done,
-    alignctl.fail,
     alignctl.reason,
-    alignctl.err_energy,
-    alignctl.ref_energy,
-    alignctl.obs_energy,
-    alignctl.block_length,
-    pachar_ctl.busy,
-    pachar_ctl.done,
-    pachar_ctl.saturated,
-    pachar_ctl.err_energy,
-    pachar_ctl.ref_energy,
-    learn_ctl.busy,
-    learn_ctl.done,
-    learn_ctl.saturated,
     learn_ctl.err_energy,
     learn_ctl.ref_energy,
-    trip.trip,
-    win.wstrb,
-    win.wdata[31:1]
+    cap_ok_q,
+    mode_q
   };
 
 endmodule

@@ -1,0 +1,125 @@
+// =============================================================================
+// tdpd_sup_chk.sv : supervisor bank, safe point and recovery checks
+// =============================================================================
+
+module tdpd_sup_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] state,
+    input logic       copy,
+    input logic       swap,
+    input logic       commit,
+    input logic       rollback,
+    input logic       confirm,
+    input logic       baseline,
+    input logic       busy,
+    input logic       verified,
+    input logic       safe,
+    input logic       apply_pending,
+    input logic       arm,
+    input logic       align_start,
+    input logic       pachar_start,
+    input logic       learn_start,
+    input logic       timeout_bank
+);
+
+  // state codes of tdpd_sup
+  localparam logic [4:0] StStopped = 5'd0;
+  localparam logic [4:0] StIdle = 5'd1;
+  localparam logic [4:0] StRollback = 5'd16;
+  localparam logic [4:0] StBankWait = 5'd17;
+  localparam logic [4:0] StHalt = 5'd18;
+  localparam logic [4:0] StHaltWait = 5'd19;
+
+  // halt, its wait, a rollback and a bank wait, plus the entry cycles
+  localparam int unsigned HaltBound = 256;
+  localparam int unsigned BankBound = 1024;
+  localparam int unsigned FaultBound = HaltBound + 2 * (BankBound + 1) + 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic any_bank;
+
+  assign any_bank = copy | swap | commit | rollback | confirm | baseline;
+
+  // bank commands
+  a_one_bank_command :
+  assert property ($onehot0({copy, swap, commit, rollback, confirm, baseline}));
+
+  a_bank_command_not_busy :
+  assert property (any_bank |-> !busy);
+
+  a_no_commit_unverified :
+  assert property (commit |-> verified);
+
+  a_no_copy_unverified :
+  assert property (copy |-> verified);
+
+  // safe point
+  a_safe_is_idle :
+  assert property (safe |-> (state == StStopped) || (state == StIdle));
+
+  a_safe_is_verified :
+  assert property (safe |-> verified && !busy);
+
+  a_safe_held_for_apply :
+  assert property (safe && apply_pending |=> safe || !apply_pending);
+
+  a_no_start_at_safe_point :
+  assert property (safe |-> !(arm || align_start || pachar_start || learn_start));
+
+  // recovery reaches the safe state in bounded time
+  logic        in_fault_q;
+  logic [15:0] fault_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_fault_q     <= 1'b0;
+      fault_cycles_q <= '0;
+    end else if (state == StHalt) begin
+      in_fault_q     <= 1'b1;
+      fault_cycles_q <= 16'd1;
+    end else if (state == StIdle || state == StStopped) begin
+      in_fault_q     <= 1'b0;
+      fault_cycles_q <= '0;
+    end else if (in_fault_q) begin
+      fault_cycles_q <= fault_cycles_q + 16'd1;
+    end
+  end
+
+  a_fault_bounded :
+  assert property (fault_cycles_q <= 16'(FaultBound));
+
+  a_fault_path_states :
+  assert property (in_fault_q |-> state inside {StHalt, StHaltWait, StRollback, StBankWait,
+      StIdle, StStopped});
+
+  a_fault_ends_safe :
+  assert property (in_fault_q && (state == StIdle || state == StStopped) && !timeout_bank |->
+      verified);
+
+endmodule
+
+bind tdpd_sup tdpd_sup_chk u_sup_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .state        (state_q),
+    .copy         (bankctl.copy),
+    .swap         (bankctl.swap),
+    .commit       (bankctl.commit),
+    .rollback     (bankctl.rollback),
+    .confirm      (bankctl.confirm),
+    .baseline     (bankctl.baseline),
+    .busy         (bankctl.busy),
+    .verified     (bankctl.verified),
+    .safe         (ctl.safe),
+    .apply_pending(ctl.apply_pending),
+    .arm          (capctl.arm),
+    .align_start  (alignctl.start),
+    .pachar_start (pachar_ctl.start),
+    .learn_start  (learn_ctl.start),
+    .timeout_bank (timeout_q == TIMEOUT_BANK)
+);
