@@ -1,0 +1,324 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_act_case.py : actuator unit test stimulus and expected output
+# =============================================================================
+"""Write one actuator unit test case as $readmemh files.
+
+Stimulus word per cycle, from the top bit: rst_n, valid, ramp_down, ramp_up,
+set index (4), tag, order (4), memory (3), lag (3), lead (3), cross order (3),
+gain floor (17), gain step (16), window request, write, address (16), write
+data bit 0, strobe bit 0, then the four samples (128). Expected word per
+cycle: check, valid, at_unity, at_floor, ack, err, read data (32), window
+events (8), then the four output samples. Every value is the one present at that rising edge.
+"""
+
+import argparse
+import pathlib
+
+import numpy as np
+
+import act_model as model
+
+CASES = ("identity", "random", "realistic", "reset", "fullscale")
+
+
+def random_set(rng, magnitude_bits):
+    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    for slot in range(model.SLOTS):
+        bits = rng.integers(1, magnitude_bits + 1)
+        coef[slot] = rng.integers(-(1 << (bits - 1)), 1 << (bits - 1), 2)
+    coef[model.main_slot(0, 0)] = (rng.integers(16384, 40000), rng.integers(-4000, 4000))
+    return np.clip(coef, -(1 << 17), (1 << 17) - 1)
+
+
+def identity_set():
+    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    coef[model.main_slot(0, 0)] = (32768, 0)
+    return coef
+
+
+def realistic_set(rng):
+    """A smooth compressive inverse: gains that rise with |x| and rotate."""
+    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    base = [(29000, 0), (3000, 1200), (4200, -900), (-1500, 700), (2600, 300)]
+    for k, (re, im) in enumerate(base):
+        coef[model.main_slot(k, 0)] = (re >> model.order_shift(k), im >> model.order_shift(k))
+    for q in range(1, 4):
+        for k in range(3):
+            coef[model.main_slot(k, q)] = rng.integers(-900, 900, 2) >> q
+    for m in range(1, 3):
+        for k in range(1, 3):
+            coef[model.lag_slot(k, m)] = rng.integers(-400, 400, 2)
+            coef[model.lead_slot(k, m)] = rng.integers(-400, 400, 2)
+    return coef
+
+
+def random_cfg(rng, floor, step):
+    order = int(rng.integers(0, 16)) if rng.random() < 0.1 else int(rng.integers(1, 14))
+    return {
+        "order": order,
+        "memory": int(rng.integers(0, 8)),
+        "lag": int(rng.integers(0, 8)),
+        "lead": int(rng.integers(0, 8)),
+        "cross_order": int(rng.integers(0, 8)),
+        "gain_floor": floor,
+        "gain_step": step,
+    }
+
+
+def samples(rng, count, kind):
+    if kind == "full":
+        data = rng.integers(-32768, 32768, (count, 2))
+    elif kind == "edge":
+        data = rng.choice([-32768, -32767, -1, 0, 1, 32767, 23170, -23170], (count, 2))
+    elif kind == "small":
+        data = rng.integers(-64, 64, (count, 2))
+    else:
+        scale = 10 ** (rng.uniform(-40, -6) / 20) * 32768
+        data = np.round(rng.normal(0, scale / np.sqrt(2), (count, 2)))
+        data = np.clip(data, -32768, 32767)
+    return data.astype(np.int64)
+
+
+def build(case, seed, cycles):
+    rng = np.random.default_rng(seed)
+    stim = model.Stimulus(cycles)
+    rst_n = np.ones(cycles, dtype=bool)
+    sets = [identity_set()]
+    unity_cfg = {"order": 1, "memory": 0, "lag": 0, "lead": 0, "cross_order": 0,
+                 "gain_floor": 16384, "gain_step": 256}
+
+    if case == "identity":
+        cfg = dict(unity_cfg)
+        for c in range(cycles):
+            stim.cfg[c] = cfg
+        stim.valid[:] = rng.random(cycles) < 0.8
+        stim.data[:] = samples(rng, cycles * 4, "full").reshape(cycles, 4, 2)
+        stim.valid[-40:] = False
+    else:
+        current_set = 0
+        tag = 0
+        cfg = dict(unity_cfg)
+        if case == "realistic":
+            sets.append(realistic_set(rng))
+            current_set = 1
+            tag = 1
+            cfg = {"order": 5, "memory": 3, "lag": 2, "lead": 2, "cross_order": 2,
+                   "gain_floor": 20000, "gain_step": 700}
+        kind = "normal"
+        c = 0
+        while c < cycles:
+            burst = int(rng.integers(8, 120))
+            if case != "realistic" and rng.random() < 0.35:
+                # a swap always brings another set and toggles the tag
+                tag ^= 1
+                if len(sets) < 16:
+                    bits = 18 if case == "fullscale" else int(rng.integers(6, 19))
+                    sets.append(random_set(rng, bits))
+                    current_set = len(sets) - 1
+                else:
+                    current_set = int(rng.choice([s for s in range(16) if s != current_set]))
+                cfg = random_cfg(rng, cfg["gain_floor"], cfg["gain_step"])
+            if rng.random() < 0.3:
+                cfg = dict(cfg)
+                cfg["gain_floor"] = int(rng.integers(0, 1 << 17))
+                cfg["gain_step"] = int(rng.integers(0, 1 << 16)) if rng.random() < 0.2 \
+                    else int(rng.integers(1, 3000))
+            if rng.random() < 0.3:
+                kind = str(rng.choice(["full", "edge", "small", "normal"]))
+            if case == "fullscale":
+                kind = str(rng.choice(["full", "edge"]))
+            end = min(cycles, c + burst)
+            stim.bank[c:end] = current_set
+            stim.tag[c:end] = tag
+            for i in range(c, end):
+                stim.cfg[i] = cfg
+            stim.data[c:end] = samples(rng, (end - c) * 4, kind).reshape(end - c, 4, 2)
+            gap = rng.random() < 0.25
+            stim.valid[c:end] = ~gap if case != "realistic" else True
+            if rng.random() < 0.5:
+                stim.valid[c:end] &= rng.random(end - c) < 0.9
+            c = end
+        stim.ramp_down[:] = rng.random(cycles) < 0.004
+        stim.ramp_up[:] = rng.random(cycles) < 0.004
+        stim.valid[-40:] = False
+        if case == "reset":
+            for start in (int(cycles * 0.4), int(cycles * 0.7)):
+                rst_n[start:start + int(rng.integers(1, 4))] = False
+
+    return stim, rst_n, sets
+
+
+WORDS = {0x0: "status", 0x4: "gain", 0x8: "sat_count", 0xC: "control"}
+
+
+def window_ops(rng, cycles, rst_n):
+    """One request at a time, with a gap of at least one cycle after each."""
+    ops = {}
+    c = 5
+    while c < cycles - 2:
+        if rst_n[c] and rst_n[c + 1]:
+            write = rng.random() < 0.3
+            addr = int(rng.choice([0x0, 0x4, 0x8, 0xC, 0x10, 0x100, 0xFFFC, 0x5, 0xA]))
+            if write and rng.random() < 0.6:
+                addr = 0xC
+            ops[c] = {"write": write, "addr": addr, "wdata": int(rng.integers(0, 2)),
+                      "wstrb": int(rng.random() < 0.85)}
+        c += int(rng.integers(2, 30))
+    return ops
+
+
+def segment(stim, lo, hi):
+    part = model.Stimulus(hi - lo)
+    part.valid[:] = stim.valid[lo:hi]
+    part.data[:] = stim.data[lo:hi]
+    part.bank[:] = stim.bank[lo:hi]
+    part.tag[:] = stim.tag[lo:hi]
+    part.cfg = stim.cfg[lo:hi]
+    part.ramp_down[:] = stim.ramp_down[lo:hi]
+    part.ramp_up[:] = stim.ramp_up[lo:hi]
+    return part
+
+
+def expect(stim, rst_n, sets, ops):
+    cycles = stim.valid.size
+    exp = {
+        "check": np.zeros(cycles, dtype=bool),
+        "valid": np.zeros(cycles, dtype=bool),
+        "data": np.zeros((cycles, 4, 2), dtype=np.int64),
+        "at_unity": np.zeros(cycles, dtype=bool),
+        "at_floor": np.zeros(cycles, dtype=bool),
+        "ack": np.zeros(cycles, dtype=bool),
+        "err": np.zeros(cycles, dtype=bool),
+        "rdata": np.zeros(cycles, dtype=np.int64),
+        "events": np.zeros(cycles, dtype=np.int64),
+    }
+    saturated_total = 0
+    starts = [i for i in range(cycles) if rst_n[i] and (i == 0 or not rst_n[i - 1])]
+    for start in starts:
+        stop = start
+        while stop < cycles and rst_n[stop]:
+            stop += 1
+        part = segment(stim, start, stop)
+        run = model.run(part, sets)
+        length = stop - start
+        exp["check"][start:stop] = True
+        exp["valid"][start:stop] = run["out_valid"]
+        exp["data"][start:stop] = run["out_data"]
+        gain = run["gain"]
+        count = np.zeros(length + 1, dtype=np.int64)
+        for i in range(length):
+            edge = start + i
+            floor = min(part.cfg[i]["gain_floor"], model.UNITY)
+            at_unity = gain[i] == model.UNITY
+            at_floor = gain[i] == floor
+            exp["at_unity"][edge] = at_unity
+            exp["at_floor"][edge] = at_floor
+
+            # events are registered, one cycle after the edge that sees them
+            if edge + 1 < cycles:
+                floor_last = False
+                unity_last = True
+                if i > 0:
+                    floor_last = exp["at_floor"][edge - 1]
+                    unity_last = exp["at_unity"][edge - 1]
+                group_now = i - (model.SAT_COUNT - 1)
+                saturating = group_now >= 0 and run["saturated"][group_now] > 0
+                exp["events"][edge + 1] = int(saturating) \
+                    | int(at_floor and not floor_last and run["falling"][i]) << 1 \
+                    | int(at_unity and not unity_last) << 2
+
+            # the tag register before the segment holds the tag of the last reset edge
+            tag_edge = edge - model.TAG_DELAY
+            tag = 0
+            if i >= model.TAG_DELAY:
+                tag = int(run["out_tag"][i])
+            elif tag_edge == start - 1:
+                tag = int(stim.tag[max(tag_edge, 0)])
+
+            group = i - (model.SAT_COUNT - 1)
+            increment = int(run["saturated"][group]) if group >= 0 else 0
+            op = ops.get(edge)
+            clear = (op is not None and op["write"] and op["addr"] >> 2 == 3
+                     and op["wstrb"] and op["wdata"])
+            count[i + 1] = increment if clear else min(count[i] + increment, 0xFFFFFFFF)
+
+            if op is not None and edge + 1 < cycles:
+                word = WORDS.get(op["addr"] & ~3)
+                exp["ack"][edge + 1] = True
+                exp["err"][edge + 1] = word is None
+                if not op["write"]:
+                    value = 0
+                    if word == "status":
+                        value = int(at_unity) | int(at_floor) << 1 | int(run["falling"][i]) << 2 \
+                            | tag << 3
+                    elif word == "gain":
+                        value = int(gain[i])
+                    elif word == "sat_count":
+                        value = int(count[i])
+                    exp["rdata"][edge + 1] = value
+        saturated_total = int(count[length])
+    return exp, saturated_total
+
+
+def pack_samples(group):
+    word = 0
+    for lane in range(3, -1, -1):
+        word = (word << 16) | (int(group[lane, 1]) & 0xFFFF)
+        word = (word << 16) | (int(group[lane, 0]) & 0xFFFF)
+    return word
+
+
+def write(out, stim, rst_n, sets, ops, exp):
+    out.mkdir(parents=True, exist_ok=True)
+    with open(out / "stim.hex", "w") as f:
+        for c in range(stim.valid.size):
+            cfg = stim.cfg[c]
+            op = ops.get(c, {"write": 0, "addr": 0, "wdata": 0, "wstrb": 0})
+            word = int(rst_n[c])
+            for value, width in ((stim.valid[c], 1), (stim.ramp_down[c], 1), (stim.ramp_up[c], 1),
+                                 (stim.bank[c], 4), (stim.tag[c], 1), (cfg["order"], 4),
+                                 (cfg["memory"], 3), (cfg["lag"], 3), (cfg["lead"], 3),
+                                 (cfg["cross_order"], 3), (cfg["gain_floor"], 17),
+                                 (cfg["gain_step"], 16), (c in ops, 1), (op["write"], 1),
+                                 (op["addr"], 16), (op["wdata"], 1), (op["wstrb"], 1)):
+                word = (word << width) | int(value)
+            word = (word << 128) | pack_samples(stim.data[c])
+            f.write(f"{word:054x}\n")
+    with open(out / "sets.hex", "w") as f:
+        for coef in sets + [identity_set()] * (16 - len(sets)):
+            word = 0
+            for slot in range(model.SLOTS - 1, -1, -1):
+                word = (word << 18) | (int(coef[slot, 1]) & 0x3FFFF)
+                word = (word << 18) | (int(coef[slot, 0]) & 0x3FFFF)
+            f.write(f"{word:01440x}\n")
+    with open(out / "expect.hex", "w") as f:
+        for c in range(stim.valid.size):
+            word = 0
+            for key in ("check", "valid", "at_unity", "at_floor", "ack", "err"):
+                word = (word << 1) | int(exp[key][c])
+            word = (word << 32) | int(exp["rdata"][c])
+            word = (word << 8) | int(exp["events"][c])
+            word = (word << 128) | pack_samples(exp["data"][c])
+            f.write(f"{word:044x}\n")
+    with open(out / "length.hex", "w") as f:
+        f.write(f"{stim.valid.size:08x}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", choices=CASES)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cycles", type=int, default=3000)
+    parser.add_argument("--out", type=pathlib.Path, required=True)
+    args = parser.parse_args()
+    stim, rst_n, sets = build(args.case, args.seed, args.cycles)
+    ops = window_ops(np.random.default_rng(args.seed + 1000), args.cycles, rst_n)
+    exp, saturated = expect(stim, rst_n, sets, ops)
+    write(args.out, stim, rst_n, sets, ops, exp)
+    print(f"{args.case}: {args.cycles} cycles, {int(exp['valid'].sum())} valid groups, "
+          f"{saturated} saturated samples, {len(ops)} window accesses")
+
+
+if __name__ == "__main__":
+    main()

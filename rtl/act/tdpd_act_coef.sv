@@ -1,0 +1,61 @@
+// =============================================================================
+// tdpd_act_coef.sv : coefficient sampling and slot enables
+// =============================================================================
+
+// The active set, its tag and the structure are taken together at one edge,
+// and slots outside the programmed structure are cleared here. The datapath
+// behind this register therefore always sums every slot.
+module tdpd_act_coef
+  import tdpd_pkg::*;
+(
+    input  logic            clk,
+    input  logic      [3:0] order,
+    input  logic      [2:0] memory,
+    input  logic      [2:0] lag,
+    input  logic      [2:0] lead,
+    input  logic      [2:0] cross_order,
+    input  coef_set_t       coef_in,
+    input  logic            tag_in,
+    output coef_set_t       coef_out,
+    output logic            tag_out
+);
+
+  localparam int unsigned LagGroups = MaxCross;
+
+  logic [Slots-1:0] enabled;
+
+  // main terms a_kq
+  for (genvar q = 0; q <= MaxMemory; q++) begin : g_memory
+    for (genvar k = 0; k < MaxOrder; k++) begin : g_order
+      if (q == 0) begin : g_center
+        assign enabled[main_slot(k, q)] = (k < order);
+      end else begin : g_tap
+        assign enabled[main_slot(k, q)] = (k < order) && (q <= memory);
+      end
+    end
+  end
+
+  // cross terms b_km and c_km
+  for (genvar group = 0; group < CrossGroups; group++) begin : g_cross
+    localparam int unsigned Distance = (group < LagGroups) ? group + 1 : group - LagGroups + 1;
+    logic depth_ok;
+
+    if (group < LagGroups) begin : g_lag
+      assign depth_ok = (Distance <= lag);
+    end else begin : g_lead
+      assign depth_ok = (Distance <= lead);
+    end
+
+    for (genvar k = 1; k <= MaxCrossOrder; k++) begin : g_order
+      assign enabled[cross_slot(group, k)] = depth_ok && (k <= cross_order) && (k < order);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      coef_out[slot] <= enabled[slot] ? coef_in[slot] : '0;
+    end
+    tag_out <= tag_in;
+  end
+
+endmodule
