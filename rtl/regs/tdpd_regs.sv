@@ -316,6 +316,7 @@ module tdpd_regs
   logic           local_err;
   logic    [31:0] local_rdata;
   logic           local_forward;
+  logic           status_forward;
   logic           command_write;
   logic           irq_status_write;
   logic           irq_enable_write;
@@ -386,6 +387,7 @@ module tdpd_regs
   logic    error_event;
   status_t status_merged;
 
+  assign status_forward = global_access & local_forward;
   assign done_local  = global_access & ~local_forward;
   assign done_error  = start & (unaligned | (window == WIN_NONE));
   assign done_window = wait_q & win_ack[target_q];
@@ -438,12 +440,12 @@ module tdpd_regs
       end else if (start) begin
         // forward to a unit window, or read the bank state for STATUS
         wait_q        <= 1'b1;
-        status_read_q <= local_forward;
-        req_write_q   <= local_forward ? 1'b0 : pwrite;
-        req_addr_q    <= local_forward ? CoefStatusAddr : offset;
+        status_read_q <= status_forward;
+        req_write_q   <= status_forward ? 1'b0 : pwrite;
+        req_addr_q    <= status_forward ? CoefStatusAddr : offset;
         req_wdata_q   <= pwdata;
         req_wstrb_q   <= pstrb;
-        if (local_forward) begin
+        if (status_forward) begin
           target_q        <= WIN_COEF;
           req_q[WIN_COEF] <= 1'b1;
         end else begin
