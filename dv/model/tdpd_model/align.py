@@ -1,0 +1,376 @@
+# =============================================================================
+# align.py : alignment unit, correlation to evaluate sums
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+MAX_LAG = 257
+LEAD_IN = 260
+GUARD = 528
+WINDOW_MAX = 4096
+WINDOW_MIN = 64
+LAG_LANES = 32
+FRAC_ONE = 64
+
+ALIGN_OK = 0
+ALIGN_QUALITY = 1
+ALIGN_UNIQUE = 2
+ALIGN_CURVATURE = 3
+ALIGN_EDGE = 4
+ALIGN_STOPPED = 5
+
+ALIGN_REASONS = {ALIGN_OK: "ok", ALIGN_QUALITY: "quality", ALIGN_UNIQUE: "unique",
+                 ALIGN_CURVATURE: "curvature", ALIGN_EDGE: "edge", ALIGN_STOPPED: "stopped"}
+
+# Farrow coefficient table A_d(k), k = -3..4
+FARROW = np.array([
+    [12, -76, 166, 65408, -39, 117, -62, 10],
+    [-1418, 10508, -47070, -10169, 66045, -24000, 7188, -1096],
+    [1736, -13786, 69990, -109959, 54083, 1080, -3911, 778],
+    [-319, 3292, -22970, 54681, -54681, 22970, -3292, 319],
+], dtype=np.int64)
+FARROW_K = np.arange(-3, 5)
+
+CORDIC_ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81,
+               41, 20, 10, 5, 3, 1]
+CORDIC_TURN = 1 << 20
+CORDIC_INV_GAIN = 79594
+
+
+# -----------------------------------------------------------------------------
+# Integer helpers
+# -----------------------------------------------------------------------------
+def sat(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    return max(low, min(high, value))
+
+
+def sat_array(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    return np.clip(value, low, high)
+
+
+def split(samples):
+    """Integer I and Q arrays from complex integer samples."""
+    s = np.asarray(samples)
+    return s.real.astype(np.int64), s.imag.astype(np.int64)
+
+
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+# -----------------------------------------------------------------------------
+# Configuration and result
+# -----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class AlignConfig:
+    window: int = 4096
+    quality: int = 0x2000
+    unique_ratio: int = 0x40
+    min_curvature: int = 0x0100
+    norm_re: int = 32768
+    norm_im: int = 0
+
+
+@dataclass
+class Correlation:
+    length: int
+    block: int = 0
+    window: int = 0
+    reason: int = ALIGN_QUALITY
+    power: np.ndarray = None
+    corr_re: np.ndarray = None
+    corr_im: np.ndarray = None
+    lag: int = 0
+    peak: int = 0
+    side: int = 0
+    energy_u: int = 0
+    energy_o: int = 0
+    quality: int = 0
+    curvature: int = 0
+    fraction: int = 0
+    lobes: int = 0
+
+    @property
+    def ok(self):
+        return self.reason == ALIGN_OK
+
+    @property
+    def delay(self):
+        return self.lag + self.fraction / FRAC_ONE
+
+
+def lengths(length, window):
+    block = length - GUARD
+    w = min(max(4 * (window // 4), WINDOW_MIN), WINDOW_MAX, block)
+    return block, w
+
+
+def length_valid(length):
+    return 1024 <= length <= 16384 and length % 4 == 0
+
+
+# -----------------------------------------------------------------------------
+# Correlation, peak search and checks
+# -----------------------------------------------------------------------------
+def correlate(u, obs, length, cfg):
+    """Correlation over the capture u(n), o(n) of length L, and its checks."""
+    result = Correlation(length=length)
+    if not length_valid(length):
+        result.reason = ALIGN_QUALITY
+        return result
+    block, window = lengths(length, cfg.window)
+    result.block = block
+    result.window = window
+    u_re, u_im = split(np.asarray(u)[:length])
+    o_re, o_im = split(np.asarray(obs)[:length])
+    ur = u_re[:window]
+    ui = u_im[:window]
+
+    lags = np.arange(-MAX_LAG, MAX_LAG + 1)
+    c_re = np.zeros(lags.size, dtype=object)
+    c_im = np.zeros(lags.size, dtype=object)
+    big_re = np.zeros(lags.size, dtype=np.int64)
+    big_im = np.zeros(lags.size, dtype=np.int64)
+    for index, lag in enumerate(lags):
+        start = LEAD_IN + lag
+        orr = o_re[start:start + window]
+        oi = o_im[start:start + window]
+        # o u* = (or + j oi)(ur - j ui)
+        re = int(np.dot(orr, ur)) + int(np.dot(oi, ui))
+        im = int(np.dot(oi, ur)) - int(np.dot(orr, ui))
+        big_re[index] = sat(re >> 18, 24)
+        big_im[index] = sat(im >> 18, 24)
+    power = [int(a) * int(a) + int(b) * int(b) for a, b in zip(big_re, big_im)]
+    result.corr_re = big_re
+    result.corr_im = big_im
+    result.power = power
+
+    # peak and lobes
+    peak_index = int(np.argmax(power))
+    peak = power[peak_index]
+    lobe_max = [power[0]]
+    fallen = False
+    for index in range(1, len(power)):
+        if power[index] > power[index - 1] and fallen:
+            lobe_max.append(power[index])
+            fallen = False
+            continue
+        if power[index] < power[index - 1]:
+            fallen = True
+        lobe_max[-1] = max(lobe_max[-1], power[index])
+    ordered = sorted(lobe_max, reverse=True)
+    side = ordered[1] if len(ordered) > 1 else 0
+    lag = int(lags[peak_index])
+    result.lag = lag
+    result.peak = peak
+    result.side = side
+    result.lobes = len(lobe_max)
+
+    # window energies
+    result.energy_u = int(np.dot(ur, ur) + np.dot(ui, ui))
+    pass_index = (lag + MAX_LAG) // LAG_LANES
+    start = 3 + LAG_LANES * pass_index
+    orr = o_re[start:start + window]
+    oi = o_im[start:start + window]
+    result.energy_o = int(np.dot(orr, orr) + np.dot(oi, oi))
+
+    # figures
+    def p_at(l):
+        return power[l + MAX_LAG] if -MAX_LAG <= l <= MAX_LAG else 0
+
+    denominator = (result.energy_u >> 18) * (result.energy_o >> 18)
+    result.quality = 0 if denominator == 0 else min(65535, (peak << 16) // denominator)
+    before = p_at(lag - 1)
+    after = p_at(lag + 1)
+    curv = 2 * peak - before - after
+    result.curvature = 0 if peak == 0 else min(65535, (curv << 16) // peak)
+    delta = after - before
+    result.fraction = 0 if curv == 0 else sign(delta) * ((64 * abs(delta) + curv) // (2 * curv))
+    result._curv = curv
+
+    # checks in order
+    if result.quality < cfg.quality:
+        result.reason = ALIGN_QUALITY
+    elif abs(lag) == MAX_LAG:
+        result.reason = ALIGN_EDGE
+    elif 16 * peak <= cfg.unique_ratio * side:
+        result.reason = ALIGN_UNIQUE
+    elif result.curvature < cfg.min_curvature:
+        result.reason = ALIGN_CURVATURE
+    else:
+        result.reason = ALIGN_OK
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Farrow interpolator
+# -----------------------------------------------------------------------------
+def farrow_split(lag, fraction):
+    if fraction >= 0:
+        return lag, fraction
+    return lag - 1, fraction + FRAC_ONE
+
+
+def farrow_taps(m):
+    """Eight signed taps h(-3..4) with 16 fraction bits for the fraction m/64."""
+    taps = []
+    for k in range(8):
+        a0, a1, a2, a3 = (int(FARROW[d, k]) for d in range(4))
+        t = ((a3 * m + 64 * a2) * m + 4096 * a1) * m + 262144 * a0
+        taps.append((t + (1 << 17)) >> 18)
+    return taps
+
+
+def interpolate(obs, lag_int, taps, count):
+    """x(n) and w(n) for n = 0..count-1 as integer I and Q arrays."""
+    o_re, o_im = split(obs)
+    x_re = np.zeros(count, dtype=np.int64)
+    x_im = np.zeros(count, dtype=np.int64)
+    n = np.arange(count)
+    for index, k in enumerate(FARROW_K):
+        src = n + LEAD_IN + lag_int + k
+        x_re += taps[index] * o_re[src]
+        x_im += taps[index] * o_im[src]
+    w_re = sat_array((x_re + (1 << 15)) >> 16, 18)
+    w_im = sat_array((x_im + (1 << 15)) >> 16, 18)
+    return w_re, w_im
+
+
+def normalize(w_re, w_im, norm_re, norm_im):
+    p_re = w_re * norm_re - w_im * norm_im
+    p_im = w_re * norm_im + w_im * norm_re
+    z_re = sat_array((p_re + (1 << 14)) >> 15, 16)
+    z_im = sat_array((p_im + (1 << 14)) >> 15, 16)
+    return z_re, z_im
+
+
+# -----------------------------------------------------------------------------
+# CORDIC phase and normalization factor
+# -----------------------------------------------------------------------------
+def cordic_vector(x, y):
+    a = 0
+    if x < 0:
+        x, y, a = -x, -y, 1 << 19
+    for i, t in enumerate(CORDIC_ATAN):
+        if y >= 0:
+            x, y, a = x + (y >> i), y - (x >> i), a + t
+        else:
+            x, y, a = x - (y >> i), y + (x >> i), a - t
+    return a % CORDIC_TURN
+
+
+def cordic_rotate(x, y, phi):
+    r = (-phi) % CORDIC_TURN
+    if r >= 1 << 19:
+        r -= CORDIC_TURN
+    if r > 1 << 18:
+        x, y, r = -x, -y, r - (1 << 19)
+    elif r < -(1 << 18):
+        x, y, r = -x, -y, r + (1 << 19)
+    for i, t in enumerate(CORDIC_ATAN):
+        if r >= 0:
+            x, y, r = x - (y >> i), y + (x >> i), r - t
+        else:
+            x, y, r = x + (y >> i), y - (x >> i), r + t
+    return x, y
+
+
+def measured_phase(corr, cfg):
+    lag_int, m = farrow_split(corr.lag, corr.fraction)
+    taps = farrow_taps(m)
+    f_re = 0
+    f_im = 0
+    for index, k in enumerate(FARROW_K):
+        lag = lag_int + int(k)
+        if -MAX_LAG <= lag <= MAX_LAG:
+            f_re += taps[index] * int(corr.corr_re[lag + MAX_LAG])
+            f_im += taps[index] * int(corr.corr_im[lag + MAX_LAG])
+    s_re = sat(f_re >> 16, 24)
+    s_im = sat(f_im >> 16, 24)
+    v_re = s_re * cfg.norm_re - s_im * cfg.norm_im
+    v_im = s_re * cfg.norm_im + s_im * cfg.norm_re
+    return cordic_vector(v_re, v_im)
+
+
+def applied_norm(cfg, phi):
+    s_re = (cfg.norm_re * CORDIC_INV_GAIN + (1 << 16)) >> 17
+    s_im = (cfg.norm_im * CORDIC_INV_GAIN + (1 << 16)) >> 17
+    x, y = cordic_rotate(16 * s_re, 16 * s_im, phi)
+    return sat((x + 8) >> 4, 18), sat((y + 8) >> 4, 18)
+
+
+# -----------------------------------------------------------------------------
+# Unit state across passes
+# -----------------------------------------------------------------------------
+@dataclass
+class EvaluateResult:
+    correlation: Correlation
+    reason: int
+    phase: int = 0
+    norm_re: int = 0
+    norm_im: int = 0
+    err_energy: int = 0
+    ref_energy: int = 0
+    obs_energy: int = 0
+    gain_re: int = 0
+    gain_im: int = 0
+    z: np.ndarray = None
+
+    @property
+    def fail(self):
+        return self.reason != ALIGN_OK
+
+
+class AlignUnit:
+    """Phase hold and applied factor across evaluate passes, as after reset."""
+
+    def __init__(self):
+        self.hold = False
+        self.norm = (0, 0)
+
+    def apply(self):
+        self.hold = False
+
+    def evaluate(self, u, y, obs, length, cfg):
+        corr = correlate(u, obs, length, cfg)
+        result = EvaluateResult(correlation=corr, reason=corr.reason)
+        if not corr.ok:
+            self.hold = False
+            result.norm_re, result.norm_im = self.norm
+            return result
+        phi = measured_phase(corr, cfg)
+        if not self.hold:
+            self.norm = applied_norm(cfg, phi)
+            self.hold = True
+        result.phase = phi
+        result.norm_re, result.norm_im = self.norm
+
+        lag_int, m = farrow_split(corr.lag, corr.fraction)
+        taps = farrow_taps(m)
+        w_re, w_im = interpolate(obs, lag_int, taps, corr.block)
+        z_re, z_im = normalize(w_re, w_im, *self.norm)
+        u_re, u_im = split(np.asarray(u)[:corr.block])
+        e_re = u_re - z_re
+        e_im = u_im - z_im
+        result.err_energy = int(np.dot(e_re, e_re) + np.dot(e_im, e_im))
+        result.ref_energy = int(np.dot(u_re, u_re) + np.dot(u_im, u_im))
+        result.obs_energy = int(np.dot(z_re, z_re) + np.dot(z_im, z_im))
+        # S = z u*
+        s_re = int(np.dot(z_re, u_re) + np.dot(z_im, u_im))
+        s_im = int(np.dot(z_im, u_re) - np.dot(z_re, u_im))
+        result.gain_re = residual_gain(s_re, result.ref_energy)
+        result.gain_im = residual_gain(s_im, result.ref_energy)
+        result.z = z_re + 1j * z_im
+        return result
+
+
+def residual_gain(s, ref):
+    if ref == 0:
+        return 0
+    return sign(s) * min(32767, (abs(s) << 14) // ref)
