@@ -4,8 +4,7 @@ Estimation engines
 Two engines estimate from the aligned stream. The PA characterization engine
 fits a model of the PA to the captured actuator output and the observation,
 and the predistorter learning engine uses that model to update the
-predistorter. The learning engine is not built in this release, and its
-window (APB base 0x50000) answers every access with ``pslverr``.
+predistorter.
 
 PA characterization
 -------------------
@@ -264,3 +263,333 @@ the last completed block, apart from the busy and saturated bits.
 The window raises two events for the interrupt logic. Bit 0 pulses with
 ``done``, and bit 1 pulses with the first saturation of a block, in the
 cycle in which ``saturated`` rises.
+
+Predistorter learning
+---------------------
+
+The predistorter learning engine (``tdpd_learn``) adapts the GMP coefficients
+of the actuator by direct learning, following the thesis "An FPGA
+Implementation of Adaptive Linearization of Power Amplifiers" (Section
+2.4.2). It runs only in a learning pass, in lockstep with the PA
+characterization engine. At the start of a block it loads working weights
+from the active bank and takes a snapshot of the PA model ``hmodel.h``. For
+every tuple (u, y_c, z) it recomputes the actuator output y_w with its
+current weights, forms the error corrected by the PA model for the change
+of the weights, and steps the weights along the gradient. At the end of the
+block it writes the rounded weights into the shadow bank.
+
+Function
+~~~~~~~~
+
+With w the weights, phi(u) the GMP basis of the Actuator section and h the
+PA model snapshot, the engine forms for every sample n
+
+.. math::
+
+   y_w(n) = w^T \phi(u)(n), \qquad
+   e(n) = u(n) - z(n) - \sum_{pm} h_{pm}
+          \left[\phi_{pm}(y_w)(n) - \phi_{pm}(y_c)(n)\right]
+
+so e is the observed error while w equals the set that produced y_c, and it
+follows the model's prediction as w moves. With v_j = (j + 2) |y_w|^j the
+gradient terms are
+
+.. math::
+
+   A_r = h_{1r}\, y_w(n-r)\, \rho(n-r)
+       + y_w(n-r)^2 \sum_{k \ge 2} h_{kr}\, v_{k-2}(n-r), \qquad
+   B_r = \sum_k h^*_{kr}\, v_k(n-r)
+
+.. math::
+
+   \beta_r(n) = e^*(n) A_r + e(n) B_r, \qquad
+   \varepsilon(m) = \sum_{r=0}^{M_{pa}} \beta_r(m + r)
+
+with rho = y_w / \|y_w\| the unit phasor (zero at y_w = 0), and the update is
+w <- w + mu (.) epsilon(m) phi*(u)(m), one step size mu = 2^-kappa per slot.
+epsilon(m) is complete M_pa samples after m, and the update is applied a
+fixed number of samples later still, given below, so that consecutive
+samples overlap in the pipeline.
+
+Slots, blocks and formats
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The weights occupy the 160 slots of the Actuator section. A slot is enabled
+by the applied actuator structure (``cfg.act``) exactly as the actuator uses
+it, and a PA model slot 13 m + p is enabled by ``cfg.eng`` as in the PA
+characterization engine. A disabled weight slot contributes zero to y_w and
+is never updated. A disabled PA slot is read as zero. The snapshot of h is
+taken at the accepted start and does not follow the PA engine during the
+block.
+
+Sample n of a block is the n-th tuple taken after the start, n = 0 to N - 1,
+with N the number of tuples up to and including the one with ``last``. Inside
+the block, u(i), y_c(i) and y_w(i) are zero for i below 0, and u(i) is zero
+for i of N or more, so leading cross terms near the end of the block see
+zeros.
+
+All arithmetic is on integers, with floor(), sat_N() and the complex product
+as defined for the PA characterization engine. rnd(x, b) is
+floor((x + 2^(b-1)) / 2^b), applied to each component, and conj() negates
+the imaginary part. T_k(x) is row k of the power table of the Actuator
+section for the sample x, with T_0 = 2^17. s_k = floor(k / 2) is the
+per-order exponent of both the weights and the PA model. The quantities of
+the engine are listed in the table below.
+
+============  =====  ==================  ===============================================
+Symbol        Bits   Weight of the LSB   Content
+============  =====  ==================  ===============================================
+W_j           38     2^(s_k - 35)        Working weight of slot j
+w_j           18     2^(s_k - 15)        Rounded weight, w_j = rnd(W_j, 20)
+y_w           16     2^-15               Recomputed actuator output
+G, S, B       exact  2^-32               Gains summed over orders
+G', S', B'    24/26  2^-20               Rounded gains
+D             exact  2^-35               PA model difference
+e             17     2^-15               Corrected error
+Q             18     2^-15               y_w squared
+rho           18     2^-16               Unit phasor of y_w
+R             18     2^-15               y_w times rho
+A'            26     2^-20               Rounded A sum
+beta, eps     exact  2^-35               Gradient terms and their regrouped sum
+eps'          28     2^-24               Rounded eps
+E_q           26     2^-24               eps' times conj(u(m - q)), rounded
+kappa_j       6      none                Step exponent of slot j, mu_j = 2^-kappa_j
+============  =====  ==================  ===============================================
+
+W_j is kept within W_min = -2^37 and W_max = 2^37 - 2^19 - 1, so w_j always
+fits 18 bits and needs no saturation.
+
+Forward value
+~~~~~~~~~~~~~
+
+y_w(n) is the actuator output Y(n) of the Actuator section ("Arithmetic"),
+rounded and saturated to 16 bits, for the input samples u and the
+coefficients w_j of the enabled slots. It uses the same gains G_q and C
+rounded to 24 bits, the same rounding and the same saturation. The output
+gain is not applied.
+
+Corrected error
+~~~~~~~~~~~~~~~
+
+For m = 0 to M_pa the engine forms the model gains of both outputs
+
+.. math::
+
+   G^w_m = \sum_{p} h_{pm}\, T_p(y_w(n-m))\, 2^{s_p}, \qquad
+   G^c_m = \sum_{p} h_{pm}\, T_p(y_c(n-m))\, 2^{s_p}
+
+(exact), rounds them to G' = sat_24(rnd(G, 12)), and forms
+
+.. math::
+
+   D(n) = \sum_{m=0}^{M_{pa}} y_w(n-m)\, G'^w_m - y_c(n-m)\, G'^c_m
+
+.. math::
+
+   e(n) = \mathrm{sat}_{17}(\mathrm{rnd}(2^{20}(u(n) - z(n)) - D(n), 20))
+
+Per-sample terms
+~~~~~~~~~~~~~~~~
+
+For every y_w(t) the engine forms the square, the phasor and their product
+as follows, with s = Re(y_w)^2 + Im(y_w)^2 as an unsigned 32-bit integer.
+
+.. math::
+
+   Q(t) = \mathrm{rnd}(y_w(t)^2, 15)
+
+rho(t) is zero when s is zero. Otherwise the reciprocal square root of the
+CFR section ("Reciprocal square root"), with B = 32, gives the root W_s and
+the shift e_s, and
+
+.. math::
+
+   \rho(t) = \mathrm{sat}_{18}(\mathrm{rnd}(y_w(t)\, W_s\, 2^{e_s}, 16)), \qquad
+   R(t) = \mathrm{sat}_{18}(\mathrm{rnd}(y_w(t)\, \rho(t), 16))
+
+Q needs no saturation.
+
+Gradient terms
+~~~~~~~~~~~~~~
+
+For r = 0 to M_pa, with t = n - r and T_k = T_k(y_w(t)), the engine forms
+the two sums over the enabled PA slots
+
+.. math::
+
+   S_r = \sum_{k \ge 2} k\, h_{kr}\, T_{k-2}\, 2^{s_k}, \qquad
+   B_r = \sum_{k \ge 0} (k + 2)\, h^*_{kr}\, T_k\, 2^{s_k}
+
+exactly, rounds them to S'_r = sat_26(rnd(S_r, 12)) and
+B'_r = sat_26(rnd(B_r, 12)), and forms
+
+.. math::
+
+   A_r = 2^5 h_{1r} R(t) + Q(t)\, S'_r, \qquad
+   A'_r = \mathrm{sat}_{26}(\mathrm{rnd}(A_r, 15))
+
+.. math::
+
+   \beta_r(n) = e^*(n)\, A'_r + e(n)\, B'_r
+
+Each h_kr keeps its own weight 2^(s_k) in S_r while it is paired with the
+row of order k - 2, so both halves of beta carry the weights of the
+thesis's update. beta is exact.
+
+Update
+~~~~~~
+
+The regrouped sum eps(m) = sum over r of beta_r(m + r) takes the terms with
+m + r of at most N - 1, so the last M_pa sums of a block are partial. The
+engine rounds it and forms the eight memory terms
+
+.. math::
+
+   \varepsilon'(m) = \mathrm{sat}_{28}(\mathrm{rnd}(\varepsilon(m), 11)), \qquad
+   E_q = \mathrm{sat}_{26}(\mathrm{rnd}(\varepsilon'(m)\,
+   \mathrm{conj}(u(m-q)), 15)), \quad q = 0 \ldots 7
+
+Every enabled slot j of order k is then updated with the row of its own
+term: T_k(u(m - q)) with E_q for main slot a_kq, T_k(u(m - l)) with E_0 for
+lagging cross slot b_kl, and T_k(u(m + l)) with E_0 for leading cross slot
+c_kl. With d_j = kappa_j + s_k + 6,
+
+.. math::
+
+   G_j = E\, T, \qquad
+   \Delta_j = \mathrm{rnd}(G_j, d_j), \qquad
+   W_j \leftarrow \min(W_{max}, \max(W_{min}, W_j + \Delta_j))
+
+per component. A component that is clamped is a saturation of the block.
+
+Order of operations
+~~~~~~~~~~~~~~~~~~~
+
+The weights used for y_w(n) include exactly the updates eps(m) with
+m <= n - M_pa - 5. In model form the block runs the loop below, for
+i = 0 to N + M_pa + 3:
+
+1. If i < N, form y_w(i) with the current w, then e(i) and beta_r(i).
+2. With m = i - M_pa - 4, if 0 <= m < N, apply the update with eps(m).
+
+So every eps(m) of the block is applied, and the final weights include all
+N updates. The delay of four samples past completion lets the forward value
+of later samples proceed while the error of earlier ones is formed.
+
+Block sums
+~~~~~~~~~~
+
+Over the block the engine forms E_err = sum of \|e(n)\|^2 and E_ref = sum of
+\|u(n)\|^2, unsigned with the LSB weight 2^-30 and 48 bits, exact for blocks
+of up to 16384 samples, and reports them as ``err_energy`` and ``ref_energy``
+with ``done``. The ratio gives the NMSE of the corrected error.
+
+Weight load and write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At an accepted start the engine keeps its working weights when all of the
+following hold: it has a kept set, ``coef.learned`` is high, and w_j equals
+slot j of ``coef.coef`` for all 160 slots. Otherwise it loads
+W_j = 2^20 coef_j for every slot. A kept set exists after a write-back that
+closed with no saturation and no refused beat, and it is cleared by reset,
+by ``reset_model``, by every accepted start and by a stop. Because the keep
+test compares every slot, a rollback or an APB write to the active bank
+always leads to a fresh load.
+
+After the update with eps(N - 1) the engine writes back. Without saturation
+it raises ``open``, writes slots 0 to 159 in ascending order, one per cycle,
+with value w_j, and pulses ``close`` in the cycle after the last beat, with
+``open`` still high. ``open`` falls after the close. When the block
+saturated, the engine instead raises ``open`` for one cycle with ``abort``
+and no beat, so the shadow keeps its copy of the active set and the active
+bank stays. ``done`` pulses in the cycle after the close or abort.
+
+Block control
+~~~~~~~~~~~~~
+
+The engine follows the block control of the PA characterization engine,
+with the differences below.
+
+* ``saturated`` is cleared by an accepted start and is set in the cycle after
+  the first clamped weight of the block. It stays set until the next accepted
+  start. A saturated block still ends with ``done``.
+* ``reset_model`` clears the kept set. The step exponents are not changed.
+* A ``stop`` while ``busy`` is high abandons the block at once. No tuple is
+  taken after the cycle of the pulse, work in flight is discarded, and no
+  weight changes after the pulse. A write-back that is open is aborted in
+  the cycle after the pulse. ``busy`` falls at most two cycles after the
+  pulse, no ``done`` follows, and the sums keep their old values.
+
+Aligned stream
+~~~~~~~~~~~~~~
+
+The engine takes a tuple in a cycle in which ``valid``, ``take_learn`` and
+``ready_learn`` are high and, when ``take_pachar`` is high, ``ready_pachar``
+is high too. ``ready_learn`` depends only on the engine's own state. It is
+low while the engine is idle, after it has taken the tuple with ``last``
+high, in the cycle after a stop pulse, and while its look-ahead is full. The
+engine holds the samples up to n + 4 while sample n is formed, because the
+leading cross terms read u(n + 4), and a buffer of four further tuples,
+counted from the cycle they are taken.
+
+Throughput
+~~~~~~~~~~
+
+A 16-lane complex multiply-accumulate array does all slot work. Slot j of a
+pass is handled by lane j mod 16, so a pass visits groups of 16 slots and
+skips a group that holds no enabled slot. Every lane forms two products of a
+complex coefficient and a real row per cycle. Per sample the engine runs
+three passes: the forward value of sample n together with the update of
+eps(n - M_pa - 4), then the PA model difference of sample n - 2 (rows of
+y_w and y_c side by side), then the S and B sums of sample n - 2. The
+products of y_w with its square and phasor, of e with A' and B', and of eps'
+with the samples have their own multipliers.
+
+A new sample period starts only when the three passes of the previous
+period have delivered their sums, the update terms of the period are ready
+and the rows of y_w(n - 2) are stored. With the stream keeping up, the
+measured sample period is about 36 cycles at full size (order 13, memory 7,
+four lagging and four leading cross terms of order 7, PA model of order 13
+and memory 7) and about 24 cycles at order 13 and memory 3 for both the
+actuator and the PA model, without cross terms. The first periods of a
+block are longer. A block of N samples takes N + M_pa + 8 sample periods,
+counting the four periods that fill the look-ahead, and the write-back adds
+162 cycles.
+
+Registers
+~~~~~~~~~
+
+The learning window is at APB base 0x50000. Its registers are listed in the
+table below, with offsets inside the window. Unlisted offsets, writes to
+read-only registers and refused writes behave as in the PA characterization
+window, and every request is answered in the second cycle after ``req``.
+
+===============  ============  ====  =====  ================================================
+Offset           Name          Type  Reset  Content
+===============  ============  ====  =====  ================================================
+0x0000           STATUS        R     0      [0] busy, [1] saturated, [2] block done since
+                                            the last start, [3] kept set held, [4] a
+                                            write-back beat of the last block was refused
+0x0004           TUPLES        R     0      Samples of the last completed block
+0x0008           CYCLES        R     0      Cycles from start to ``done`` of the last
+                                            completed block
+0x000C           PERIOD        R     0      Longest sample period of the last completed
+                                            block, in cycles, not counting the first
+0x0010           ERR_LO        R     0      E_err [31:0] of the last completed block
+0x0014           ERR_HI        R     0      E_err [47:32]
+0x0018           REF_LO        R     0      E_ref [31:0] of the last completed block
+0x001C           REF_HI        R     0      E_ref [47:32]
+0x2000 + 4 j     STEP          RW    12     [5:0] step exponent kappa of slot j (0 to 159)
+===============  ============  ====  =====  ================================================
+
+A sample period starts when the forward pass of a sample issues its first
+group. PERIOD is the longest distance between the starts of consecutive
+periods of real samples (1 to N - 1) and is zero for a block of one sample.
+A write of STEP accepts values 1 to 40 and refuses any other with
+``pslverr``. STEP writes follow the rule of the PA characterization window:
+they are refused while ``busy``, ``start``, ``reset_model`` or
+``ctl.running`` is high in the cycle after ``req``.
+
+The window raises three events. Bit 0 pulses with ``done``, bit 1 pulses
+with the abort of a saturated block, and bit 2 pulses for every refused
+write-back beat, in the cycle in which ``refused`` is seen.

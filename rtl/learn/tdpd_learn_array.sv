@@ -1,0 +1,348 @@
+// =============================================================================
+// tdpd_learn_array.sv : 16-lane multiply array and working weights
+// =============================================================================
+
+module tdpd_learn_array
+  import tdpd_pkg::*;
+  import tdpd_learn_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 flush,
+    input  logic                                 load,
+    input  logic                                 keep,
+    input  coef_set_t                            load_coef,
+    input  logic                                 issue,
+    input  lane_pass_e                           issue_pass,
+    input  logic       [GroupWidth-1:0]          issue_group,
+    input  logic                                 issue_first,
+    input  logic                                 issue_last,
+    input  logic                                 forward_on,
+    input  logic                                 update_on,
+    input  entry_t     [WindowDepth-1:0]         forward_window,
+    input  entry_t     [WindowDepth-1:0]         update_window,
+    input  terms_t                               update_terms,
+    input  rows_t      [Taps-1:0]                output_rows,
+    input  rows_t      [Taps-1:0]                captured_rows,
+    input  pa_set_t                              model,
+    input  logic       [Slots-1:0]               weight_enable,
+    input  step_t      [Slots-1:0]               steps,
+    output coef_set_t                            weights,
+    output logic                                 saturate,
+    output logic                                 idle,
+    output bins_t                                bins0,
+    output bins_t                                bins1,
+    output logic                                 bins_done,
+    output lane_pass_e                           bins_pass
+);
+
+  localparam int unsigned WideWidth = WorkWidth + 12;
+
+  typedef logic signed [OperandWidth-1:0] operand_t;
+
+  typedef struct packed {
+    factor_t                 factor0;
+    operand_t                operand0;
+    factor_t                 factor1;
+    operand_t                operand1;
+    logic [2:0]              shift;
+    logic [ShiftWidth-1:0]   down;
+    logic [2:0]              bin;
+    logic                    write;
+  } operands_t;
+
+  typedef struct packed {
+    logic signed [ProductWidth-1:0] re0;
+    logic signed [ProductWidth-1:0] im0;
+    logic signed [ProductWidth-1:0] re1;
+    logic signed [ProductWidth-1:0] im1;
+    logic [2:0]                     shift;
+    logic [ShiftWidth-1:0]          down;
+    logic [2:0]                     bin;
+    logic                           write;
+  } products_t;
+
+  // ---------------------------------------------------------------------------
+  // Working weights
+  // ---------------------------------------------------------------------------
+  work_t [Slots-1:0] work;
+
+  logic [LearnLanes-1:0] lane_write;
+  logic [LearnLanes-1:0] lane_clamp;
+  work_t [LearnLanes-1:0] lane_work;
+  logic [GroupWidth-1:0] write_group;
+
+  function automatic coef_t round_work(input work_t value);
+    coef_t rounded;
+    rounded.re = CoefWidth'((value.re + WorkWidth'(1 << (ExtraFrac - 1))) >>> ExtraFrac);
+    rounded.im = CoefWidth'((value.im + WorkWidth'(1 << (ExtraFrac - 1))) >>> ExtraFrac);
+    return rounded;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      if (!keep) begin
+        for (int s = 0; s < Slots; s++) begin
+          work[s].re <= {load_coef[s].re, ExtraFrac'(0)};
+          work[s].im <= {load_coef[s].im, ExtraFrac'(0)};
+        end
+      end
+    end else begin
+      for (int l = 0; l < LearnLanes; l++) begin
+        if (lane_write[l] && (int'(write_group) * LearnLanes + l < Slots)) begin
+          work[int'(write_group)*LearnLanes+l] <= lane_work[l];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      weights[s] = round_work(work[s]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage : operand select
+  // ---------------------------------------------------------------------------
+  operands_t [LearnLanes-1:0] stage_operands;
+  logic                       stage1_valid;
+  logic                       stage1_first;
+  logic                       stage1_last;
+  lane_pass_e                 stage1_pass;
+  logic [GroupWidth-1:0]      stage1_group;
+
+  function automatic factor_t widen(input coef_t value);
+    factor_t result;
+    result.re = FactorWidth'(value.re);
+    result.im = FactorWidth'(value.im);
+    return result;
+  endfunction
+
+  function automatic operand_t row_operand(input logic [RowWidth-1:0] row, input int unsigned factor);
+    return operand_t'({1'b0, row}) * operand_t'(factor);
+  endfunction
+
+  for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_select
+    operands_t next;
+
+    always_comb begin
+      int unsigned slot;
+      int unsigned position;
+      term_t       term;
+      coef_t       model_coef;
+      int unsigned order;
+      int unsigned tap;
+      slot       = int'(issue_group) * LearnLanes + lane;
+      term       = slot_term(slot);
+      position   = slot_position(term);
+      order      = int'(term.order);
+      tap        = int'(term.offset);
+      model_coef = (slot < PaSlots) ? model[slot%PaSlots] : '0;
+      next       = '0;
+      next.shift = 3'(order / 2);
+      case (issue_pass)
+        PASS_FWD: begin
+          if (slot < Slots && weight_enable[slot%Slots]) begin
+            next.bin = (term.kind == TERM_MAIN) ? 3'(tap) : 3'd0;
+            if (forward_on) begin
+              next.factor0  = widen(weights[slot%Slots]);
+              next.operand0 = row_operand(forward_window[position].rows[order], 1);
+            end
+            if (update_on) begin
+              next.factor1  = (term.kind == TERM_MAIN) ? update_terms[tap] : update_terms[0];
+              next.operand1 = row_operand(update_window[position].rows[order], 1);
+              next.down     = ShiftWidth'(int'(steps[slot%Slots]) + order / 2 + 6);
+              next.write    = 1'b1;
+            end
+          end
+        end
+        PASS_DIFF: begin
+          next.bin      = 3'(tap);
+          next.factor0  = widen(model_coef);
+          next.operand0 = row_operand(output_rows[tap][order], 1);
+          next.factor1  = widen(model_coef);
+          next.operand1 = row_operand(captured_rows[tap][order], 1);
+        end
+        default: begin
+          next.bin = 3'(tap);
+          if (order >= 2) begin
+            next.factor0  = widen(model_coef);
+            next.operand0 = row_operand(output_rows[tap][(order+MaxOrder-2)%MaxOrder], order);
+          end
+          next.factor1.re = FactorWidth'(model_coef.re);
+          next.factor1.im = -FactorWidth'(model_coef.im);
+          next.operand1   = row_operand(output_rows[tap][order], order + 2);
+        end
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      stage_operands[lane] <= next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage1_valid <= 1'b0;
+    end else begin
+      stage1_valid <= issue;
+    end
+    stage1_first <= issue_first;
+    stage1_last  <= issue_last;
+    stage1_pass  <= issue_pass;
+    stage1_group <= issue_group;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products
+  // ---------------------------------------------------------------------------
+  products_t [LearnLanes-1:0] stage_products;
+  logic                       stage2_valid;
+  logic                       stage2_first;
+  logic                       stage2_last;
+  lane_pass_e                 stage2_pass;
+  logic [GroupWidth-1:0]      stage2_group;
+
+  for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_multiply
+    always_ff @(posedge clk) begin
+      stage_products[lane].re0   <= ProductWidth'(stage_operands[lane].factor0.re) *
+          ProductWidth'(stage_operands[lane].operand0);
+      stage_products[lane].im0   <= ProductWidth'(stage_operands[lane].factor0.im) *
+          ProductWidth'(stage_operands[lane].operand0);
+      stage_products[lane].re1   <= ProductWidth'(stage_operands[lane].factor1.re) *
+          ProductWidth'(stage_operands[lane].operand1);
+      stage_products[lane].im1   <= ProductWidth'(stage_operands[lane].factor1.im) *
+          ProductWidth'(stage_operands[lane].operand1);
+      stage_products[lane].shift <= stage_operands[lane].shift;
+      stage_products[lane].down  <= stage_operands[lane].down;
+      stage_products[lane].bin   <= stage_operands[lane].bin;
+      stage_products[lane].write <= stage_operands[lane].write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage2_valid <= 1'b0;
+    end else begin
+      stage2_valid <= stage1_valid;
+    end
+    stage2_first <= stage1_first;
+    stage2_last  <= stage1_last;
+    stage2_pass  <= stage1_pass;
+    stage2_group <= stage1_group;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order scaling and update rounding
+  // ---------------------------------------------------------------------------
+  sum_t [LearnLanes-1:0] scaled0;
+  sum_t [LearnLanes-1:0] scaled1;
+  logic [LearnLanes-1:0][2:0] scaled_bin;
+  logic signed [LearnLanes-1:0][WideWidth-1:0] delta_re;
+  logic signed [LearnLanes-1:0][WideWidth-1:0] delta_im;
+  logic [LearnLanes-1:0] delta_write;
+  logic stage3_valid;
+  logic stage3_first;
+  logic stage3_last;
+  lane_pass_e stage3_pass;
+  logic [GroupWidth-1:0] stage3_group;
+
+  function automatic logic signed [SumWidth-1:0] round_down(input logic signed [ProductWidth-1:0] value,
+                                                           input logic [ShiftWidth-1:0] down);
+    logic signed [SumWidth-1:0] wide;
+    wide = SumWidth'(value);
+    if (down == '0) return wide;
+    return (wide + (SumWidth'(1) <<< (down - 1'b1))) >>> down;
+  endfunction
+
+  for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_scale
+    always_ff @(posedge clk) begin
+      scaled0[lane].re <= SumWidth'(stage_products[lane].re0) <<< stage_products[lane].shift;
+      scaled0[lane].im <= SumWidth'(stage_products[lane].im0) <<< stage_products[lane].shift;
+      scaled1[lane].re <= SumWidth'(stage_products[lane].re1) <<< stage_products[lane].shift;
+      scaled1[lane].im <= SumWidth'(stage_products[lane].im1) <<< stage_products[lane].shift;
+      scaled_bin[lane] <= stage_products[lane].bin;
+      delta_re[lane] <= WideWidth'(round_down(stage_products[lane].re1, stage_products[lane].down));
+      delta_im[lane] <= WideWidth'(round_down(stage_products[lane].im1, stage_products[lane].down));
+      delta_write[lane] <= stage_products[lane].write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage3_valid <= 1'b0;
+    end else begin
+      stage3_valid <= stage2_valid;
+    end
+    stage3_first <= stage2_first;
+    stage3_last  <= stage2_last;
+    stage3_pass  <= stage2_pass;
+    stage3_group <= stage2_group;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight update with clamp
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [WorkWidth-1:0] clamp(input logic signed [WideWidth-1:0] value,
+                                                       output logic hit);
+    hit = 1'b0;
+    if (value > WideWidth'(WorkMax)) begin
+      hit = 1'b1;
+      return WorkMax;
+    end
+    if (value < WideWidth'(WorkMin)) begin
+      hit = 1'b1;
+      return WorkMin;
+    end
+    return WorkWidth'(value);
+  endfunction
+
+  for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_update
+    work_t current;
+    logic  hit_re;
+    logic  hit_im;
+    always_comb begin
+      int unsigned slot;
+      slot    = int'(stage3_group) * LearnLanes + lane;
+      current = (slot < Slots) ? work[slot%Slots] : '0;
+      lane_work[lane].re = clamp(WideWidth'(current.re) + delta_re[lane], hit_re);
+      lane_work[lane].im = clamp(WideWidth'(current.im) + delta_im[lane], hit_im);
+      lane_write[lane] = stage3_valid & (stage3_pass == PASS_FWD) & delta_write[lane];
+      lane_clamp[lane] = lane_write[lane] & (hit_re | hit_im);
+    end
+  end
+
+  assign write_group = stage3_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      saturate <= 1'b0;
+    end else begin
+      saturate <= |lane_clamp;
+    end
+  end
+
+  assign idle = ~stage1_valid & ~stage2_valid & ~stage3_valid;
+
+  // ---------------------------------------------------------------------------
+  // Sums per tap
+  // ---------------------------------------------------------------------------
+  tdpd_learn_bins u_bins (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (stage3_valid),
+      .in_first (stage3_first),
+      .in_last  (stage3_last),
+      .in_pass  (stage3_pass),
+      .in_sum0  (scaled0),
+      .in_sum1  (scaled1),
+      .in_bin   (scaled_bin),
+      .bins0    (bins0),
+      .bins1    (bins1),
+      .done     (bins_done),
+      .done_pass(bins_pass)
+  );
+
+endmodule

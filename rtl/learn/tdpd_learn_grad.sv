@@ -1,0 +1,315 @@
+// =============================================================================
+// tdpd_learn_grad.sv : corrected error, gradient terms and update terms
+// =============================================================================
+
+module tdpd_learn_grad
+  import tdpd_pkg::*;
+  import tdpd_learn_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    input  logic                            clear_sums,
+    input  logic [2:0]                      memory,
+    // error
+    input  logic                            diff_latch,
+    input  bins_t                           diff_output,
+    input  bins_t                           diff_captured,
+    input  sample_t [Taps-1:0]              output_samples,
+    input  sample_t [Taps-1:0]              captured_samples,
+    input  sample_t                         reference,
+    input  sample_t                         observed,
+    // gradient
+    input  logic                            grad_latch,
+    input  bins_t                           grad_s,
+    input  bins_t                           grad_b,
+    input  narrow_t [Taps-1:0]              squares,
+    input  narrow_t [Taps-1:0]              products,
+    input  coef_t   [Taps-1:0]              linear,
+    input  logic    [CapAddrWidth:0]        sample_index,
+    output logic                            beta_done,
+    // update terms
+    input  logic                            term_start,
+    input  logic    [CapAddrWidth:0]        term_index,
+    input  sample_t [Taps-1:0]              term_samples,
+    output terms_t                          terms,
+    output logic    [EnergyWidth-1:0]       err_sum,
+    output logic    [EnergyWidth-1:0]       ref_sum
+);
+
+  localparam int unsigned EpsDepth = 16;
+  localparam int unsigned EpsIndexWidth = $clog2(EpsDepth);
+  localparam int unsigned DiffWidth = SampleWidth + GainWidth + 4;
+  localparam int unsigned BetaWidth = ErrorWidth + WideGainWidth + 2;
+
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  logic beta_start;
+  typedef logic signed [SumWidth-1:0] wide_t;
+
+  function automatic wide_t round_wide(input wide_t value, input int unsigned bits);
+    return (value + (SumWidth'(1) <<< (bits - 1))) >>> bits;
+  endfunction
+
+  function automatic wide_t saturate(input wide_t value, input int unsigned bits);
+    wide_t top;
+    top = (SumWidth'(1) <<< (bits - 1)) - 1;
+    if (value > top) return top;
+    if (value < -top - 1) return -top - 1;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Corrected error
+  // ---------------------------------------------------------------------------
+  wide_t [Taps-1:0] output_gain_re;
+  wide_t [Taps-1:0] output_gain_im;
+  wide_t [Taps-1:0] captured_gain_re;
+  wide_t [Taps-1:0] captured_gain_im;
+  sample_t [Taps-1:0] output_held;
+  sample_t [Taps-1:0] captured_held;
+  wide_t reference_re;
+  wide_t reference_im;
+  wide_t residual_re;
+  wide_t residual_im;
+  diff_t [Taps-1:0] term_re;
+  diff_t [Taps-1:0] term_im;
+  diff_t [Taps/2-1:0] pair_re;
+  diff_t [Taps/2-1:0] pair_im;
+  diff_t [1:0] quad_re;
+  diff_t [1:0] quad_im;
+  wide_t model_re;
+  wide_t model_im;
+  logic [5:0] diff_pipe;
+  error_t error;
+  logic error_valid;
+  logic [EnergyWidth-1:0] reference_energy;
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < Taps; m++) begin
+      output_gain_re[m]   <= saturate(round_wide(diff_output[m].re, 12), GainWidth);
+      output_gain_im[m]   <= saturate(round_wide(diff_output[m].im, 12), GainWidth);
+      captured_gain_re[m] <= saturate(round_wide(diff_captured[m].re, 12), GainWidth);
+      captured_gain_im[m] <= saturate(round_wide(diff_captured[m].im, 12), GainWidth);
+      output_held[m]      <= output_samples[m];
+      captured_held[m]    <= captured_samples[m];
+      term_re[m] <= DiffWidth'(wide_t'(output_held[m].i) * output_gain_re[m] -
+          wide_t'(output_held[m].q) * output_gain_im[m] -
+          wide_t'(captured_held[m].i) * captured_gain_re[m] +
+          wide_t'(captured_held[m].q) * captured_gain_im[m]);
+      term_im[m] <= DiffWidth'(wide_t'(output_held[m].i) * output_gain_im[m] +
+          wide_t'(output_held[m].q) * output_gain_re[m] -
+          wide_t'(captured_held[m].i) * captured_gain_im[m] -
+          wide_t'(captured_held[m].q) * captured_gain_re[m]);
+    end
+    for (int m = 0; m < Taps / 2; m++) begin
+      pair_re[m] <= term_re[2*m] + term_re[2*m+1];
+      pair_im[m] <= term_im[2*m] + term_im[2*m+1];
+    end
+    for (int m = 0; m < 2; m++) begin
+      quad_re[m] <= pair_re[2*m] + pair_re[2*m+1];
+      quad_im[m] <= pair_im[2*m] + pair_im[2*m+1];
+    end
+    model_re <= wide_t'(quad_re[0]) + wide_t'(quad_re[1]);
+    model_im <= wide_t'(quad_im[0]) + wide_t'(quad_im[1]);
+    if (diff_latch) begin
+      reference_re <= wide_t'(reference.i);
+      reference_im <= wide_t'(reference.q);
+      residual_re  <= (wide_t'(reference.i) - wide_t'(observed.i)) <<< 20;
+      residual_im  <= (wide_t'(reference.q) - wide_t'(observed.q)) <<< 20;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      diff_pipe   <= '0;
+      error_valid <= 1'b0;
+    end else begin
+      diff_pipe <= {diff_pipe[4:0], diff_latch};
+      if (diff_pipe[4]) begin
+        error_valid <= 1'b1;
+      end else if (beta_start) begin
+        error_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (diff_pipe[4]) begin
+      error.re <= ErrorWidth'(saturate(round_wide(residual_re - model_re, 20), ErrorWidth));
+      error.im <= ErrorWidth'(saturate(round_wide(residual_im - model_im, 20), ErrorWidth));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block sums
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_sums) begin
+      err_sum          <= '0;
+      reference_energy <= '0;
+    end else begin
+      if (diff_pipe[0]) begin
+        reference_energy <= reference_energy +
+            EnergyWidth'(reference_re * reference_re + reference_im * reference_im);
+      end
+      if (beta_start) begin
+        err_sum <= err_sum + EnergyWidth'(wide_t'(error.re) * wide_t'(error.re) +
+            wide_t'(error.im) * wide_t'(error.im));
+      end
+    end
+  end
+
+  assign ref_sum = reference_energy;
+
+  // ---------------------------------------------------------------------------
+  // Gradient terms A' and B'
+  // ---------------------------------------------------------------------------
+  wide_t [Taps-1:0] s_re;
+  wide_t [Taps-1:0] s_im;
+  wide_t [Taps-1:0] b_re;
+  wide_t [Taps-1:0] b_im;
+  narrow_t [Taps-1:0] square_held;
+  narrow_t [Taps-1:0] product_held;
+  coef_t [Taps-1:0] linear_held;
+  wide_t [Taps-1:0] a_re;
+  wide_t [Taps-1:0] a_im;
+  wide_t [Taps-1:0] a_round_re;
+  wide_t [Taps-1:0] a_round_im;
+  wide_t [Taps-1:0] b_held_re;
+  wide_t [Taps-1:0] b_held_im;
+  logic [CapAddrWidth:0] index_pipe[3];
+  logic [2:0] grad_pipe;
+  logic grad_ready;
+  logic [CapAddrWidth:0] beta_index;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < Taps; r++) begin
+      s_re[r] <= saturate(round_wide(grad_s[r].re, 12), WideGainWidth);
+      s_im[r] <= saturate(round_wide(grad_s[r].im, 12), WideGainWidth);
+      b_re[r] <= saturate(round_wide(grad_b[r].re, 12), WideGainWidth);
+      b_im[r] <= saturate(round_wide(grad_b[r].im, 12), WideGainWidth);
+      square_held[r]  <= squares[r];
+      product_held[r] <= products[r];
+      linear_held[r]  <= linear[r];
+      a_re[r] <= ((wide_t'(linear_held[r].re) * wide_t'(product_held[r].re) -
+          wide_t'(linear_held[r].im) * wide_t'(product_held[r].im)) <<< 5) +
+          wide_t'(square_held[r].re) * s_re[r] - wide_t'(square_held[r].im) * s_im[r];
+      a_im[r] <= ((wide_t'(linear_held[r].re) * wide_t'(product_held[r].im) +
+          wide_t'(linear_held[r].im) * wide_t'(product_held[r].re)) <<< 5) +
+          wide_t'(square_held[r].re) * s_im[r] + wide_t'(square_held[r].im) * s_re[r];
+      b_held_re[r] <= b_re[r];
+      b_held_im[r] <= b_im[r];
+      if (grad_pipe[1]) begin
+        a_round_re[r] <= saturate(round_wide(a_re[r], 15), WideGainWidth);
+        a_round_im[r] <= saturate(round_wide(a_im[r], 15), WideGainWidth);
+      end
+    end
+    if (grad_latch) begin
+      index_pipe[0] <= sample_index;
+    end
+    index_pipe[1] <= index_pipe[0];
+    if (grad_pipe[1]) begin
+      index_pipe[2] <= index_pipe[1];
+    end
+  end
+
+  // B' is captured with A' and both wait for the error
+  wide_t [Taps-1:0] b_round_re;
+  wide_t [Taps-1:0] b_round_im;
+
+  always_ff @(posedge clk) begin
+    if (grad_pipe[1]) begin
+      b_round_re <= b_held_re;
+      b_round_im <= b_held_im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      grad_pipe  <= '0;
+      grad_ready <= 1'b0;
+    end else begin
+      grad_pipe <= {grad_pipe[1:0], grad_latch};
+      if (grad_pipe[1]) begin
+        grad_ready <= 1'b1;
+      end else if (beta_start) begin
+        grad_ready <= 1'b0;
+      end
+    end
+  end
+
+  assign beta_start = grad_ready & error_valid;
+
+  // ---------------------------------------------------------------------------
+  // beta and the regrouped sums
+  // ---------------------------------------------------------------------------
+  wide_t [Taps-1:0] beta_re;
+  wide_t [Taps-1:0] beta_im;
+  logic beta_valid;
+  wide_t [EpsDepth-1:0] eps_re;
+  wide_t [EpsDepth-1:0] eps_im;
+
+  always_ff @(posedge clk) begin
+    if (beta_start) begin
+      for (int r = 0; r < Taps; r++) begin
+        beta_re[r] <= wide_t'(error.re) * a_round_re[r] + wide_t'(error.im) * a_round_im[r] +
+            wide_t'(error.re) * b_round_re[r] - wide_t'(error.im) * b_round_im[r];
+        beta_im[r] <= wide_t'(error.re) * a_round_im[r] - wide_t'(error.im) * a_round_re[r] +
+            wide_t'(error.re) * b_round_im[r] + wide_t'(error.im) * b_round_re[r];
+      end
+      beta_index <= index_pipe[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      beta_valid <= 1'b0;
+      beta_done  <= 1'b0;
+    end else begin
+      beta_valid <= beta_start;
+      beta_done  <= beta_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beta_valid) begin
+      for (int r = 0; r < Taps; r++) begin
+        logic [EpsIndexWidth-1:0] slot;
+        slot = EpsIndexWidth'(beta_index - (CapAddrWidth + 1)'(r));
+        if (r <= int'(memory) && beta_index >= (CapAddrWidth + 1)'(r)) begin
+          if (r == 0) begin
+            eps_re[slot] <= beta_re[r];
+            eps_im[slot] <= beta_im[r];
+          end else begin
+            eps_re[slot] <= eps_re[slot] + beta_re[r];
+            eps_im[slot] <= eps_im[slot] + beta_im[r];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update terms E_q, three cycles from term_start
+  // ---------------------------------------------------------------------------
+  wide_t eps_round_re;
+  wide_t eps_round_im;
+  sample_t [Taps-1:0] term_held;
+  wide_t [Taps-1:0] mix_re;
+  wide_t [Taps-1:0] mix_im;
+
+  always_ff @(posedge clk) begin
+    if (term_start) begin
+      eps_round_re <= saturate(round_wide(eps_re[EpsIndexWidth'(term_index)], 11), EpsWidth);
+      eps_round_im <= saturate(round_wide(eps_im[EpsIndexWidth'(term_index)], 11), EpsWidth);
+      term_held    <= term_samples;
+    end
+    for (int q = 0; q < Taps; q++) begin
+      mix_re[q] <= eps_round_re * wide_t'(term_held[q].i) + eps_round_im * wide_t'(term_held[q].q);
+      mix_im[q] <= eps_round_im * wide_t'(term_held[q].i) - eps_round_re * wide_t'(term_held[q].q);
+      terms[q].re <= FactorWidth'(saturate(round_wide(mix_re[q], 15), FactorWidth));
+      terms[q].im <= FactorWidth'(saturate(round_wide(mix_im[q], 15), FactorWidth));
+    end
+  end
+
+endmodule

@@ -1,0 +1,218 @@
+// =============================================================================
+// tdpd_learn_output.sv : recomputed actuator output and its terms
+// =============================================================================
+
+module tdpd_learn_output
+  import tdpd_pkg::*;
+  import tdpd_learn_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 flush,
+    input  logic                 latch,
+    input  bins_t                gains,
+    input  sample_t [Taps-1:0]   samples,
+    output logic                 out_valid,
+    output entry_t               out_entry,
+    output narrow_t              out_square,
+    output narrow_t              out_product
+);
+
+  localparam int unsigned MulWidth = SampleWidth + GainWidth;
+  localparam int unsigned OutWidth = MulWidth + 4;
+  localparam int unsigned Stages = 5;
+  localparam int unsigned TermStages = 8;
+  localparam int unsigned MagWidth = 2 * SampleWidth;
+  localparam int unsigned RootWidth = 18;
+  localparam int unsigned RsqrtShiftWidth = $clog2(MagWidth / 2);
+  localparam int unsigned ScaleWidth = SampleWidth + RootWidth + 16;
+
+  typedef logic signed [GainWidth-1:0] gain_t;
+  typedef logic signed [OutWidth-1:0] wide_t;
+
+  function automatic gain_t round_gain(input logic signed [SumWidth-1:0] value);
+    logic signed [SumWidth-1:0] rounded;
+    rounded = (value + SumWidth'(1 << 11)) >>> 12;
+    if (rounded > SumWidth'((1 << (GainWidth - 1)) - 1)) return gain_t'((1 << (GainWidth - 1)) - 1);
+    if (rounded < -SumWidth'(1 << (GainWidth - 1))) return gain_t'(-(1 << (GainWidth - 1)));
+    return gain_t'(rounded);
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] round_sample(input wide_t value);
+    wide_t rounded;
+    rounded = (value + OutWidth'(1 << 19)) >>> 20;
+    if (rounded > OutWidth'(32767)) return 16'sd32767;
+    if (rounded < -OutWidth'(32768)) return -16'sd32768;
+    return SampleWidth'(rounded);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gains and products
+  // ---------------------------------------------------------------------------
+  gain_t   [Taps-1:0] gain_re;
+  gain_t   [Taps-1:0] gain_im;
+  sample_t [Taps-1:0] held;
+  wide_t   [Taps-1:0] product_re;
+  wide_t   [Taps-1:0] product_im;
+  wide_t   [Taps/2-1:0] pair_re;
+  wide_t   [Taps/2-1:0] pair_im;
+  wide_t   [1:0] quad_re;
+  wide_t   [1:0] quad_im;
+  sample_t result;
+  logic    [Stages-1:0] valid_pipe;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < Taps; q++) begin
+      gain_re[q] <= round_gain(gains[q].re);
+      gain_im[q] <= round_gain(gains[q].im);
+      held[q]    <= samples[q];
+      product_re[q] <= wide_t'(held[q].i) * wide_t'(gain_re[q]) -
+          wide_t'(held[q].q) * wide_t'(gain_im[q]);
+      product_im[q] <= wide_t'(held[q].i) * wide_t'(gain_im[q]) +
+          wide_t'(held[q].q) * wide_t'(gain_re[q]);
+    end
+    for (int q = 0; q < Taps / 2; q++) begin
+      pair_re[q] <= product_re[2*q] + product_re[2*q+1];
+      pair_im[q] <= product_im[2*q] + product_im[2*q+1];
+    end
+    for (int q = 0; q < 2; q++) begin
+      quad_re[q] <= pair_re[2*q] + pair_re[2*q+1];
+      quad_im[q] <= pair_im[2*q] + pair_im[2*q+1];
+    end
+    result.i <= round_sample(quad_re[0] + quad_re[1]);
+    result.q <= round_sample(quad_im[0] + quad_im[1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[Stages-2:0], latch};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Power rows, square, phasor
+  // ---------------------------------------------------------------------------
+  logic [PowOrders:1][PowWidth-1:0] pow;
+
+  tdpd_pow #(
+      .Orders(PowOrders)
+  ) u_pow (
+      .clk   (clk),
+      .enable(1'b1),
+      .sample(result),
+      .pow   (pow)
+  );
+
+  logic [MagWidth-1:0] magnitude;
+  logic [RsqrtShiftWidth-1:0] root_shift;
+  logic [RootWidth-1:0] root;
+  logic [TermStages-1:0] term_valid;
+  sample_t [TermStages-1:0] sample_pipe;
+  logic [TermStages-1:0] zero_pipe;
+  logic [RsqrtShiftWidth-1:0] shift_held;
+  logic signed [ScaleWidth-1:0] scaled_re;
+  logic signed [ScaleWidth-1:0] scaled_im;
+  narrow_t phasor;
+  logic signed [2*SampleWidth+2:0] square_re;
+  logic signed [2*SampleWidth+2:0] square_im;
+  narrow_t [TermStages-1:0] square_pipe;
+  logic signed [SampleWidth+RootWidth+1:0] mixed_re;
+  logic signed [SampleWidth+RootWidth+1:0] mixed_im;
+  narrow_t [TermStages-1:0] product_pipe;
+
+  tdpd_rsqrt #(
+      .MagWidth(MagWidth)
+  ) u_rsqrt (
+      .clk  (clk),
+      .mag  (magnitude),
+      .shift(root_shift),
+      .root (root)
+  );
+
+  function automatic logic signed [RowWidth-1:0] round_narrow(input logic signed [ScaleWidth-1:0] value,
+                                                              input int unsigned bits);
+    logic signed [ScaleWidth-1:0] rounded;
+    rounded = (value + (ScaleWidth'(1) <<< (bits - 1))) >>> bits;
+    if (rounded > ScaleWidth'((1 << (RowWidth - 1)) - 1)) return RowWidth'((1 << (RowWidth - 1)) - 1);
+    if (rounded < -ScaleWidth'(1 << (RowWidth - 1))) return RowWidth'(-(1 << (RowWidth - 1)));
+    return RowWidth'(rounded);
+  endfunction
+
+  // stage 1 : magnitude and square
+  always_ff @(posedge clk) begin
+    magnitude <= MagWidth'(32'(result.i) * 32'(result.i)) + MagWidth'(32'(result.q) * 32'(result.q));
+    square_re <= (2*SampleWidth+3)'(result.i) * (2*SampleWidth+3)'(result.i) -
+        (2*SampleWidth+3)'(result.q) * (2*SampleWidth+3)'(result.q);
+    square_im <= 2 * (2*SampleWidth+3)'(result.i) * (2*SampleWidth+3)'(result.q);
+  end
+
+  // stage 2 : square rounded, shift of the root
+  always_ff @(posedge clk) begin
+    square_pipe[1].re <= round_narrow(ScaleWidth'(square_re), 15);
+    square_pipe[1].im <= round_narrow(ScaleWidth'(square_im), 15);
+    shift_held        <= root_shift;
+    for (int s = 2; s < TermStages; s++) begin
+      square_pipe[s] <= square_pipe[s-1];
+    end
+  end
+
+  // stage 3 : root times sample, scaled by 2^shift
+  always_ff @(posedge clk) begin
+    scaled_re <= (ScaleWidth'(sample_pipe[2].i) * ScaleWidth'({1'b0, root})) <<< shift_held;
+    scaled_im <= (ScaleWidth'(sample_pipe[2].q) * ScaleWidth'({1'b0, root})) <<< shift_held;
+  end
+
+  // stage 4 : phasor
+  always_ff @(posedge clk) begin
+    phasor.re <= zero_pipe[3] ? '0 : round_narrow(scaled_re, 16);
+    phasor.im <= zero_pipe[3] ? '0 : round_narrow(scaled_im, 16);
+  end
+
+  // stage 5 : sample times phasor
+  always_ff @(posedge clk) begin
+    mixed_re <= (SampleWidth+RootWidth+2)'(sample_pipe[4].i) * (SampleWidth+RootWidth+2)'(phasor.re) -
+        (SampleWidth+RootWidth+2)'(sample_pipe[4].q) * (SampleWidth+RootWidth+2)'(phasor.im);
+    mixed_im <= (SampleWidth+RootWidth+2)'(sample_pipe[4].i) * (SampleWidth+RootWidth+2)'(phasor.im) +
+        (SampleWidth+RootWidth+2)'(sample_pipe[4].q) * (SampleWidth+RootWidth+2)'(phasor.re);
+  end
+
+  // stage 6 : product rounded
+  always_ff @(posedge clk) begin
+    product_pipe[6].re <= round_narrow(ScaleWidth'(mixed_re), 16);
+    product_pipe[6].im <= round_narrow(ScaleWidth'(mixed_im), 16);
+    product_pipe[7]    <= product_pipe[6];
+  end
+
+  always_ff @(posedge clk) begin
+    sample_pipe[0] <= result;
+    zero_pipe[0]   <= (result.i == '0) && (result.q == '0);
+    for (int s = 1; s < TermStages; s++) begin
+      sample_pipe[s] <= sample_pipe[s-1];
+      zero_pipe[s]   <= zero_pipe[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      term_valid <= '0;
+    end else begin
+      term_valid <= {term_valid[TermStages-2:0], valid_pipe[Stages-1]};
+    end
+  end
+
+  // rows leave the table eight cycles after result
+  always_comb begin
+    out_valid       = term_valid[TermStages-1];
+    out_entry.value = sample_pipe[TermStages-1];
+    out_entry.rows  = '0;
+    out_entry.rows[0] = RowWidth'(1 << (RowWidth - 1));
+    for (int k = 1; k < MaxOrder; k++) begin
+      out_entry.rows[k] = pow[k];
+    end
+    out_square  = square_pipe[TermStages-1];
+    out_product = product_pipe[TermStages-1];
+  end
+
+endmodule

@@ -1,0 +1,150 @@
+// =============================================================================
+// tdpd_learn_pkg.sv : learning engine widths, types and slot decode
+// =============================================================================
+
+package tdpd_learn_pkg;
+  import tdpd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LearnLanes = 16;
+  localparam int unsigned WeightGroups = (Slots + LearnLanes - 1) / LearnLanes;
+  localparam int unsigned PaGroups = (PaSlots + LearnLanes - 1) / LearnLanes;
+  localparam int unsigned GroupWidth = $clog2(WeightGroups);
+  localparam int unsigned Taps = MaxMemory + 1;
+  localparam int unsigned Lookahead = MaxCross;
+  localparam int unsigned WindowDepth = Taps + Lookahead;
+  localparam int unsigned UpdateDelay = 4;
+  localparam int unsigned ChainDepth = WindowDepth + MaxMemory + UpdateDelay;
+  localparam int unsigned DiffLag = 2;
+  localparam int unsigned YcDepth = Lookahead + DiffLag + Taps;
+
+  localparam int unsigned RowWidth = PowWidth;
+  localparam int unsigned OperandWidth = 23;
+  localparam int unsigned FactorWidth = 26;
+  localparam int unsigned ProductWidth = FactorWidth + OperandWidth;
+  localparam int unsigned SumWidth = 64;
+  localparam int unsigned ExtraFrac = 20;
+  localparam int unsigned WorkWidth = CoefWidth + ExtraFrac;
+  localparam int unsigned GainWidth = 24;
+  localparam int unsigned WideGainWidth = 26;
+  localparam int unsigned ErrorWidth = 17;
+  localparam int unsigned EpsWidth = 28;
+  localparam int unsigned StepWidth = 6;
+  localparam int unsigned ShiftWidth = 6;
+  localparam int unsigned EnergyWidth = 48;
+
+  localparam logic [StepWidth-1:0] StepMin = StepWidth'(1);
+  localparam logic [StepWidth-1:0] StepMax = StepWidth'(40);
+  localparam logic [StepWidth-1:0] StepReset = StepWidth'(12);
+
+  localparam logic signed [WorkWidth-1:0] WorkMin = {1'b1, {(WorkWidth - 1) {1'b0}}};
+  localparam logic signed [WorkWidth-1:0] WorkMax =
+      {1'b0, {(WorkWidth - 1) {1'b1}}} - WorkWidth'(1 << (ExtraFrac - 1));
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef logic [MaxOrder-1:0][RowWidth-1:0] rows_t;
+
+  typedef struct packed {
+    sample_t value;
+    rows_t   rows;
+  } entry_t;
+
+  typedef struct packed {
+    logic signed [FactorWidth-1:0] im;
+    logic signed [FactorWidth-1:0] re;
+  } factor_t;
+
+  typedef struct packed {
+    logic signed [SumWidth-1:0] im;
+    logic signed [SumWidth-1:0] re;
+  } sum_t;
+
+  typedef struct packed {
+    logic signed [WorkWidth-1:0] im;
+    logic signed [WorkWidth-1:0] re;
+  } work_t;
+
+  typedef struct packed {
+    logic signed [ErrorWidth-1:0] im;
+    logic signed [ErrorWidth-1:0] re;
+  } error_t;
+
+  typedef struct packed {
+    logic signed [RowWidth-1:0] im;
+    logic signed [RowWidth-1:0] re;
+  } narrow_t;
+
+  typedef sum_t [Taps-1:0] bins_t;
+  typedef factor_t [Taps-1:0] terms_t;
+  typedef logic [StepWidth-1:0] step_t;
+
+  typedef enum logic [1:0] {
+    PASS_FWD  = 2'd0,
+    PASS_DIFF = 2'd1,
+    PASS_GRAD = 2'd2
+  } lane_pass_e;
+
+  typedef enum logic [1:0] {
+    TERM_MAIN = 2'd0,
+    TERM_LAG  = 2'd1,
+    TERM_LEAD = 2'd2
+  } term_e;
+
+  typedef struct packed {
+    term_e      kind;
+    logic [3:0] order;
+    logic [2:0] offset;
+  } term_t;
+
+  // ---------------------------------------------------------------------------
+  // Slot decode
+  // ---------------------------------------------------------------------------
+  function automatic term_t slot_term(input int unsigned slot);
+    term_t term;
+    if (slot < MainSlots) begin
+      term.kind   = TERM_MAIN;
+      term.order  = 4'(slot % MaxOrder);
+      term.offset = 3'(slot / MaxOrder);
+    end else if (slot < MainSlots + CrossSlots / 2) begin
+      term.kind   = TERM_LAG;
+      term.order  = 4'((slot - MainSlots) % MaxCrossOrder + 1);
+      term.offset = 3'((slot - MainSlots) / MaxCrossOrder + 1);
+    end else begin
+      term.kind   = TERM_LEAD;
+      term.order  = 4'((slot - MainSlots - CrossSlots / 2) % MaxCrossOrder + 1);
+      term.offset = 3'((slot - MainSlots - CrossSlots / 2) / MaxCrossOrder + 1);
+    end
+    return term;
+  endfunction
+
+  // window position of the row a slot reads, sample n + Lookahead first
+  function automatic int unsigned slot_position(input term_t term);
+    case (term.kind)
+      TERM_LAG:  return Lookahead + int'(term.offset);
+      TERM_LEAD: return Lookahead - int'(term.offset);
+      default:   return Lookahead + int'(term.offset);
+    endcase
+  endfunction
+
+  function automatic logic weight_enabled(input int unsigned slot, input act_cfg_t act);
+    term_t       term;
+    logic  [3:0] limit;
+    term  = slot_term(slot);
+    limit = ({1'b0, act.cross_order} < act.order - 4'd1) ? {1'b0, act.cross_order} : act.order - 4'd1;
+    case (term.kind)
+      TERM_MAIN: return (term.order < act.order) && (term.offset <= act.memory);
+      TERM_LAG:  return (term.offset <= act.lag) && (term.order <= limit) && (act.order > 4'd1);
+      default:   return (term.offset <= act.lead) && (term.order <= limit) && (act.order > 4'd1);
+    endcase
+  endfunction
+
+  function automatic logic model_enabled(input int unsigned slot, input eng_cfg_t eng);
+    if (slot >= PaSlots) return 1'b0;
+    return (4'(slot % MaxOrder) < eng.pa_order) && (3'(slot / MaxOrder) <= eng.pa_memory);
+  endfunction
+
+endpackage
