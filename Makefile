@@ -52,3 +52,10 @@ clean:
 
 tools-check:
 	@$(TOOLS_CHECK)
+
+# -----------------------------------------------------------------------------
+# Planted faults (deliberate test bugs, applied to copies under build/mutants)
+# -----------------------------------------------------------------------------
+.PHONY: mutants
+mutants:
+	@$(PYTHON) dv/mutants/mutate.py run

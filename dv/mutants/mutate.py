@@ -42,10 +42,16 @@ OPERATORS = [
     (r"- 1\b", "- 2"),
 ]
 
-CONTROL = re.compile(
-    r"\b(state|valid|ready|req|ack|busy|pending|done|start|stop|open|close|"
-    r"abort|refused|apply|enable|drain|swap|commit|rollback|count|timeout|"
-    r"if|case)\b")
+# A line is datapath when it computes on multi-bit values, control otherwise
+# (conditions, flags, states, one-bit constants).
+DATAPATH = re.compile(r"(\w|\)|\])\s*(\+|-|\*|<<|>>>?)\s*[\w(']")
+ONE_BIT = re.compile(r"1'b[01]|\bif\s*\(|\bcase\b|state")
+
+
+def is_control(text):
+    return bool(ONE_BIT.search(text)) or not DATAPATH.search(text)
+
+
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|"
                   r"input|output|localparam|parameter|typedef|function|end)")
 
@@ -96,7 +102,7 @@ def draw(args):
     for item in shuffled:
         name, number = item.rsplit(":", 1)
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
-        bucket = control if CONTROL.search(text) else datapath
+        bucket = control if is_control(text) else datapath
         bucket.append((name, number, text))
     half = args.control if args.control is not None else args.count // 2
     picked = control[:half] + datapath[: args.count - half]
@@ -106,7 +112,7 @@ def draw(args):
             "id": f"M{next_id:02d}",
             "file": name,
             "line": number,
-            "kind": "control" if CONTROL.search(text) else "datapath",
+            "kind": "control" if is_control(text) else "datapath",
             "old": text.strip(),
             "new": mutate_line(text).strip(),
             "test": args.test.get(name.split("/")[1], ""),
