@@ -56,15 +56,21 @@ SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|"
                   r"input|output|localparam|parameter|typedef|function|end)")
 
 
+NOTE = ("# Deliberate test bugs. Each row is applied to a copy of the tree under\n"
+        "# build/mutants and run against its test. None is ever part of the product.\n")
+
+
 def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
