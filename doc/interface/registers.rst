@@ -38,7 +38,11 @@ Access timing
 
 The slave decodes a transfer in its setup phase. A transfer to the global
 window completes with no wait state, so ``pready`` is high in the first
-cycle of the access phase. A transfer to any other window is passed to the
+cycle of the access phase. A write to a global register takes effect on the
+rising edge that ends the setup phase, one edge before the transfer
+completes. A read of ``STATUS`` is the exception to the zero-wait rule,
+because its bank fields are read from the coefficient bank unit. It is
+forwarded like a unit window access and completes when that unit answers. A transfer to any other window is passed to the
 unit that owns the window, and ``pready`` stays low until the unit has
 answered, which adds at least two wait states. Only one transfer is in
 progress at a time. As the Reset section says, a transfer whose setup phase

@@ -13,8 +13,8 @@ REFUSED_PROTECTED = "protected"
 class Banks:
     """Both banks, the active index and the last good index.
 
-    Adaptation never runs in the cases, so the running row of the access
-    rules is never reached.
+    The running row of the access rules depends on the supervisor and is
+    handled by the cases that start adaptation.
     """
 
     def __init__(self):

@@ -6,11 +6,16 @@ import numpy as np
 
 from tdpd_model import coefsets, regmap, stimulus
 from tdpd_model.actuator import ActConfig, identity_set
-from tdpd_model.banks import REFUSED_ACTIVE, word
+from tdpd_model.banks import REFUSED_ACTIVE, WRITTEN, word
 
 from .common import Entry, install, new_case
 
 BANK_REFUSED_EVENT = 1 << 24
+
+# SUP_STATUS fields
+SUP_RUNNING = 1 << 8
+SUP_SAFE = 1 << 9
+SUP_STATE = 0x1F << 16
 
 
 def refused_slot_write(case, bank, slot, value):
@@ -95,7 +100,25 @@ def bank_refusals(name, seed):
     case.apply()
     assert np.array_equal(case.banks.active_set(), identity_set())
     case.read_back(case.banks.active, list(range(0, 160, 9)))
-    case.comment("the protected-shadow and running rows can not be reached while adaptation is not built")
+
+    case.comment("slot writes and copies are refused while adaptation runs")
+    shadow = case.banks.shadow
+    case.write(regmap.BANK_FLAGS, 0xF)
+    case.write(regmap.COMMAND, regmap.CMD_START)
+    case.poll(regmap.SUP_STATUS, SUP_RUNNING, SUP_RUNNING)
+    case.write_err(regmap.slot_address(shadow, 1), 0x123)
+    case.read(regmap.BANK_FLAGS, regmap.FLAG_RUNNING, 0xF)
+    case.write_err(regmap.BANK_CONTROL, regmap.BANK_COPY)
+    case.read(regmap.BANK_FLAGS, regmap.FLAG_RUNNING, 0xF)
+    case.read_back(shadow, [1])
+    case.write(regmap.COMMAND, regmap.CMD_STOP)
+    case.poll(regmap.SUP_STATUS, SUP_SAFE, SUP_STATE | SUP_RUNNING | SUP_SAFE, 3000)
+    case.write(regmap.BANK_FLAGS, 0xF)
+    assert case.banks.write(shadow, 1, 0, 0x123) == WRITTEN
+    case.write(regmap.slot_address(shadow, 1), 0x123)
+    case.read_back(shadow, [1])
+    case.read(regmap.BANK_FLAGS, 0, 0xF)
+    case.comment("the protected-shadow row needs a committed learned set and is not reached here")
     return case
 
 

@@ -1,0 +1,686 @@
+# =============================================================================
+# loop_cases.py : closed-loop adaptation cases at the top level
+# =============================================================================
+
+import json
+import os
+from dataclasses import asdict, dataclass, field
+
+import numpy as np
+
+from tdpd_model import cfr, obs, ofdm, regmap, transmit
+from tdpd_model.actuator import ActConfig, identity_set
+from tdpd_model.cfr import CfrConfig
+from tdpd_model.obs import ObsSettings
+from tdpd_model.stream import LANES, beat_hex, expect_lines
+
+from .common import Entry
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+IRQ_STATUS1 = 0x00024
+IRQ_STATUS3 = 0x0002C
+
+CAP_LENGTH_K = 0x140
+CAP_POWER_LOW = 0x148
+CAP_LOOP_DELAY = 0x150
+ALIGN_WINDOW = 0x160
+ENG_PA_ORDER = 0x180
+ENG_PA_MEMORY = 0x184
+SUP_MODE = 0x1A0
+SUP_PA_NMSE_LIMIT = 0x1A4
+SUP_RETRY_INTERVAL = 0x1B0
+SUP_ROLLBACK_LIMIT = 0x1B4
+
+SUP_BASE = 0x70000
+SUP_STATUS = SUP_BASE + 0x00
+SUP_PASS_TIMEOUT = SUP_BASE + 0x04
+SUP_CYCLES = SUP_BASE + 0x08
+SUP_ACCEPTED = SUP_BASE + 0x0C
+SUP_COMMITS = SUP_BASE + 0x10
+SUP_ROLLBACKS = SUP_BASE + 0x14
+SUP_FREEZES = SUP_BASE + 0x18
+SUP_TIMEOUTS = SUP_BASE + 0x1C
+SUP_PA_NMSE = SUP_BASE + 0x24
+
+RUNNING = 1 << 8
+FROZEN = 1 << 10
+PA_READY = 1 << 12
+STATE_SHIFT = 16
+STATE_MASK = 0x1F << STATE_SHIFT
+REASON_SHIFT = 24
+REASON_MASK = 0x7 << REASON_SHIFT
+TIMEOUT_MASK = 0x7 << 28
+
+STATE_STOPPED = 0
+STATE_IDLE = 1
+STATE_CHAR_PASS = 9
+
+FREEZE_NONE = 0
+FREEZE_OVERRANGE = 1
+FREEZE_LOW_POWER = 2
+FREEZE_ALIGN = 3
+FREEZE_ABORT = 4
+
+MODE_CHAR = 1
+MODE_LEARN = 2
+
+# supervisor events in byte 3 of IRQ_STATUS1
+EVENT_FROZEN = 1 << 25
+EVENT_ROLLED_BACK = 1 << 26
+EVENT_ACCEPTED = 1 << 27
+EVENT_TIMEOUT = 1 << 30
+# PA characterization done (window 4, byte 0) and alignment fail (window 6, byte 2)
+EVENT_PACHAR_DONE = 1 << 0
+EVENT_ALIGN_FAIL = 1 << 17
+# capture done (window 12, byte 0 of IRQ_STATUS3)
+EVENT_CAPTURE_DONE = 1 << 0
+EVENT_CAPTURE_ABORT = 1 << 1
+
+PACHAR_BASE = 0x40000
+PACHAR_STATUS = PACHAR_BASE + 0x0000
+PACHAR_ERR_LO = PACHAR_BASE + 0x0010
+PACHAR_ERR_HI = PACHAR_BASE + 0x0014
+PACHAR_STEP = PACHAR_BASE + 0x2000
+LEARN_STEP = 0x50000 + 0x2000
+
+# -----------------------------------------------------------------------------
+# Loop settings
+# -----------------------------------------------------------------------------
+RMS_DBFS = -12.0
+# A clip closer to the RMS raises the input's own adjacent-channel power
+# (-42.9 dBc at 7.5 dB), which would cap the improvement the loop can show.
+PAPR_DB = 9.0
+CLIP_LEVEL = int(round(ofdm.FULL_SCALE * 10 ** ((RMS_DBFS + PAPR_DB) / 20)))
+LOOP_CFR = CfrConfig(stage_enable=(True, True), stage_threshold=(CLIP_LEVEL, CLIP_LEVEL),
+                     clip_enable=True, clip_level=CLIP_LEVEL)
+
+# Observation path delay of 175.25 samples; u to the observation is 88 more.
+PATH_DELAY_CYCLES = 43
+PATH_DELAY_SAMPLES = 3
+PATH_FRACTION = 0.25
+LOOP_DELAY = 260
+
+SNR_DB = 60.0
+CAPTURE_K = 16
+BLOCK = 1024 * CAPTURE_K - 528
+
+# Sample periods of the engines and the correlation bound, from the Estimation
+# engines and Alignment sections.
+SEGMENT_LINES = 1 << 18
+SETTLE_LINES = 3000
+
+
+def db_word(value_db):
+    """NMSE in dB as the signed 8.8 register value."""
+    return int(round(value_db * 256)) & 0xFFFF
+
+
+def nmse_bucket(low_db, high_db):
+    """Mask and value of a read that holds exactly the NMSE words in [low, high) dB.
+
+    The range must be aligned to a power of two in units of 1/256 dB, so
+    that one masked compare covers it.
+    """
+    low = int(round(low_db * 256))
+    high = int(round(high_db * 256))
+    span = high - low
+    assert span > 0 and span & (span - 1) == 0 and low % span == 0, (low_db, high_db)
+    mask = (0xFFFFFFFF ^ (span - 1)) & 0xFFFFFFFF
+    return low & 0xFFFFFFFF, mask
+
+
+def pa_groups(order, memory):
+    return len({(13 * m + p) // 8 for m in range(memory + 1) for p in range(order)})
+
+
+def char_pass_cycles(order, memory, block=BLOCK):
+    return (pa_groups(order, memory) + 16) * block + 11
+
+
+def learn_pass_cycles(act_order, act_memory, order, memory, block=BLOCK):
+    weights = len({(13 * q + k) // 16 for q in range(act_memory + 1) for k in range(act_order)})
+    groups = len({(13 * m + p) // 16 for m in range(memory + 1) for p in range(order)})
+    return (weights + 2 * groups + 6) * (block + memory + 4) + 162
+
+
+def capture_cycles(length_k=CAPTURE_K):
+    return 1024 * length_k // 4 + 200
+
+
+def evaluate_cycles(block=BLOCK, window=4096):
+    """17 correlation passes of W samples and the checks, then the stream."""
+    return 17 * min(window, block) + 12000 + block + 100
+
+
+@dataclass
+class LoopSettings:
+    pa: int = obs.PA_WH
+    pa_order: int = 13
+    pa_memory: int = 3
+    act: ActConfig = field(default_factory=ActConfig)
+    length_k: int = CAPTURE_K
+    window: int = 4096
+    pa_limit_db: float = -32.0
+    pa_steps: tuple = ()
+    learn_steps: tuple = ()
+    pass_timeout: int = 0x00100000
+    retry: int = 20000
+
+
+def path_settings(pa, **changes):
+    values = dict(pa=pa, delay_cycles=PATH_DELAY_CYCLES, delay_samples=PATH_DELAY_SAMPLES,
+                  fraction=PATH_FRACTION, snr=SNR_DB, signal_dbfs=RMS_DBFS)
+    values.update(changes)
+    return ObsSettings(**values)
+
+
+def loop_stimulus(seed, lines):
+    """Consecutive OFDM segments of one 100 MHz carrier at the loop RMS, every line valid."""
+    rng = np.random.default_rng(seed)
+    segment = ofdm.to_fixed(ofdm.nr_ofdm(SEGMENT_LINES * LANES, rng), RMS_DBFS)
+    return segment.reshape(-1, LANES), lines
+
+
+def per_order_steps(samples, order, memory, alpha, low, high):
+    """Power-of-two steps 2^-k near alpha / (K E|x|^(2p+2)) per order p, K the model size."""
+    magnitude = np.abs(np.asarray(samples))
+    size = order * (memory + 1)
+    power = np.array([np.mean(magnitude ** (2 * p + 2)) for p in range(order)])
+    ideal = np.log2(size * power / alpha)
+    return tuple(int(k) for k in np.clip(np.round(ideal), low, high))
+
+
+def float_lms(h, phi, z, mu):
+    """Strict complex LMS, one update per sample; returns the error energy."""
+    energy = 0.0
+    for n in range(z.size):
+        e = z[n] - phi[n] @ h
+        h += mu * e * np.conj(phi[n])
+        energy += e.real * e.real + e.imag * e.imag
+    return energy
+
+
+def mp_basis(x, order, memory):
+    """Columns 13 m + p order: x(n - m) |x(n - m)|^p, zero before the block."""
+    columns = []
+    for m in range(memory + 1):
+        shifted = np.concatenate([np.zeros(m, complex), x[:x.size - m]])
+        for p in range(order):
+            columns.append(shifted * np.abs(shifted) ** p)
+    return np.stack(columns, axis=1)
+
+
+# -----------------------------------------------------------------------------
+# Case builder
+# -----------------------------------------------------------------------------
+class LoopCase:
+    """Commands over one long transmit stream of tiled OFDM segments.
+
+    The output is compared line by line wherever the active set is known
+    from the commands, which is every line of a characterize-only case and
+    the lines before the first possible commit of a learn case.
+    """
+
+    def __init__(self, name, seed, description, settings):
+        self.name = name
+        self.seed = seed
+        self.description = description
+        self.settings = settings
+        self.commands = ["# %s: %s" % (name, description), "# seed %d" % seed]
+        self.checks = []
+        self.figures = {}
+        self.loop = {}
+        self.lines = 0
+        self.compare_lines = 0
+        self.segment = None
+        self.max_cycles = 0
+
+    # commands
+    def comment(self, text):
+        self.commands.append("# " + text)
+
+    def write(self, addr, data):
+        self.commands.append("write %05x %08x" % (addr, data & 0xFFFFFFFF))
+
+    def read(self, addr, data, mask=0xFFFFFFFF):
+        self.commands.append("read %05x %08x %08x" % (addr, data & mask, mask))
+
+    def poll(self, addr, data, mask, cycles):
+        self.commands.append("poll %05x %08x %08x %d" % (addr, data & mask, mask, int(cycles)))
+
+    def at(self, line):
+        self.commands.append("at %d" % line)
+
+    def wait(self, cycles):
+        self.commands.append("wait %d" % cycles)
+
+    def obspath(self, settings):
+        self.commands.extend(settings.commands())
+
+    def obskey(self, key, value):
+        self.commands.append("obspath %s %s" % (key, value))
+
+    def command(self, bits):
+        self.write(regmap.COMMAND, bits)
+
+    def clear_events(self, addr, bits):
+        self.write(addr, bits)
+
+    # configuration
+    def configure(self, mode):
+        s = self.settings
+        self.comment("loop configuration")
+        self.write(regmap.ACT_ORDER, s.act.order)
+        self.write(regmap.ACT_MEMORY, s.act.memory)
+        self.write(regmap.CFR_A_ENABLE, int(LOOP_CFR.stage_enable[0]))
+        self.write(regmap.CFR_A_THRESHOLD, LOOP_CFR.stage_threshold[0])
+        self.write(regmap.CFR_B_ENABLE, int(LOOP_CFR.stage_enable[1]))
+        self.write(regmap.CFR_B_THRESHOLD, LOOP_CFR.stage_threshold[1])
+        self.write(regmap.CLIP_ENABLE, int(LOOP_CFR.clip_enable))
+        self.write(regmap.CLIP_LEVEL, LOOP_CFR.clip_level)
+        self.write(CAP_LENGTH_K, s.length_k)
+        self.write(CAP_POWER_LOW, 0)
+        self.write(CAP_LOOP_DELAY, LOOP_DELAY)
+        self.write(ALIGN_WINDOW, s.window)
+        self.write(ENG_PA_ORDER, s.pa_order)
+        self.write(ENG_PA_MEMORY, s.pa_memory)
+        self.write(SUP_MODE, mode)
+        self.write(SUP_PA_NMSE_LIMIT, db_word(s.pa_limit_db))
+        self.write(SUP_RETRY_INTERVAL, s.retry)
+        self.write(SUP_PASS_TIMEOUT, s.pass_timeout)
+        self.command(regmap.CMD_APPLY)
+        self.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 2000)
+        self.read(regmap.ACTIVE_OFFSET + SUP_MODE, mode)
+        self.read(regmap.ACTIVE_OFFSET + regmap.CLIP_LEVEL, CLIP_LEVEL)
+
+        self.comment("step exponents, written while stopped")
+        for slot in range(104):
+            p, m = slot % 13, slot // 13
+            if p < s.pa_order and m <= s.pa_memory and s.pa_steps:
+                self.write(PACHAR_STEP + 4 * slot, s.pa_steps[p])
+        if s.learn_steps:
+            for slot, step in s.learn_steps:
+                self.write(LEARN_STEP + 4 * slot, step)
+
+    def start_stream(self, stimulus):
+        self.segment, self.lines = stimulus
+        self.wait(100)
+        self.commands.append("expect expect.txt")
+        self.commands.append("dump dump.txt")
+        self.commands.append("tx tx.txt")
+
+    def cycle_bound(self, mode_pass_cycles):
+        s = self.settings
+        return (capture_cycles(s.length_k) + evaluate_cycles(1024 * s.length_k - 528, s.window)
+                + mode_pass_cycles)
+
+    # stop and read the counters that must hold
+    def stop(self):
+        self.command(regmap.CMD_STOP)
+        self.poll(SUP_STATUS, STATE_STOPPED << STATE_SHIFT, STATE_MASK | RUNNING, 4000)
+
+    def finish(self, compare_lines):
+        self.compare_lines = min(compare_lines, self.lines)
+        self.commands.append("end")
+
+    # output
+    def input_lines(self, lo, hi):
+        index = np.arange(lo, hi) % self.segment.shape[0]
+        return self.segment[index]
+
+    def write_folder(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        with open(os.path.join(outdir, "cmd.txt"), "w") as handle:
+            handle.write("\n".join(self.commands) + "\n")
+        segment_text = "".join("1 %s\n" % beat for beat in beat_hex(self.segment))
+        full, rest = divmod(self.lines, self.segment.shape[0])
+        with open(os.path.join(outdir, "tx.txt"), "w") as handle:
+            for _ in range(full):
+                handle.write(segment_text)
+            if rest:
+                handle.write("".join("1 %s\n" % beat for beat in beat_hex(self.segment[:rest])))
+
+        # expected output over the compared prefix, with the identity set
+        count = self.compare_lines
+        valid = np.ones(count, bool)
+        data = self.input_lines(0, count)
+        regime = transmit.Regime(coef=identity_set(), act=self.settings.act, cfr=LOOP_CFR)
+        result = transmit.run(valid, data, regime)
+        with open(os.path.join(outdir, "expect.txt"), "w") as handle:
+            handle.write("\n".join(expect_lines(valid, result.data, valid)) + "\n")
+
+        np.savez_compressed(os.path.join(outdir, "model.npz"), valid=valid[:0], data=data[:0],
+                            coef0=identity_set(), segment=self.segment)
+        meta = {
+            "name": self.name,
+            "seed": self.seed,
+            "description": self.description,
+            "checks": self.checks,
+            "figures": self.figures,
+            "regimes": [{"act": asdict(self.settings.act), "cfr": asdict(LOOP_CFR),
+                         "gain": 1 << 16}],
+            "windows": [],
+            "context": [0, 0],
+            "lines": self.lines,
+            "compare_lines": self.compare_lines,
+            "max_cycles": self.max_cycles,
+            "loop": self.loop,
+        }
+        with open(os.path.join(outdir, "case.json"), "w") as handle:
+            json.dump(meta, handle, indent=1)
+
+
+class Built:
+    """What make_case expects of a built case."""
+
+    def __init__(self, case):
+        self.case = case
+        self.valid = range(case.lines)
+        self.commands = case.commands
+        self.figures = case.figures
+
+    def finish(self):
+        pass
+
+    def write_folder(self, outdir):
+        self.case.write_folder(outdir)
+
+
+# -----------------------------------------------------------------------------
+# Characterize only
+# -----------------------------------------------------------------------------
+def float_char(settings, seed, blocks):
+    """PA NMSE per block of the float LMS of the twin on the same kind of data."""
+    segment, _ = loop_stimulus(seed, 0)
+    x = segment.ravel()
+    clipped, _ = cfr.hard_clip(x, CLIP_LEVEL)
+    u_all = clipped / ofdm.FULL_SCALE
+    order, memory = settings.pa_order, settings.pa_memory
+    mu = np.tile(2.0 ** -np.array(settings.pa_steps, float), memory + 1)
+    h = np.zeros(order * (memory + 1), complex)
+    path = ObsSettings(pa=settings.pa, delay_samples=obs.MIN_DELAY)
+    figures = []
+    references = []
+    for index in range(blocks):
+        u = u_all[index * 16384:index * 16384 + BLOCK + obs.MIN_DELAY]
+        z = obs.observe(u * ofdm.FULL_SCALE, path)[obs.MIN_DELAY:] / ofdm.FULL_SCALE
+        err = float_lms(h, mp_basis(u[:BLOCK], order, memory), z[:BLOCK], mu)
+        ref = np.sum(np.abs(z[:BLOCK]) ** 2)
+        figures.append(round(float(10 * np.log10(err / ref)), 2))
+        references.append(ref * 2 ** 30)
+    return figures, min(references)
+
+
+def char_case(name, seed, description, pa, order, memory, within):
+    settings = LoopSettings(pa=pa, pa_order=order, pa_memory=memory, pa_limit_db=-32.0)
+    segment, _ = loop_stimulus(seed, 0)
+    clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
+    settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, order, 0, 0.5, 3, 34)
+
+    # the float LMS must reach the limit one block earlier than the case allows
+    floats, e_ref = float_char(settings, seed, within)
+    assert floats[within - 2] < settings.pa_limit_db - 2.0, floats
+
+    case = LoopCase(name, seed, description, settings)
+    case.read(regmap.ID, 0x54445044)
+    case.configure(MODE_CHAR)
+    case.obspath(path_settings(pa))
+    cycle = case.cycle_bound(char_pass_cycles(order, memory))
+    lines = SETTLE_LINES + (within + 1) * cycle + 20000
+    case.start_stream(loop_stimulus(seed, lines))
+
+    case.at(SETTLE_LINES)
+    case.comment("cold start in characterize-only mode")
+    case.command(regmap.CMD_COLD_START)
+    case.read(SUP_STATUS, RUNNING, RUNNING | FROZEN)
+    case.comment("PA model ready: PA NMSE below %.1f dB" % settings.pa_limit_db)
+    case.poll(SUP_STATUS, PA_READY, PA_READY | FROZEN, within * cycle)
+    case.stop()
+
+    value, mask = nmse_bucket(-64.0, -32.0)
+    case.comment("PA NMSE of the last pass in [-64, -32) dB")
+    case.read(SUP_PA_NMSE, value, mask)
+    # E_err below 2^bound, with E_ref at least 0.8 times the least of the model
+    # blocks, bounds the PA NMSE below the limit from the window alone
+    bound = int(np.floor(np.log2(0.8 * e_ref * 10 ** (settings.pa_limit_db / 10))))
+    case.comment("E_err of the last block below 2^%d" % bound)
+    case.read(PACHAR_ERR_HI, 0, (0xFFFF << max(0, bound - 32)) & 0xFFFF)
+    if bound < 32:
+        case.read(PACHAR_ERR_LO, 0, (0xFFFFFFFF << bound) & 0xFFFFFFFF)
+    case.comment("no saturation, no freeze, no timeout, no commit, within %d cycles" % within)
+    case.read(PACHAR_STATUS, 0, 0x3)
+    case.read(SUP_STATUS, 0, REASON_MASK | TIMEOUT_MASK | FROZEN)
+    case.read(SUP_CYCLES, 0, 0xFFFFFFFF ^ ((1 << int(np.ceil(np.log2(within + 1)))) - 1))
+    case.read(SUP_COMMITS, 0)
+    case.read(SUP_ROLLBACKS, 0)
+    case.read(SUP_FREEZES, 0)
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(regmap.STATUS, 0x400, 0x700)
+    case.finish(lines)
+    case.max_cycles = lines + 20000
+    case.checks = ["loop_clean"]
+    case.figures["float PA NMSE per block (dB)"] = floats
+    case.figures["PA steps"] = list(settings.pa_steps)
+    case.figures["E_err bound"] = "2^%d" % bound
+    return Built(case)
+
+
+def build_char_arctan(name, seed):
+    return char_case(name, seed, "characterize only, arctangent PA, order 13, memory 0",
+                     obs.PA_ARCTAN, 13, 0, within=3)
+
+
+def build_char_wh(name, seed):
+    return char_case(name, seed, "characterize only, Wiener-Hammerstein PA, order 13, memory 3",
+                     obs.PA_WH, 13, 3, within=3)
+
+
+# -----------------------------------------------------------------------------
+# Unusable observation
+# -----------------------------------------------------------------------------
+def build_unusable(name, seed):
+    settings = LoopSettings(pa=obs.PA_ARCTAN, pa_order=5, pa_memory=0, length_k=4,
+                            window=2048, pa_limit_db=-25.0, retry=10000)
+    segment, _ = loop_stimulus(seed, 0)
+    clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
+    settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, 5, 0, 0.5, 3, 34)
+    block = 1024 * settings.length_k - 528
+    cycle = (capture_cycles(settings.length_k) + evaluate_cycles(block, settings.window)
+             + char_pass_cycles(5, 0, block) + settings.retry)
+
+    case = LoopCase(name, seed, "dead, overranged and weak observation while running", settings)
+    case.read(regmap.ID, 0x54445044)
+    case.configure(MODE_CHAR)
+    good = path_settings(obs.PA_ARCTAN, snr=-2000.0)
+    case.obspath(good)
+    # path change, freeze reason, path restore, capture event of the retry
+    phases = [
+        ("dead 1", [("dead", 1)], FREEZE_ALIGN, [("dead", 0)], EVENT_CAPTURE_DONE),
+        ("gain 3", [("gain", 3)], FREEZE_OVERRANGE, [("gain", 1)], EVENT_CAPTURE_DONE),
+        ("dead 2", [("dead", 2)], FREEZE_ABORT, [("dead", 0)], EVENT_CAPTURE_ABORT),
+        ("gain 0.01", [("gain", 0.01)], FREEZE_LOW_POWER, [("gain", 1)], EVENT_CAPTURE_DONE),
+    ]
+    lines = SETTLE_LINES + (2 + 5 * len(phases) // 2) * cycle
+    case.start_stream(loop_stimulus(seed, lines))
+
+    case.at(SETTLE_LINES)
+    case.command(regmap.CMD_COLD_START)
+    case.comment("first usable capture: the baseline")
+    case.poll(SUP_STATUS, 1 << 15, (1 << 15) | FROZEN, 2 * cycle)
+    case.read(SUP_FREEZES, 0)
+
+    # Every unusable capture is a freeze, a failed retry included, so each
+    # phase below adds two to SUP_FREEZES.
+    for index, (label, broken, reason, restore, event) in enumerate(phases):
+        case.comment("path %s during a PA pass, so the next capture sees it whole" % label)
+        case.poll(SUP_STATUS, STATE_CHAR_PASS << STATE_SHIFT, STATE_MASK, 2 * cycle)
+        for key, value in broken:
+            case.obskey(key, value)
+        case.clear_events(regmap.IRQ_STATUS0 + 4, EVENT_FROZEN | EVENT_ALIGN_FAIL | EVENT_PACHAR_DONE)
+        case.comment("freeze with reason %d" % reason)
+        case.poll(SUP_STATUS, FROZEN | (reason << REASON_SHIFT), FROZEN | REASON_MASK, 2 * cycle)
+        case.read(IRQ_STATUS1, EVENT_FROZEN, EVENT_FROZEN)
+        case.read(SUP_FREEZES, 2 * index + 1)
+        case.read(SUP_STATUS, RUNNING, RUNNING)
+
+        case.comment("a retry after the interval fails again with the same reason")
+        case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK, cycle)
+        case.clear_events(IRQ_STATUS3, EVENT_CAPTURE_DONE | EVENT_CAPTURE_ABORT)
+        case.clear_events(IRQ_STATUS1, EVENT_PACHAR_DONE)
+        case.poll(IRQ_STATUS3, event, EVENT_CAPTURE_DONE | EVENT_CAPTURE_ABORT, settings.retry + cycle)
+        case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK, cycle)
+        case.read(SUP_STATUS, FROZEN | (reason << REASON_SHIFT), FROZEN | REASON_MASK)
+        case.read(SUP_FREEZES, 2 * index + 2)
+        case.read(IRQ_STATUS1, 0, EVENT_PACHAR_DONE)
+
+        case.comment("path restored while idle: the next capture clears the freeze")
+        for key, value in restore:
+            case.obskey(key, value)
+        case.poll(SUP_STATUS, 0, FROZEN | REASON_MASK, settings.retry + 2 * cycle)
+        case.clear_events(IRQ_STATUS1, EVENT_PACHAR_DONE)
+        case.poll(IRQ_STATUS1, EVENT_PACHAR_DONE, EVENT_PACHAR_DONE, 2 * cycle)
+        case.read(SUP_STATUS, RUNNING, RUNNING | FROZEN)
+
+    case.stop()
+    case.read(SUP_FREEZES, 2 * len(phases))
+    case.read(SUP_COMMITS, 0)
+    case.read(SUP_ROLLBACKS, 0)
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(regmap.STATUS, 0x400, 0x700)
+    case.finish(lines)
+    case.max_cycles = lines + 20000
+    case.checks = ["loop_clean"]
+    case.figures["cycle bound"] = cycle
+    return Built(case)
+
+
+# -----------------------------------------------------------------------------
+# Learning
+# -----------------------------------------------------------------------------
+LEARN_TARGET_UPDATES = 1 << 19
+LEARN_RUN_STEPS = (4,) + (3,) * 12
+LEARN_COMMITS = -(-LEARN_TARGET_UPDATES // BLOCK)
+MEASURE_LINES = 1 << 16
+
+
+def learn_settings(seed):
+    act = ActConfig(order=13, memory=3)
+    settings = LoopSettings(pa=obs.PA_WH, pa_order=13, pa_memory=3, act=act, window=2048,
+                            pa_limit_db=-25.0)
+    # Steps of the float twin at this drive, 2^-4 for order 0 and 2^-3 above,
+    # the same vector for both engines.
+    settings.pa_steps = LEARN_RUN_STEPS
+    settings.learn_steps = [(13 * q + k, LEARN_RUN_STEPS[k]) for q in range(4) for k in range(13)]
+    settings.pass_timeout = int(1.25 * learn_pass_cycles(13, 3, 13, 3))
+    settings.retry = 20000
+    return settings
+
+
+def learn_plan(case, commits):
+    """Cycle bound of a learn run to `commits` commits, with a char cycle per rollback."""
+    s = case.settings
+    char = case.cycle_bound(char_pass_cycles(s.pa_order, s.pa_memory))
+    learn = case.cycle_bound(learn_pass_cycles(13, 3, s.pa_order, s.pa_memory) + 2000)
+    return char, learn, 4 * char + int(1.15 * commits + 1) * learn
+
+
+def build_learn_wh(name, seed):
+    settings = learn_settings(seed)
+    case = LoopCase(name, seed, "learn from a cold start, Wiener-Hammerstein PA, order 13, "
+                    "memory 3, 2^19 updates", settings)
+    case.read(regmap.ID, 0x54445044)
+    case.configure(MODE_LEARN)
+    case.obspath(path_settings(obs.PA_WH))
+    char, learn, budget = learn_plan(case, LEARN_COMMITS)
+    start = SETTLE_LINES + MEASURE_LINES
+    stop_by = start + budget
+    measure = stop_by + 20000
+    lines = measure + MEASURE_LINES + 1000
+    case.start_stream(loop_stimulus(seed, lines))
+
+    case.at(start)
+    case.comment("cold start in learn mode")
+    case.command(regmap.CMD_COLD_START)
+    case.comment("%d commits of %d updates" % (LEARN_COMMITS, BLOCK))
+    case.poll(SUP_COMMITS, LEARN_COMMITS, 0xFFFFFFFF, budget)
+    case.comment("the last commit is verified or rolled back before the stop")
+    case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK | (1 << 14), learn)
+    case.stop()
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK)
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(regmap.STATUS, 0x400, 0x400)
+    case.at(measure)
+    # the first commit needs a char pass and a learn pass, each of B tuples at most one per cycle
+    case.finish(start + 2 * BLOCK)
+    case.max_cycles = lines + 3 * learn
+    case.checks = ["loop_clean", "loop_nmse", "loop_acpr"]
+    case.loop = {
+        "pa": "wh", "before": [SETTLE_LINES, SETTLE_LINES + MEASURE_LINES],
+        "after": [measure, measure + MEASURE_LINES], "nmse_target": -40.0, "twin_margin": 1.5,
+        "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
+        "pa_steps": list(settings.pa_steps), "learn_steps": [s for _, s in settings.learn_steps[:13]],
+        "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
+    }
+    case.figures["cycle bounds (char, learn, budget)"] = [char, learn, budget]
+    case.figures["lines"] = lines
+    return Built(case)
+
+
+def build_pa_step(name, seed):
+    settings = learn_settings(seed)
+    case = LoopCase(name, seed, "PA gain and phase step in mid-learning, rollback and resume",
+                    settings)
+    case.read(regmap.ID, 0x54445044)
+    case.configure(MODE_LEARN)
+    case.write(SUP_ROLLBACK_LIMIT, 0)
+    case.command(regmap.CMD_APPLY)
+    case.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 2000)
+    case.obspath(path_settings(obs.PA_WH))
+    before_step = 6
+    char, learn, budget = learn_plan(case, before_step)
+    start = SETTLE_LINES + MEASURE_LINES
+    settled = start + budget
+    step = settled + 2000
+    recover = 6 * learn + 2 * char
+    measure = step + recover + 20000
+    lines = measure + MEASURE_LINES + 1000
+    case.start_stream(loop_stimulus(seed, lines))
+
+    case.at(start)
+    case.command(regmap.CMD_COLD_START)
+    case.poll(SUP_COMMITS, before_step, 0xFFFFFFFF, budget)
+    case.at(step)
+    case.comment("PA steps by -1 dB and 20 degrees")
+    case.obskey("pa_gain", "0.891251")
+    case.obskey("pa_phase", "20")
+    case.clear_events(IRQ_STATUS1, EVENT_ROLLED_BACK | EVENT_ACCEPTED)
+    case.poll(IRQ_STATUS1, EVENT_ROLLED_BACK, EVENT_ROLLED_BACK, 2 * learn)
+    case.comment("rollback issued, then learning resumes and a new set is accepted")
+    case.clear_events(IRQ_STATUS1, EVENT_ACCEPTED)
+    case.poll(IRQ_STATUS1, EVENT_ACCEPTED, EVENT_ACCEPTED, recover)
+    case.at(measure - 10000)
+    case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK | (1 << 14), learn)
+    case.stop()
+    case.read(SUP_TIMEOUTS, 0)
+    case.at(measure)
+    case.finish(start + 2 * BLOCK)
+    case.max_cycles = lines + 3 * learn
+    case.checks = ["loop_clean", "loop_recovery"]
+    case.loop = {
+        "pa": "wh", "before": [SETTLE_LINES, SETTLE_LINES + MEASURE_LINES],
+        "after": [measure, measure + MEASURE_LINES], "pa_gain": 0.891251, "pa_phase": 20.0,
+        "recovered_nmse": -30.0, "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS,
+    }
+    case.figures["lines"] = lines
+    return Built(case)
+
+
+CASES = {
+    "loop_char_arctan": Entry(build_char_arctan, 11, "characterize only, arctangent PA"),
+    "loop_char_wh": Entry(build_char_wh, 12, "characterize only, Wiener-Hammerstein PA 13/3"),
+    "loop_unusable": Entry(build_unusable, 13, "dead, overranged and weak observation, retry"),
+    "loop_learn_wh": Entry(build_learn_wh, 14, "learn 2^19 updates, WH PA 13/3, NMSE and ACPR"),
+    "loop_pa_step": Entry(build_pa_step, 15, "PA step in mid-learning, rollback and resume"),
+}
