@@ -198,4 +198,6 @@ module tdpd_act_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

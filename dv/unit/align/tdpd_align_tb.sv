@@ -300,4 +300,6 @@ module tdpd_align_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

@@ -93,4 +93,6 @@ module tdpd_cfr_halfband_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

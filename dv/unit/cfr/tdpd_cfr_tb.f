@@ -1,3 +1,4 @@
+dv/unit/tdpd_unit_watchdog.sv
 rtl/pkg/tdpd_pkg.sv
 rtl/cfr/tdpd_cfr_pkg.sv
 rtl/if/tdpd_stream_if.sv

@@ -154,4 +154,6 @@ module tdpd_cfr_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

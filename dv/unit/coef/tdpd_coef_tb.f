@@ -1,3 +1,4 @@
+dv/unit/tdpd_unit_watchdog.sv
 rtl/pkg/tdpd_pkg.sv
 rtl/if/tdpd_win_if.sv
 rtl/if/tdpd_cfg_if.sv

@@ -713,4 +713,6 @@ module tdpd_coef_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

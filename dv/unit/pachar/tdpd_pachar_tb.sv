@@ -487,4 +487,6 @@ module tdpd_pachar_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

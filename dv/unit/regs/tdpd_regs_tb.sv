@@ -478,4 +478,6 @@ module tdpd_regs_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

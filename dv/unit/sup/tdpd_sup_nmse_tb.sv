@@ -96,4 +96,6 @@ module tdpd_sup_nmse_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule

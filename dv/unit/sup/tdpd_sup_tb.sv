@@ -890,4 +890,6 @@ module tdpd_sup_tb;
     $finish;
   end
 
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
 endmodule
