@@ -14,11 +14,13 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WALL_LIMIT = 900
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -145,9 +147,17 @@ def run_one(row):
         cwd=copy, capture_output=True, text=True)
     if built.returncode != 0:
         return "NO_BUILD"
-    test = subprocess.run(["make", "-s", f"check-{row['test']}"], cwd=copy,
-                          capture_output=True, text=True)
-    return "KILLED" if test.returncode != 0 else "SURVIVED"
+    # a wall-clock limit ends a hung run, which is never counted as a kill
+    test = subprocess.Popen(["make", "-s", f"check-{row['test']}"], cwd=copy,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                            start_new_session=True)
+    try:
+        code = test.wait(timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        os.killpg(test.pid, signal.SIGKILL)
+        test.wait()
+        return "TIMEOUT"
+    return "KILLED" if code != 0 else "SURVIVED"
 
 
 def run(args):
