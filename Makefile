@@ -29,6 +29,10 @@ lint:
 	  echo "lint: slang $$flag"; \
 	  slang -q $$flag --top $(TOP) -f $(RTL_F) -f $(SVA_F) || exit 1; \
 	done
+	@echo "lint: documents"
+	@for d in doc/*.rst; do \
+	  $(PYTHON) -m docutils --halt=warning $$d $(BUILD)/lint/$$(basename $$d .rst).html || exit 1; \
+	done
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis reader

@@ -52,7 +52,7 @@ exactly (each component is below 2^44 in magnitude), and reduces it to
    P(l) = C_{re}(l)^2 + C_{im}(l)^2
 
 per component, so P is an unsigned 48-bit number. For the phase measurement
-below, C(l) is taken as zero for |l| above 257. The unit also forms the two
+below, C(l) is taken as zero for lags l beyond plus or minus 257. The unit also forms the two
 window energies
 
 .. math::

@@ -62,26 +62,26 @@ Global registers
 The global window holds the identification, command, status and interrupt
 registers listed in the table below.
 
-==========  ==============  ======  ============  ==========================================
-Offset      Name            Access  Reset         Function
-==========  ==============  ======  ============  ==========================================
-0x000       ``ID``          RO      0x54445044    Block identifier, "TDPD" in ASCII
-0x004       ``VERSION``     RO      0x00010000    Major version [31:16], minor [15:0]
-0x008       ``LATENCY``     RO      94            Transmit latency in cycles
-0x00C       ``COMMAND``     WO      0             Command pulses
-0x010       ``STATUS``      RO      see below     Apply, adaptation and bank status
-0x020       ``IRQ_STATUS0`` W1C     0             Events of windows 0 to 3
-0x024       ``IRQ_STATUS1`` W1C     0             Events of windows 4 to 7
-0x028       ``IRQ_STATUS2`` W1C     0             Events of windows 8 to 11
-0x02C       ``IRQ_STATUS3`` W1C     0             Events of window 12
-0x030       ``IRQ_ENABLE0`` RW      0             Enables of ``IRQ_STATUS0``
-0x034       ``IRQ_ENABLE1`` RW      0             Enables of ``IRQ_STATUS1``
-0x038       ``IRQ_ENABLE2`` RW      0             Enables of ``IRQ_STATUS2``
-0x03C       ``IRQ_ENABLE3`` RW      0             Enables of ``IRQ_STATUS3``
-0x040       ``IRQ_PENDING`` RO      0             Windows with an enabled event pending
-0x100       shadow          RW      see below     Shadow configuration, 0x100 to 0x1E0
-0x300       active          RO      see below     Active configuration, 0x300 to 0x3E0
-==========  ==============  ======  ============  ==========================================
+======  ===============  ======  ==========  =====================================
+Offset  Name             Access  Reset       Function
+======  ===============  ======  ==========  =====================================
+0x000   ``ID``           RO      0x54445044  Block identifier, "TDPD" in ASCII
+0x004   ``VERSION``      RO      0x00010000  Major version [31:16], minor [15:0]
+0x008   ``LATENCY``      RO      94          Transmit latency in cycles
+0x00C   ``COMMAND``      WO      0           Command pulses
+0x010   ``STATUS``       RO      see below   Apply, adaptation and bank status
+0x020   ``IRQ_STATUS0``  W1C     0           Events of windows 0 to 3
+0x024   ``IRQ_STATUS1``  W1C     0           Events of windows 4 to 7
+0x028   ``IRQ_STATUS2``  W1C     0           Events of windows 8 to 11
+0x02C   ``IRQ_STATUS3``  W1C     0           Events of window 12
+0x030   ``IRQ_ENABLE0``  RW      0           Enables of ``IRQ_STATUS0``
+0x034   ``IRQ_ENABLE1``  RW      0           Enables of ``IRQ_STATUS1``
+0x038   ``IRQ_ENABLE2``  RW      0           Enables of ``IRQ_STATUS2``
+0x03C   ``IRQ_ENABLE3``  RW      0           Enables of ``IRQ_STATUS3``
+0x040   ``IRQ_PENDING``  RO      0           Windows with an enabled event pending
+0x100   shadow           RW      see below   Shadow configuration, 0x100 to 0x1E0
+0x300   active           RO      see below   Active configuration, 0x300 to 0x3E0
+======  ===============  ======  ==========  =====================================
 
 Command register
 ----------------

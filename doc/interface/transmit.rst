@@ -23,17 +23,17 @@ setting, and across every bank swap and configuration apply. The budget
 below gives the depth of each section. It is exact, and the sections are in
 the order listed.
 
-======================================  ======
-Section                                 Cycles
-======================================  ======
-Input register                          1
-CFR stage A                             33
-CFR stage B                             33
-Hard clip                               5
-Actuator (with one group of look-ahead) 19
-Output gain and output register         3
-Total                                   94
-======================================  ======
+==========================================  ======
+Section                                     Cycles
+==========================================  ======
+Input register                              1
+CFR stage A                                 33
+CFR stage B                                 33
+Hard clip                                   5
+Actuator, with one group of look-ahead      19
+Output gain and output register             3
+Total                                       94
+==========================================  ======
 
 The samples entering the actuator are called u, and the samples leaving the
 output gain are called y. Sample u(n) leaves as y(n) 22 cycles later. The
