@@ -37,6 +37,29 @@ unit_halfband_TOP   := tdpd_cfr_halfband_tb
 unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1
 unit_halfband_ARGS  := +stim=$(TEST_DIR)/unit_halfband/case/hb_stim.txt +exp=$(TEST_DIR)/unit_halfband/case/hb_exp.txt
 
+unit_sup_FILES   := dv/unit/sup/tdpd_sup_tb.f
+unit_sup_TOP     := tdpd_sup_tb
+
+unit_sup_nmse_FILES := dv/unit/sup/tdpd_sup_nmse_tb.f
+unit_sup_nmse_TOP   := tdpd_sup_nmse_tb
+unit_sup_nmse_PREP  := $(PYTHON) dv/unit/sup/sup_model.py --out $(TEST_DIR)/unit_sup_nmse/vectors.txt
+unit_sup_nmse_ARGS  := +vectors=$(TEST_DIR)/unit_sup_nmse/vectors.txt
+
+UNIT_TESTS += unit_sup unit_sup_nmse
+
+unit_act_FILES := dv/unit/act/tdpd_act_tb.f
+unit_act_TOP   := tdpd_act_tb
+unit_act_PREP  := $(PYTHON) dv/unit/act/gen_act_case.py random --seed 1 --cycles 3000 --out $(TEST_DIR)/unit_act/case
+unit_act_ARGS  := +case=$(TEST_DIR)/unit_act/case
+
+unit_act_reset_FILES  := dv/unit/act/tdpd_act_tb.f
+unit_act_reset_TOP    := tdpd_act_tb
+unit_act_reset_PREP   := $(PYTHON) dv/unit/act/gen_act_case.py reset --seed 2 --cycles 3000 --out $(TEST_DIR)/unit_act_reset/case
+unit_act_reset_ARGS   := +case=$(TEST_DIR)/unit_act_reset/case
+unit_act_reset_RANDOM := tdpd_act
+
+UNIT_TESTS += unit_act unit_act_reset
+
 PACHAR_CASES := sweep throughput stream stop saturate
 define pachar_case
 unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f
@@ -68,7 +91,19 @@ $(TEST_DIR)/unit_%/result: FORCE
 TOP_CASES := $(shell $(PYTHON) dv/model/make_case.py list | cut -d' ' -f1)
 TOP_FILES := $(RTL_F) $(SVA_F) $(TB_F)
 
-top: $(TOP_CASES:%=$(TEST_DIR)/%/result)
+STATIC_CASES := $(patsubst dv/tests/cases/%/cmd.txt,%,$(wildcard dv/tests/cases/*/cmd.txt))
+
+top: $(TOP_CASES:%=$(TEST_DIR)/%/result) $(STATIC_CASES:%=$(TEST_DIR)/static_%/result)
+
+# A static case is a committed folder that needs no model output.
+$(TEST_DIR)/static_%/result: FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@cp -r dv/tests/cases/$*/. $(@D)/
+	@if $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)),$(@D)/sim.log) \
+	    && grep -q "CASE .* PASS" $(@D)/sim.log; then \
+	   echo PASS > $@; else echo "FAIL sim" > $@; fi
+	@echo "static_$*: $$(cat $@)"
 
 # A case passes when the generator, the testbench and the post-check pass.
 $(TEST_DIR)/%/result: FORCE
@@ -76,7 +111,8 @@ $(TEST_DIR)/%/result: FORCE
 	@rm -f $@
 	@if ! $(PYTHON) dv/model/make_case.py $* $(@D) > $(@D)/prep.log 2>&1; then \
 	   echo "FAIL prep" > $@; \
-	 elif ! $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)),$(@D)/sim.log) \
+	 elif ! $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)) \
+	        +max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json),$(@D)/sim.log) \
 	      || ! grep -q "CASE .* PASS" $(@D)/sim.log; then \
 	   echo "FAIL sim" > $@; \
 	 elif ! $(PYTHON) dv/model/check_case.py $* $(@D) > $(@D)/check.log 2>&1; then \

@@ -302,7 +302,8 @@ stream pass started when the last correlation failed, or before any
 correlation, ends at once with ``fail`` and the reason of that correlation
 (``ALIGN_QUALITY`` when there was none). A ``stop`` pulse while ``busy`` is
 high ends the pass within 64 cycles with ``fail`` and ``ALIGN_STOPPED``. A
-stopped stream ends without ``last``, and the engines discard it.
+stopped stream ends without ``last``, and the engines discard it. A tuple
+held at the stop is withdrawn without being taken.
 
 A manual pass can also be started through the register window while
 ``busy`` is low. It runs as an evaluate pass over the capture of the length

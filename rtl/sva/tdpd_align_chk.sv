@@ -24,7 +24,8 @@ module tdpd_align_chk
     input logic                        start,
     input logic                        busy,
     input logic                        done,
-    input logic                        manual
+    input logic                        manual,
+    input logic                        stop
 );
 
   logic pending;
@@ -55,10 +56,10 @@ module tdpd_align_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid |-> ((32'(req_word) + 1) * Lanes <= 32'(length)));
 
-  // aligned stream
+  // aligned stream, which a stop may withdraw
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stream_valid && !stream_taken |=> stream_valid && $stable(
+    stream_valid && !stream_taken && !stop |=> stream_valid && $stable(
       stream_u
   ) && $stable(
       stream_yc
@@ -102,5 +103,6 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .start       (alignctl.start),
     .busy        (alignctl.busy),
     .done        (alignctl.done),
-    .manual      (manual)
+    .manual      (manual),
+    .stop        (alignctl.stop)
 );

@@ -59,8 +59,9 @@ module tdpd_pachar_chk
   end
 
   // aligned stream
+  // a stop of the pass may withdraw the held tuple
   a_tuple_held :
-  assert property (valid && take_pachar && !ready |=> valid && $stable(yc));
+  assert property (valid && take_pachar && !ready && !stop |=> valid && $stable(yc));
 
   a_first_tuple_first :
   assert property (take && !took_any |-> first);
