@@ -70,6 +70,25 @@ endef
 $(foreach c,$(PACHAR_CASES),$(eval $(call pachar_case,$(c))))
 UNIT_TESTS += $(PACHAR_CASES:%=unit_pachar_%)
 
+LEARN_CASES := small basic cross order13 full saturate keep reset_model steps refuse stop \
+               stop_writeback random
+define learn_case
+unit_learn_$(1)_FILES := dv/unit/learn/tdpd_learn_tb.f
+unit_learn_$(1)_TOP   := tdpd_learn_tb
+unit_learn_$(1)_PREP  := $(PYTHON) dv/unit/learn/gen_learn_case.py $(1) --seed 1 --out $(TEST_DIR)/unit_learn_$(1)/case.txt
+unit_learn_$(1)_ARGS  := +CASE=$(TEST_DIR)/unit_learn_$(1)/case.txt
+endef
+$(foreach c,$(LEARN_CASES),$(eval $(call learn_case,$(c))))
+UNIT_TESTS += $(LEARN_CASES:%=unit_learn_%)
+
+# the update equations in float64, which catch a sign or conjugation slip
+$(TEST_DIR)/learn_float/result: FORCE
+	@mkdir -p $(@D)
+	@if $(PYTHON) dv/unit/learn/learn_float_check.py > $(@D)/check.log 2>&1; then \
+	   echo PASS > $@; else echo "FAIL check" > $@; fi
+	@echo "learn_float: $$(cat $@)"
+unit: $(TEST_DIR)/learn_float/result
+
 # A unit test passes when the simulator exits with 0 and the testbench printed
 # its pass line.
 UNIT_PASS := PASS|passed, 0 failed

@@ -291,7 +291,7 @@ PA model snapshot, the engine forms for every sample n
           \left[\phi_{pm}(y_w)(n) - \phi_{pm}(y_c)(n)\right]
 
 so e is the observed error while w equals the set that produced y_c, and it
-follows the model's prediction as w moves. With v_j = (j + 2) |y_w|^j the
+follows the model's prediction as w moves. With v_j = (j + 2) \|y_w\|^j the
 gradient terms are
 
 .. math::
@@ -516,8 +516,9 @@ with the differences below.
 * ``reset_model`` clears the kept set. The step exponents are not changed.
 * A ``stop`` while ``busy`` is high abandons the block at once. No tuple is
   taken after the cycle of the pulse, work in flight is discarded, and no
-  weight changes after the pulse. A write-back that is open is aborted in
-  the cycle after the pulse. ``busy`` falls at most two cycles after the
+  weight changes after the pulse. A write-back that is still writing beats
+  is aborted in the cycle after the pulse, and one that closes in the cycle
+  of the pulse stays closed. ``busy`` falls at most two cycles after the
   pulse, no ``done`` follows, and the sums keep their old values.
 
 Aligned stream
@@ -548,9 +549,9 @@ with the samples have their own multipliers.
 A new sample period starts only when the three passes of the previous
 period have delivered their sums, the update terms of the period are ready
 and the rows of y_w(n - 2) are stored. With the stream keeping up, the
-measured sample period is about 36 cycles at full size (order 13, memory 7,
+measured sample period is 35.5 cycles at full size (order 13, memory 7,
 four lagging and four leading cross terms of order 7, PA model of order 13
-and memory 7) and about 24 cycles at order 13 and memory 3 for both the
+and memory 7) and 23.7 cycles at order 13 and memory 3 for both the
 actuator and the PA model, without cross terms. The first periods of a
 block are longer. A block of N samples takes N + M_pa + 8 sample periods,
 counting the four periods that fill the look-ahead, and the write-back adds
@@ -590,6 +591,7 @@ A write of STEP accepts values 1 to 40 and refuses any other with
 they are refused while ``busy``, ``start``, ``reset_model`` or
 ``ctl.running`` is high in the cycle after ``req``.
 
-The window raises three events. Bit 0 pulses with ``done``, bit 1 pulses
-with the abort of a saturated block, and bit 2 pulses for every refused
-write-back beat, in the cycle in which ``refused`` is seen.
+The window raises three events. Bit 0 pulses with ``done``. Bit 1 pulses
+with ``done`` of a block whose write-back was aborted for saturation, one
+cycle after the abort. Bit 2 pulses once for every refused write-back beat,
+in the cycle after ``refused``.

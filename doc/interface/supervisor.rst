@@ -233,9 +233,7 @@ same path.
 The safe state (verified set active, engines idle, no bank operation held)
 is reached within 2,314 cycles of the fault. A bank wait that expires is
 reported with unit code 5, and it is then the only case in which the
-supervisor can leave the path with an unverified set. The learning engine of
-this release never answers, so every learn pass at the top level ends by the
-``SUP_PASS_TIMEOUT`` bound.
+supervisor can leave the path with an unverified set.
 
 Reset
 -----

@@ -6,8 +6,8 @@ module tdpd_learn
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     tdpd_cfg_if.unit cfg,
     tdpd_ctl_if.mon ctl,
     tdpd_engctl_if.eng engctl,
@@ -53,10 +53,16 @@ module tdpd_learn
   logic [2:0] memory;
   pa_set_t model;
   step_t [Slots-1:0] steps;
+  shape_t shape;
 
   always_comb begin
+    shape.order       = cfg.cfg.act.order;
+    shape.memory      = cfg.cfg.act.memory;
+    shape.lag         = cfg.cfg.act.lag;
+    shape.lead        = cfg.cfg.act.lead;
+    shape.cross_order = cfg.cfg.act.cross_order;
     for (int s = 0; s < Slots; s++) begin
-      weight_enable[s] = weight_enabled(s, cfg.cfg.act);
+      weight_enable[s] = weight_enabled(s, shape);
     end
     for (int g = 0; g < WeightGroups; g++) begin
       weight_groups[g] = 1'b0;
@@ -113,10 +119,10 @@ module tdpd_learn
   index_t update_sample;
   index_t diff_sample;
   index_t eps_needed;
-  logic forward_on;
-  logic update_on;
-  logic diff_on;
-  logic finished;
+  logic   forward_on;
+  logic   update_on;
+  logic   diff_on;
+  logic   finished;
 
   assign update_sample = period - index_t'(memory) - index_t'(UpdateDelay);
   assign diff_sample = period - index_t'(DiffLag);
@@ -144,7 +150,7 @@ module tdpd_learn
   logic ready_to_run;
   logic input_ready;
 
-  assign fwd_latch  = bins_done && (bins_pass == PASS_FWD) && fwd_pending;
+  assign fwd_latch = bins_done && (bins_pass == PASS_FWD) && fwd_pending;
   assign diff_latch = bins_done && (bins_pass == PASS_DIFF) && diff_pending;
   assign grad_latch = bins_done && (bins_pass == PASS_GRAD) && grad_pending;
 
@@ -260,14 +266,14 @@ module tdpd_learn
   narrow_t [Taps-1:0] squares;
   narrow_t [Taps-1:0] products;
   coef_t [Taps-1:0] linear;
-  index_t window_sample;
+  logic [CapAddrWidth:0] window_sample;
 
   always_ff @(posedge clk) begin
     if (state == ST_PREP0) begin
       for (int i = 0; i < WindowDepth; i++) begin
         update_window[i] <= u_chain[int'(memory)+UpdateDelay+i];
       end
-      window_sample <= diff_sample;
+      window_sample <= (CapAddrWidth + 1)'(diff_sample);
       for (int m = 0; m < Taps; m++) begin
         logic [HistWidth-1:0] slot;
         slot = HistWidth'(diff_sample - index_t'(m));
@@ -333,10 +339,11 @@ module tdpd_learn
       grad_pending <= 1'b0;
       write_slot   <= '0;
     end else if (stop_accept) begin
-      fwd_pending  <= 1'b0;
+      fwd_pending <= 1'b0;
       diff_pending <= 1'b0;
       grad_pending <= 1'b0;
-      state <= (state == ST_WRITE || state == ST_CLOSE) ? ST_STOP_ABORT : ST_IDLE;
+      // a write-back that closes in the cycle of the stop stays closed
+      state <= (state == ST_WRITE) ? ST_STOP_ABORT : ST_IDLE;
     end else begin
       if (take) begin
         count <= count + 1'b1;
@@ -415,8 +422,9 @@ module tdpd_learn
   logic [31:0] period_result;
   logic period_mark;
 
-  assign period_mark = (state == ST_FWD) && forward_on && (period >= 1) &&
-      (group == first_group(weight_groups));
+  assign period_mark = (state == ST_FWD) && forward_on && (period >= 1) && (group == first_group(
+      weight_groups
+  ));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -454,13 +462,15 @@ module tdpd_learn
         end
       end
       if (state == ST_FINISH) begin
-        block_done        <= 1'b1;
-        tuples            <= 32'(count);
-        cycles            <= cycle_count;
-        period_result     <= period_max;
+        block_done <= 1'b1;
+        tuples <= 32'(count);
+        cycles <= cycle_count;
+        period_result <= period_max;
         engctl.err_energy <= err_sum;
         engctl.ref_energy <= ref_sum;
-        kept              <= !saturated && !refused_seen && !bankwr.refused;
+        // a start or reset_model in the cycle of done clears the new set at once
+        kept              <= !saturated && !refused_seen && !bankwr.refused &&
+            !engctl.start && !engctl.reset_model;
       end
     end
   end
@@ -475,7 +485,7 @@ module tdpd_learn
     bankwr.open  = (state == ST_WRITE) || (state == ST_CLOSE) || (state == ST_ABORT) ||
         (state == ST_STOP_ABORT);
     bankwr.valid = (state == ST_WRITE);
-    bankwr.slot  = write_slot;
+    bankwr.slot = write_slot;
     bankwr.value = weights[int'(write_slot)%Slots];
     bankwr.close = (state == ST_CLOSE);
     bankwr.abort = (state == ST_ABORT) || (state == ST_STOP_ABORT);
@@ -514,8 +524,8 @@ module tdpd_learn
 
   bins_t bins0;
   bins_t bins1;
-  logic issue_last;
-  logic issue_start;
+  logic  issue_last;
+  logic  issue_start;
 
   assign issue_start = (group == first_group(active_groups));
   assign issue_last  = !group_more;
@@ -593,10 +603,10 @@ module tdpd_learn
       .squares         (squares),
       .products        (products),
       .linear          (linear),
-      .sample_index    ((CapAddrWidth + 1)'(window_sample)),
+      .sample_index    (window_sample),
       .beta_done       (beta_done),
       .term_start      (state == ST_PREP0),
-      .term_index      ((CapAddrWidth + 1)'(update_sample)),
+      .term_index      (EpsIndexWidth'(update_sample)),
       .term_samples    (term_samples),
       .terms           (update_terms),
       .err_sum         (err_sum),

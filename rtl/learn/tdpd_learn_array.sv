@@ -6,34 +6,34 @@ module tdpd_learn_array
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 flush,
-    input  logic                                 load,
-    input  logic                                 keep,
-    input  coef_set_t                            load_coef,
-    input  logic                                 issue,
-    input  lane_pass_e                           issue_pass,
-    input  logic       [GroupWidth-1:0]          issue_group,
-    input  logic                                 issue_first,
-    input  logic                                 issue_last,
-    input  logic                                 forward_on,
-    input  logic                                 update_on,
-    input  entry_t     [WindowDepth-1:0]         forward_window,
-    input  entry_t     [WindowDepth-1:0]         update_window,
-    input  terms_t                               update_terms,
-    input  rows_t      [Taps-1:0]                output_rows,
-    input  rows_t      [Taps-1:0]                captured_rows,
-    input  pa_set_t                              model,
-    input  logic       [Slots-1:0]               weight_enable,
-    input  step_t      [Slots-1:0]               steps,
-    output coef_set_t                            weights,
-    output logic                                 saturate,
-    output logic                                 idle,
-    output bins_t                                bins0,
-    output bins_t                                bins1,
-    output logic                                 bins_done,
-    output lane_pass_e                           bins_pass
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic                         load,
+    input  logic                         keep,
+    input  coef_set_t                    load_coef,
+    input  logic                         issue,
+    input  lane_pass_e                   issue_pass,
+    input  logic       [ GroupWidth-1:0] issue_group,
+    input  logic                         issue_first,
+    input  logic                         issue_last,
+    input  logic                         forward_on,
+    input  logic                         update_on,
+    input  entry_t     [WindowDepth-1:0] forward_window,
+    input  entry_t     [WindowDepth-1:0] update_window,
+    input  terms_t                       update_terms,
+    input  rows_t      [       Taps-1:0] output_rows,
+    input  rows_t      [       Taps-1:0] captured_rows,
+    input  pa_set_t                      model,
+    input  logic       [      Slots-1:0] weight_enable,
+    input  step_t      [      Slots-1:0] steps,
+    output coef_set_t                    weights,
+    output logic                         saturate,
+    output logic                         idle,
+    output bins_t                        bins0,
+    output bins_t                        bins1,
+    output logic                         bins_done,
+    output lane_pass_e                   bins_pass
 );
 
   localparam int unsigned WideWidth = WorkWidth + 12;
@@ -41,14 +41,14 @@ module tdpd_learn_array
   typedef logic signed [OperandWidth-1:0] operand_t;
 
   typedef struct packed {
-    factor_t                 factor0;
-    operand_t                operand0;
-    factor_t                 factor1;
-    operand_t                operand1;
-    logic [2:0]              shift;
-    logic [ShiftWidth-1:0]   down;
-    logic [2:0]              bin;
-    logic                    write;
+    factor_t               factor0;
+    operand_t              operand0;
+    factor_t               factor1;
+    operand_t              operand1;
+    logic [2:0]            shift;
+    logic [ShiftWidth-1:0] down;
+    logic [2:0]            bin;
+    logic                  write;
   } operands_t;
 
   typedef struct packed {
@@ -105,12 +105,12 @@ module tdpd_learn_array
   // ---------------------------------------------------------------------------
   // Issue stage : operand select
   // ---------------------------------------------------------------------------
-  operands_t [LearnLanes-1:0] stage_operands;
-  logic                       stage1_valid;
-  logic                       stage1_first;
-  logic                       stage1_last;
-  lane_pass_e                 stage1_pass;
-  logic [GroupWidth-1:0]      stage1_group;
+  operands_t  [LearnLanes-1:0] stage_operands;
+  logic                        stage1_valid;
+  logic                        stage1_first;
+  logic                        stage1_last;
+  lane_pass_e                  stage1_pass;
+  logic       [GroupWidth-1:0] stage1_group;
 
   function automatic factor_t widen(input coef_t value);
     factor_t result;
@@ -119,8 +119,9 @@ module tdpd_learn_array
     return result;
   endfunction
 
-  function automatic operand_t row_operand(input logic [RowWidth-1:0] row, input int unsigned factor);
-    return operand_t'({1'b0, row}) * operand_t'(factor);
+  function automatic operand_t row_operand(input logic [RowWidth-1:0] row,
+                                           input logic [3:0] factor);
+    return operand_t'({1'b0, row}) * operand_t'({1'b0, factor});
   endfunction
 
   for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_select
@@ -135,7 +136,7 @@ module tdpd_learn_array
       int unsigned tap;
       slot       = int'(issue_group) * LearnLanes + lane;
       term       = slot_term(slot);
-      position   = slot_position(term);
+      position   = slot_position(term.kind, term.offset);
       order      = int'(term.order);
       tap        = int'(term.offset);
       model_coef = (slot < PaSlots) ? model[slot%PaSlots] : '0;
@@ -147,11 +148,11 @@ module tdpd_learn_array
             next.bin = (term.kind == TERM_MAIN) ? 3'(tap) : 3'd0;
             if (forward_on) begin
               next.factor0  = widen(weights[slot%Slots]);
-              next.operand0 = row_operand(forward_window[position].rows[order], 1);
+              next.operand0 = row_operand(forward_window[position].rows[order], 4'd1);
             end
             if (update_on) begin
               next.factor1  = (term.kind == TERM_MAIN) ? update_terms[tap] : update_terms[0];
-              next.operand1 = row_operand(update_window[position].rows[order], 1);
+              next.operand1 = row_operand(update_window[position].rows[order], 4'd1);
               next.down     = ShiftWidth'(int'(steps[slot%Slots]) + order / 2 + 6);
               next.write    = 1'b1;
             end
@@ -160,19 +161,19 @@ module tdpd_learn_array
         PASS_DIFF: begin
           next.bin      = 3'(tap);
           next.factor0  = widen(model_coef);
-          next.operand0 = row_operand(output_rows[tap][order], 1);
+          next.operand0 = row_operand(output_rows[tap][order], 4'd1);
           next.factor1  = widen(model_coef);
-          next.operand1 = row_operand(captured_rows[tap][order], 1);
+          next.operand1 = row_operand(captured_rows[tap][order], 4'd1);
         end
         default: begin
           next.bin = 3'(tap);
           if (order >= 2) begin
             next.factor0  = widen(model_coef);
-            next.operand0 = row_operand(output_rows[tap][(order+MaxOrder-2)%MaxOrder], order);
+            next.operand0 = row_operand(output_rows[tap][(order+MaxOrder-2)%MaxOrder], 4'(order));
           end
           next.factor1.re = FactorWidth'(model_coef.re);
           next.factor1.im = -FactorWidth'(model_coef.im);
-          next.operand1   = row_operand(output_rows[tap][order], order + 2);
+          next.operand1   = row_operand(output_rows[tap][order], 4'(order + 2));
         end
       endcase
     end
@@ -197,12 +198,12 @@ module tdpd_learn_array
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  products_t [LearnLanes-1:0] stage_products;
-  logic                       stage2_valid;
-  logic                       stage2_first;
-  logic                       stage2_last;
-  lane_pass_e                 stage2_pass;
-  logic [GroupWidth-1:0]      stage2_group;
+  products_t  [LearnLanes-1:0] stage_products;
+  logic                        stage2_valid;
+  logic                        stage2_first;
+  logic                        stage2_last;
+  lane_pass_e                  stage2_pass;
+  logic       [GroupWidth-1:0] stage2_group;
 
   for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_multiply
     always_ff @(posedge clk) begin
@@ -215,8 +216,8 @@ module tdpd_learn_array
       stage_products[lane].im1   <= ProductWidth'(stage_operands[lane].factor1.im) *
           ProductWidth'(stage_operands[lane].operand1);
       stage_products[lane].shift <= stage_operands[lane].shift;
-      stage_products[lane].down  <= stage_operands[lane].down;
-      stage_products[lane].bin   <= stage_operands[lane].bin;
+      stage_products[lane].down <= stage_operands[lane].down;
+      stage_products[lane].bin <= stage_operands[lane].bin;
       stage_products[lane].write <= stage_operands[lane].write;
     end
   end
@@ -248,8 +249,8 @@ module tdpd_learn_array
   lane_pass_e stage3_pass;
   logic [GroupWidth-1:0] stage3_group;
 
-  function automatic logic signed [SumWidth-1:0] round_down(input logic signed [ProductWidth-1:0] value,
-                                                           input logic [ShiftWidth-1:0] down);
+  function automatic logic signed [SumWidth-1:0] round_down(
+      input logic signed [ProductWidth-1:0] value, input logic [ShiftWidth-1:0] down);
     logic signed [SumWidth-1:0] wide;
     wide = SumWidth'(value);
     if (down == '0) return wide;
@@ -282,10 +283,42 @@ module tdpd_learn_array
   end
 
   // ---------------------------------------------------------------------------
-  // Weight update with clamp
+  // Weight update sum
+  // ---------------------------------------------------------------------------
+  logic signed [LearnLanes-1:0][WideWidth-1:0] total_re;
+  logic signed [LearnLanes-1:0][WideWidth-1:0] total_im;
+  logic [LearnLanes-1:0] total_write;
+  logic stage4_valid;
+  logic [GroupWidth-1:0] stage4_group;
+
+  for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_total
+    work_t current;
+    always_comb begin
+      int unsigned slot;
+      slot    = int'(stage3_group) * LearnLanes + lane;
+      current = (slot < Slots) ? work[slot%Slots] : '0;
+    end
+    always_ff @(posedge clk) begin
+      total_re[lane]    <= WideWidth'(current.re) + delta_re[lane];
+      total_im[lane]    <= WideWidth'(current.im) + delta_im[lane];
+      total_write[lane] <= (stage3_pass == PASS_FWD) & delta_write[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage4_valid <= 1'b0;
+    end else begin
+      stage4_valid <= stage3_valid;
+    end
+    stage4_group <= stage3_group;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clamp and write
   // ---------------------------------------------------------------------------
   function automatic logic signed [WorkWidth-1:0] clamp(input logic signed [WideWidth-1:0] value,
-                                                       output logic hit);
+                                                        output logic hit);
     hit = 1'b0;
     if (value > WideWidth'(WorkMax)) begin
       hit = 1'b1;
@@ -299,21 +332,17 @@ module tdpd_learn_array
   endfunction
 
   for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_update
-    work_t current;
-    logic  hit_re;
-    logic  hit_im;
+    logic hit_re;
+    logic hit_im;
     always_comb begin
-      int unsigned slot;
-      slot    = int'(stage3_group) * LearnLanes + lane;
-      current = (slot < Slots) ? work[slot%Slots] : '0;
-      lane_work[lane].re = clamp(WideWidth'(current.re) + delta_re[lane], hit_re);
-      lane_work[lane].im = clamp(WideWidth'(current.im) + delta_im[lane], hit_im);
-      lane_write[lane] = stage3_valid & (stage3_pass == PASS_FWD) & delta_write[lane];
-      lane_clamp[lane] = lane_write[lane] & (hit_re | hit_im);
+      lane_work[lane].re = clamp(total_re[lane], hit_re);
+      lane_work[lane].im = clamp(total_im[lane], hit_im);
+      lane_write[lane]   = stage4_valid & total_write[lane];
+      lane_clamp[lane]   = lane_write[lane] & (hit_re | hit_im);
     end
   end
 
-  assign write_group = stage3_group;
+  assign write_group = stage4_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -323,7 +352,7 @@ module tdpd_learn_array
     end
   end
 
-  assign idle = ~stage1_valid & ~stage2_valid & ~stage3_valid;
+  assign idle = ~stage1_valid & ~stage2_valid & ~stage3_valid & ~stage4_valid;
 
   // ---------------------------------------------------------------------------
   // Sums per tap

@@ -6,20 +6,20 @@ module tdpd_learn_bins
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 flush,
-    input  logic                                 in_valid,
-    input  logic                                 in_first,
-    input  logic                                 in_last,
-    input  lane_pass_e                           in_pass,
-    input  sum_t       [LearnLanes-1:0]          in_sum0,
-    input  sum_t       [LearnLanes-1:0]          in_sum1,
-    input  logic       [LearnLanes-1:0][2:0]     in_bin,
-    output bins_t                                bins0,
-    output bins_t                                bins1,
-    output logic                                 done,
-    output lane_pass_e                           done_pass
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             flush,
+    input  logic                             in_valid,
+    input  logic                             in_first,
+    input  logic                             in_last,
+    input  lane_pass_e                       in_pass,
+    input  sum_t       [LearnLanes-1:0]      in_sum0,
+    input  sum_t       [LearnLanes-1:0]      in_sum1,
+    input  logic       [LearnLanes-1:0][2:0] in_bin,
+    output bins_t                            bins0,
+    output bins_t                            bins1,
+    output logic                             done,
+    output lane_pass_e                       done_pass
 );
 
   localparam int unsigned Levels = $clog2(LearnLanes);
@@ -27,12 +27,12 @@ module tdpd_learn_bins
   // ---------------------------------------------------------------------------
   // Masked adder trees, one register per level
   // ---------------------------------------------------------------------------
-  sum_t [Levels:0][Taps-1:0][LearnLanes-1:0] tree0;
-  sum_t [Levels:0][Taps-1:0][LearnLanes-1:0] tree1;
-  logic       [Levels:0] valid_pipe;
-  logic       [Levels:0] first_pipe;
-  logic       [Levels:0] last_pipe;
-  lane_pass_e [Levels:0] pass_pipe;
+  sum_t       [Levels:0][Taps-1:0][LearnLanes-1:0] tree0;
+  sum_t       [Levels:0][Taps-1:0][LearnLanes-1:0] tree1;
+  logic       [Levels:0]                           valid_pipe;
+  logic       [Levels:0]                           first_pipe;
+  logic       [Levels:0]                           last_pipe;
+  lane_pass_e [Levels:0]                           pass_pipe;
 
   always_comb begin
     for (int b = 0; b < Taps; b++) begin

@@ -6,41 +6,38 @@ module tdpd_learn_grad
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            flush,
-    input  logic                            clear_sums,
-    input  logic [2:0]                      memory,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        flush,
+    input  logic                        clear_sums,
+    input  logic    [              2:0] memory,
     // error
-    input  logic                            diff_latch,
-    input  bins_t                           diff_output,
-    input  bins_t                           diff_captured,
-    input  sample_t [Taps-1:0]              output_samples,
-    input  sample_t [Taps-1:0]              captured_samples,
-    input  sample_t                         reference,
-    input  sample_t                         observed,
+    input  logic                        diff_latch,
+    input  bins_t                       diff_output,
+    input  bins_t                       diff_captured,
+    input  sample_t [         Taps-1:0] output_samples,
+    input  sample_t [         Taps-1:0] captured_samples,
+    input  sample_t                     reference,
+    input  sample_t                     observed,
     // gradient
-    input  logic                            grad_latch,
-    input  bins_t                           grad_s,
-    input  bins_t                           grad_b,
-    input  narrow_t [Taps-1:0]              squares,
-    input  narrow_t [Taps-1:0]              products,
-    input  coef_t   [Taps-1:0]              linear,
-    input  logic    [CapAddrWidth:0]        sample_index,
-    output logic                            beta_done,
+    input  logic                        grad_latch,
+    input  bins_t                       grad_s,
+    input  bins_t                       grad_b,
+    input  narrow_t [         Taps-1:0] squares,
+    input  narrow_t [         Taps-1:0] products,
+    input  coef_t   [         Taps-1:0] linear,
+    input  logic    [   CapAddrWidth:0] sample_index,
+    output logic                        beta_done,
     // update terms
-    input  logic                            term_start,
-    input  logic    [CapAddrWidth:0]        term_index,
-    input  sample_t [Taps-1:0]              term_samples,
-    output terms_t                          terms,
-    output logic    [EnergyWidth-1:0]       err_sum,
-    output logic    [EnergyWidth-1:0]       ref_sum
+    input  logic                        term_start,
+    input  logic    [EpsIndexWidth-1:0] term_index,
+    input  sample_t [         Taps-1:0] term_samples,
+    output terms_t                      terms,
+    output logic    [  EnergyWidth-1:0] err_sum,
+    output logic    [  EnergyWidth-1:0] ref_sum
 );
 
-  localparam int unsigned EpsDepth = 16;
-  localparam int unsigned EpsIndexWidth = $clog2(EpsDepth);
   localparam int unsigned DiffWidth = SampleWidth + GainWidth + 4;
-  localparam int unsigned BetaWidth = ErrorWidth + WideGainWidth + 2;
 
   typedef logic signed [DiffWidth-1:0] diff_t;
   logic beta_start;
@@ -71,6 +68,8 @@ module tdpd_learn_grad
   wide_t reference_im;
   wide_t residual_re;
   wide_t residual_im;
+  wide_t [Taps-1:0][3:0] part_re;
+  wide_t [Taps-1:0][3:0] part_im;
   diff_t [Taps-1:0] term_re;
   diff_t [Taps-1:0] term_im;
   diff_t [Taps/2-1:0] pair_re;
@@ -86,20 +85,22 @@ module tdpd_learn_grad
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Taps; m++) begin
-      output_gain_re[m]   <= saturate(round_wide(diff_output[m].re, 12), GainWidth);
-      output_gain_im[m]   <= saturate(round_wide(diff_output[m].im, 12), GainWidth);
+      output_gain_re[m] <= saturate(round_wide(diff_output[m].re, 12), GainWidth);
+      output_gain_im[m] <= saturate(round_wide(diff_output[m].im, 12), GainWidth);
       captured_gain_re[m] <= saturate(round_wide(diff_captured[m].re, 12), GainWidth);
       captured_gain_im[m] <= saturate(round_wide(diff_captured[m].im, 12), GainWidth);
-      output_held[m]      <= output_samples[m];
-      captured_held[m]    <= captured_samples[m];
-      term_re[m] <= DiffWidth'(wide_t'(output_held[m].i) * output_gain_re[m] -
-          wide_t'(output_held[m].q) * output_gain_im[m] -
-          wide_t'(captured_held[m].i) * captured_gain_re[m] +
-          wide_t'(captured_held[m].q) * captured_gain_im[m]);
-      term_im[m] <= DiffWidth'(wide_t'(output_held[m].i) * output_gain_im[m] +
-          wide_t'(output_held[m].q) * output_gain_re[m] -
-          wide_t'(captured_held[m].i) * captured_gain_im[m] -
-          wide_t'(captured_held[m].q) * captured_gain_re[m]);
+      output_held[m] <= output_samples[m];
+      captured_held[m] <= captured_samples[m];
+      part_re[m][0] <= wide_t'(output_held[m].i) * output_gain_re[m];
+      part_re[m][1] <= wide_t'(output_held[m].q) * output_gain_im[m];
+      part_re[m][2] <= wide_t'(captured_held[m].i) * captured_gain_re[m];
+      part_re[m][3] <= wide_t'(captured_held[m].q) * captured_gain_im[m];
+      part_im[m][0] <= wide_t'(output_held[m].i) * output_gain_im[m];
+      part_im[m][1] <= wide_t'(output_held[m].q) * output_gain_re[m];
+      part_im[m][2] <= wide_t'(captured_held[m].i) * captured_gain_im[m];
+      part_im[m][3] <= wide_t'(captured_held[m].q) * captured_gain_re[m];
+      term_re[m] <= DiffWidth'(part_re[m][0] - part_re[m][1] - part_re[m][2] + part_re[m][3]);
+      term_im[m] <= DiffWidth'(part_im[m][0] + part_im[m][1] - part_im[m][2] - part_im[m][3]);
     end
     for (int m = 0; m < Taps / 2; m++) begin
       pair_re[m] <= term_re[2*m] + term_re[2*m+1];
@@ -125,7 +126,7 @@ module tdpd_learn_grad
       error_valid <= 1'b0;
     end else begin
       diff_pipe <= {diff_pipe[4:0], diff_latch};
-      if (diff_pipe[4]) begin
+      if (diff_pipe[5]) begin
         error_valid <= 1'b1;
       end else if (beta_start) begin
         error_valid <= 1'b0;
@@ -134,7 +135,7 @@ module tdpd_learn_grad
   end
 
   always_ff @(posedge clk) begin
-    if (diff_pipe[4]) begin
+    if (diff_pipe[5]) begin
       error.re <= ErrorWidth'(saturate(round_wide(residual_re - model_re, 20), ErrorWidth));
       error.im <= ErrorWidth'(saturate(round_wide(residual_im - model_im, 20), ErrorWidth));
     end
@@ -171,12 +172,14 @@ module tdpd_learn_grad
   narrow_t [Taps-1:0] square_held;
   narrow_t [Taps-1:0] product_held;
   coef_t [Taps-1:0] linear_held;
+  wide_t [Taps-1:0][3:0] a_part_re;
+  wide_t [Taps-1:0][3:0] a_part_im;
   wide_t [Taps-1:0] a_re;
   wide_t [Taps-1:0] a_im;
   wide_t [Taps-1:0] a_round_re;
   wide_t [Taps-1:0] a_round_im;
-  wide_t [Taps-1:0] b_held_re;
-  wide_t [Taps-1:0] b_held_im;
+  wide_t [Taps-1:0][1:0] b_held_re;
+  wide_t [Taps-1:0][1:0] b_held_im;
   logic [CapAddrWidth:0] index_pipe[3];
   logic [2:0] grad_pipe;
   logic grad_ready;
@@ -188,18 +191,22 @@ module tdpd_learn_grad
       s_im[r] <= saturate(round_wide(grad_s[r].im, 12), WideGainWidth);
       b_re[r] <= saturate(round_wide(grad_b[r].re, 12), WideGainWidth);
       b_im[r] <= saturate(round_wide(grad_b[r].im, 12), WideGainWidth);
-      square_held[r]  <= squares[r];
+      square_held[r] <= squares[r];
       product_held[r] <= products[r];
-      linear_held[r]  <= linear[r];
-      a_re[r] <= ((wide_t'(linear_held[r].re) * wide_t'(product_held[r].re) -
-          wide_t'(linear_held[r].im) * wide_t'(product_held[r].im)) <<< 5) +
-          wide_t'(square_held[r].re) * s_re[r] - wide_t'(square_held[r].im) * s_im[r];
-      a_im[r] <= ((wide_t'(linear_held[r].re) * wide_t'(product_held[r].im) +
-          wide_t'(linear_held[r].im) * wide_t'(product_held[r].re)) <<< 5) +
-          wide_t'(square_held[r].re) * s_im[r] + wide_t'(square_held[r].im) * s_re[r];
-      b_held_re[r] <= b_re[r];
-      b_held_im[r] <= b_im[r];
-      if (grad_pipe[1]) begin
+      linear_held[r] <= linear[r];
+      a_part_re[r][0] <= wide_t'(linear_held[r].re) * wide_t'(product_held[r].re);
+      a_part_re[r][1] <= wide_t'(linear_held[r].im) * wide_t'(product_held[r].im);
+      a_part_re[r][2] <= wide_t'(square_held[r].re) * s_re[r];
+      a_part_re[r][3] <= wide_t'(square_held[r].im) * s_im[r];
+      a_part_im[r][0] <= wide_t'(linear_held[r].re) * wide_t'(product_held[r].im);
+      a_part_im[r][1] <= wide_t'(linear_held[r].im) * wide_t'(product_held[r].re);
+      a_part_im[r][2] <= wide_t'(square_held[r].re) * s_im[r];
+      a_part_im[r][3] <= wide_t'(square_held[r].im) * s_re[r];
+      a_re[r] <= ((a_part_re[r][0] - a_part_re[r][1]) <<< 5) + a_part_re[r][2] - a_part_re[r][3];
+      a_im[r] <= ((a_part_im[r][0] + a_part_im[r][1]) <<< 5) + a_part_im[r][2] + a_part_im[r][3];
+      b_held_re[r] <= {b_held_re[r][0], b_re[r]};
+      b_held_im[r] <= {b_held_im[r][0], b_im[r]};
+      if (grad_pipe[2]) begin
         a_round_re[r] <= saturate(round_wide(a_re[r], 15), WideGainWidth);
         a_round_im[r] <= saturate(round_wide(a_im[r], 15), WideGainWidth);
       end
@@ -208,7 +215,7 @@ module tdpd_learn_grad
       index_pipe[0] <= sample_index;
     end
     index_pipe[1] <= index_pipe[0];
-    if (grad_pipe[1]) begin
+    if (grad_pipe[2]) begin
       index_pipe[2] <= index_pipe[1];
     end
   end
@@ -218,9 +225,11 @@ module tdpd_learn_grad
   wide_t [Taps-1:0] b_round_im;
 
   always_ff @(posedge clk) begin
-    if (grad_pipe[1]) begin
-      b_round_re <= b_held_re;
-      b_round_im <= b_held_im;
+    if (grad_pipe[2]) begin
+      for (int r = 0; r < Taps; r++) begin
+        b_round_re[r] <= b_held_re[r][1];
+        b_round_im[r] <= b_held_im[r][1];
+      end
     end
   end
 
@@ -230,7 +239,7 @@ module tdpd_learn_grad
       grad_ready <= 1'b0;
     end else begin
       grad_pipe <= {grad_pipe[1:0], grad_latch};
-      if (grad_pipe[1]) begin
+      if (grad_pipe[2]) begin
         grad_ready <= 1'b1;
       end else if (beta_start) begin
         grad_ready <= 1'b0;
@@ -243,8 +252,11 @@ module tdpd_learn_grad
   // ---------------------------------------------------------------------------
   // beta and the regrouped sums
   // ---------------------------------------------------------------------------
+  wide_t [Taps-1:0][3:0] beta_part_re;
+  wide_t [Taps-1:0][3:0] beta_part_im;
   wide_t [Taps-1:0] beta_re;
   wide_t [Taps-1:0] beta_im;
+  logic beta_product;
   logic beta_valid;
   wide_t [EpsDepth-1:0] eps_re;
   wide_t [EpsDepth-1:0] eps_im;
@@ -252,22 +264,36 @@ module tdpd_learn_grad
   always_ff @(posedge clk) begin
     if (beta_start) begin
       for (int r = 0; r < Taps; r++) begin
-        beta_re[r] <= wide_t'(error.re) * a_round_re[r] + wide_t'(error.im) * a_round_im[r] +
-            wide_t'(error.re) * b_round_re[r] - wide_t'(error.im) * b_round_im[r];
-        beta_im[r] <= wide_t'(error.re) * a_round_im[r] - wide_t'(error.im) * a_round_re[r] +
-            wide_t'(error.re) * b_round_im[r] + wide_t'(error.im) * b_round_re[r];
+        beta_part_re[r][0] <= wide_t'(error.re) * a_round_re[r];
+        beta_part_re[r][1] <= wide_t'(error.im) * a_round_im[r];
+        beta_part_re[r][2] <= wide_t'(error.re) * b_round_re[r];
+        beta_part_re[r][3] <= wide_t'(error.im) * b_round_im[r];
+        beta_part_im[r][0] <= wide_t'(error.re) * a_round_im[r];
+        beta_part_im[r][1] <= wide_t'(error.im) * a_round_re[r];
+        beta_part_im[r][2] <= wide_t'(error.re) * b_round_im[r];
+        beta_part_im[r][3] <= wide_t'(error.im) * b_round_re[r];
       end
       beta_index <= index_pipe[2];
+    end
+    if (beta_product) begin
+      for (int r = 0; r < Taps; r++) begin
+        beta_re[r] <= beta_part_re[r][0] + beta_part_re[r][1] + beta_part_re[r][2] -
+            beta_part_re[r][3];
+        beta_im[r] <= beta_part_im[r][0] - beta_part_im[r][1] + beta_part_im[r][2] +
+            beta_part_im[r][3];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      beta_valid <= 1'b0;
-      beta_done  <= 1'b0;
+      beta_product <= 1'b0;
+      beta_valid   <= 1'b0;
+      beta_done    <= 1'b0;
     end else begin
-      beta_valid <= beta_start;
-      beta_done  <= beta_valid;
+      beta_product <= beta_start;
+      beta_valid   <= beta_product;
+      beta_done    <= beta_valid;
     end
   end
 
@@ -295,8 +321,8 @@ module tdpd_learn_grad
   wide_t eps_round_re;
   wide_t eps_round_im;
   sample_t [Taps-1:0] term_held;
-  wide_t [Taps-1:0] mix_re;
-  wide_t [Taps-1:0] mix_im;
+  wide_t [Taps-1:0][1:0] mix_re;
+  wide_t [Taps-1:0][1:0] mix_im;
 
   always_ff @(posedge clk) begin
     if (term_start) begin
@@ -305,10 +331,16 @@ module tdpd_learn_grad
       term_held    <= term_samples;
     end
     for (int q = 0; q < Taps; q++) begin
-      mix_re[q] <= eps_round_re * wide_t'(term_held[q].i) + eps_round_im * wide_t'(term_held[q].q);
-      mix_im[q] <= eps_round_im * wide_t'(term_held[q].i) - eps_round_re * wide_t'(term_held[q].q);
-      terms[q].re <= FactorWidth'(saturate(round_wide(mix_re[q], 15), FactorWidth));
-      terms[q].im <= FactorWidth'(saturate(round_wide(mix_im[q], 15), FactorWidth));
+      mix_re[q][0] <= eps_round_re * wide_t'(term_held[q].i);
+      mix_re[q][1] <= eps_round_im * wide_t'(term_held[q].q);
+      mix_im[q][0] <= eps_round_im * wide_t'(term_held[q].i);
+      mix_im[q][1] <= eps_round_re * wide_t'(term_held[q].q);
+      terms[q].re <= FactorWidth'(saturate(
+          round_wide(mix_re[q][0] + mix_re[q][1], 15), FactorWidth
+      ));
+      terms[q].im <= FactorWidth'(saturate(
+          round_wide(mix_im[q][0] - mix_im[q][1], 15), FactorWidth
+      ));
     end
   end
 

@@ -93,11 +93,11 @@ module tdpd_learn_input
 
   always_ff @(posedge clk) begin
     if (push) begin
-      buffer_u[write_index].value   <= u_pipe[RowLatency];
-      buffer_yc[write_index].value  <= yc_pipe[RowLatency];
-      buffer_z[write_index]         <= z_pipe[RowLatency];
-      buffer_u[write_index].rows    <= {pow_u, RowWidth'(1 << (RowWidth - 1))};
-      buffer_yc[write_index].rows   <= {pow_yc, RowWidth'(1 << (RowWidth - 1))};
+      buffer_u[write_index].value  <= u_pipe[RowLatency];
+      buffer_yc[write_index].value <= yc_pipe[RowLatency];
+      buffer_z[write_index]        <= z_pipe[RowLatency];
+      buffer_u[write_index].rows   <= {pow_u, RowWidth'(1 << (RowWidth - 1))};
+      buffer_yc[write_index].rows  <= {pow_yc, RowWidth'(1 << (RowWidth - 1))};
     end
   end
 

@@ -6,29 +6,34 @@ module tdpd_learn_output
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 flush,
-    input  logic                 latch,
-    input  bins_t                gains,
-    input  sample_t [Taps-1:0]   samples,
-    output logic                 out_valid,
-    output entry_t               out_entry,
-    output narrow_t              out_square,
-    output narrow_t              out_product
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  logic               latch,
+    input  bins_t              gains,
+    input  sample_t [Taps-1:0] samples,
+    output logic               out_valid,
+    output entry_t             out_entry,
+    output narrow_t            out_square,
+    output narrow_t            out_product
 );
 
   localparam int unsigned MulWidth = SampleWidth + GainWidth;
   localparam int unsigned OutWidth = MulWidth + 4;
-  localparam int unsigned Stages = 5;
-  localparam int unsigned TermStages = 8;
+  localparam int unsigned Stages = 6;
+  localparam int unsigned TermStages = 9;
   localparam int unsigned MagWidth = 2 * SampleWidth;
+  localparam int unsigned SquareWidth = 2 * SampleWidth + 3;
   localparam int unsigned RootWidth = 18;
   localparam int unsigned RsqrtShiftWidth = $clog2(MagWidth / 2);
+  localparam int unsigned RawWidth = SampleWidth + RootWidth + 1;
   localparam int unsigned ScaleWidth = SampleWidth + RootWidth + 16;
+  localparam int unsigned MixWidth = SampleWidth + RootWidth + 2;
 
   typedef logic signed [GainWidth-1:0] gain_t;
   typedef logic signed [OutWidth-1:0] wide_t;
+  typedef logic signed [SquareWidth-1:0] square_t;
+  typedef logic signed [MixWidth-1:0] mix_t;
 
   function automatic gain_t round_gain(input logic signed [SumWidth-1:0] value);
     logic signed [SumWidth-1:0] rounded;
@@ -52,6 +57,7 @@ module tdpd_learn_output
   gain_t   [Taps-1:0] gain_re;
   gain_t   [Taps-1:0] gain_im;
   sample_t [Taps-1:0] held;
+  wide_t   [Taps-1:0][3:0] part;
   wide_t   [Taps-1:0] product_re;
   wide_t   [Taps-1:0] product_im;
   wide_t   [Taps/2-1:0] pair_re;
@@ -63,13 +69,15 @@ module tdpd_learn_output
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < Taps; q++) begin
-      gain_re[q] <= round_gain(gains[q].re);
-      gain_im[q] <= round_gain(gains[q].im);
-      held[q]    <= samples[q];
-      product_re[q] <= wide_t'(held[q].i) * wide_t'(gain_re[q]) -
-          wide_t'(held[q].q) * wide_t'(gain_im[q]);
-      product_im[q] <= wide_t'(held[q].i) * wide_t'(gain_im[q]) +
-          wide_t'(held[q].q) * wide_t'(gain_re[q]);
+      gain_re[q]    <= round_gain(gains[q].re);
+      gain_im[q]    <= round_gain(gains[q].im);
+      held[q]       <= samples[q];
+      part[q][0]    <= wide_t'(held[q].i) * wide_t'(gain_re[q]);
+      part[q][1]    <= wide_t'(held[q].q) * wide_t'(gain_im[q]);
+      part[q][2]    <= wide_t'(held[q].i) * wide_t'(gain_im[q]);
+      part[q][3]    <= wide_t'(held[q].q) * wide_t'(gain_re[q]);
+      product_re[q] <= part[q][0] - part[q][1];
+      product_im[q] <= part[q][2] + part[q][3];
     end
     for (int q = 0; q < Taps / 2; q++) begin
       pair_re[q] <= product_re[2*q] + product_re[2*q+1];
@@ -95,6 +103,7 @@ module tdpd_learn_output
   // Power rows, square, phasor
   // ---------------------------------------------------------------------------
   logic [PowOrders:1][PowWidth-1:0] pow;
+  logic [PowOrders:1][PowWidth-1:0] pow_held;
 
   tdpd_pow #(
       .Orders(PowOrders)
@@ -105,22 +114,26 @@ module tdpd_learn_output
       .pow   (pow)
   );
 
+  logic signed [MagWidth:0] square_i;
+  logic signed [MagWidth:0] square_q;
+  logic signed [MagWidth:0] square_iq;
   logic [MagWidth-1:0] magnitude;
+  square_t square_re;
+  square_t square_im;
   logic [RsqrtShiftWidth-1:0] root_shift;
   logic [RootWidth-1:0] root;
   logic [TermStages-1:0] term_valid;
   sample_t [TermStages-1:0] sample_pipe;
   logic [TermStages-1:0] zero_pipe;
-  logic [RsqrtShiftWidth-1:0] shift_held;
-  logic signed [ScaleWidth-1:0] scaled_re;
-  logic signed [ScaleWidth-1:0] scaled_im;
+  logic [1:0][RsqrtShiftWidth-1:0] shift_held;
+  logic signed [RawWidth-1:0] raw_re;
+  logic signed [RawWidth-1:0] raw_im;
   narrow_t phasor;
-  logic signed [2*SampleWidth+2:0] square_re;
-  logic signed [2*SampleWidth+2:0] square_im;
-  narrow_t [TermStages-1:0] square_pipe;
-  logic signed [SampleWidth+RootWidth+1:0] mixed_re;
-  logic signed [SampleWidth+RootWidth+1:0] mixed_im;
-  narrow_t [TermStages-1:0] product_pipe;
+  narrow_t [TermStages-1:2] square_pipe;
+  mix_t [3:0] mix;
+  mix_t mixed_re;
+  mix_t mixed_im;
+  narrow_t product;
 
   tdpd_rsqrt #(
       .MagWidth(MagWidth)
@@ -131,58 +144,71 @@ module tdpd_learn_output
       .root (root)
   );
 
-  function automatic logic signed [RowWidth-1:0] round_narrow(input logic signed [ScaleWidth-1:0] value,
-                                                              input int unsigned bits);
+  function automatic logic signed [RowWidth-1:0] round_narrow(
+      input logic signed [ScaleWidth-1:0] value, input int unsigned bits);
     logic signed [ScaleWidth-1:0] rounded;
     rounded = (value + (ScaleWidth'(1) <<< (bits - 1))) >>> bits;
-    if (rounded > ScaleWidth'((1 << (RowWidth - 1)) - 1)) return RowWidth'((1 << (RowWidth - 1)) - 1);
+    if (rounded > ScaleWidth'((1 << (RowWidth - 1)) - 1))
+      return RowWidth'((1 << (RowWidth - 1)) - 1);
     if (rounded < -ScaleWidth'(1 << (RowWidth - 1))) return RowWidth'(-(1 << (RowWidth - 1)));
     return RowWidth'(rounded);
   endfunction
 
-  // stage 1 : magnitude and square
+  // stage 1 : component products
   always_ff @(posedge clk) begin
-    magnitude <= MagWidth'(32'(result.i) * 32'(result.i)) + MagWidth'(32'(result.q) * 32'(result.q));
-    square_re <= (2*SampleWidth+3)'(result.i) * (2*SampleWidth+3)'(result.i) -
-        (2*SampleWidth+3)'(result.q) * (2*SampleWidth+3)'(result.q);
-    square_im <= 2 * (2*SampleWidth+3)'(result.i) * (2*SampleWidth+3)'(result.q);
+    square_i  <= (MagWidth + 1)'(result.i) * (MagWidth + 1)'(result.i);
+    square_q  <= (MagWidth + 1)'(result.q) * (MagWidth + 1)'(result.q);
+    square_iq <= (MagWidth + 1)'(result.i) * (MagWidth + 1)'(result.q);
   end
 
-  // stage 2 : square rounded, shift of the root
+  // stage 2 : magnitude and square
   always_ff @(posedge clk) begin
-    square_pipe[1].re <= round_narrow(ScaleWidth'(square_re), 15);
-    square_pipe[1].im <= round_narrow(ScaleWidth'(square_im), 15);
-    shift_held        <= root_shift;
-    for (int s = 2; s < TermStages; s++) begin
+    magnitude <= MagWidth'(square_i + square_q);
+    square_re <= SquareWidth'(square_i) - SquareWidth'(square_q);
+    square_im <= SquareWidth'(square_iq) <<< 1;
+  end
+
+  // stage 3 : square rounded, shift of the root
+  always_ff @(posedge clk) begin
+    square_pipe[2].re <= round_narrow(ScaleWidth'(square_re), 15);
+    square_pipe[2].im <= round_narrow(ScaleWidth'(square_im), 15);
+    shift_held        <= {shift_held[0], root_shift};
+    for (int s = 3; s < TermStages; s++) begin
       square_pipe[s] <= square_pipe[s-1];
     end
   end
 
-  // stage 3 : root times sample, scaled by 2^shift
+  // stage 4 : root times sample
   always_ff @(posedge clk) begin
-    scaled_re <= (ScaleWidth'(sample_pipe[2].i) * ScaleWidth'({1'b0, root})) <<< shift_held;
-    scaled_im <= (ScaleWidth'(sample_pipe[2].q) * ScaleWidth'({1'b0, root})) <<< shift_held;
+    raw_re <= RawWidth'(sample_pipe[3].i) * RawWidth'({1'b0, root});
+    raw_im <= RawWidth'(sample_pipe[3].q) * RawWidth'({1'b0, root});
   end
 
-  // stage 4 : phasor
+  // stage 5 : phasor, scaled by 2^shift
   always_ff @(posedge clk) begin
-    phasor.re <= zero_pipe[3] ? '0 : round_narrow(scaled_re, 16);
-    phasor.im <= zero_pipe[3] ? '0 : round_narrow(scaled_im, 16);
+    phasor.re <= zero_pipe[4] ? '0 : round_narrow(ScaleWidth'(raw_re) <<< shift_held[1], 16);
+    phasor.im <= zero_pipe[4] ? '0 : round_narrow(ScaleWidth'(raw_im) <<< shift_held[1], 16);
   end
 
-  // stage 5 : sample times phasor
+  // stage 6 : sample times phasor
   always_ff @(posedge clk) begin
-    mixed_re <= (SampleWidth+RootWidth+2)'(sample_pipe[4].i) * (SampleWidth+RootWidth+2)'(phasor.re) -
-        (SampleWidth+RootWidth+2)'(sample_pipe[4].q) * (SampleWidth+RootWidth+2)'(phasor.im);
-    mixed_im <= (SampleWidth+RootWidth+2)'(sample_pipe[4].i) * (SampleWidth+RootWidth+2)'(phasor.im) +
-        (SampleWidth+RootWidth+2)'(sample_pipe[4].q) * (SampleWidth+RootWidth+2)'(phasor.re);
+    mix[0] <= MixWidth'(sample_pipe[5].i) * MixWidth'(phasor.re);
+    mix[1] <= MixWidth'(sample_pipe[5].q) * MixWidth'(phasor.im);
+    mix[2] <= MixWidth'(sample_pipe[5].i) * MixWidth'(phasor.im);
+    mix[3] <= MixWidth'(sample_pipe[5].q) * MixWidth'(phasor.re);
   end
 
-  // stage 6 : product rounded
+  // stage 7 : product sums
   always_ff @(posedge clk) begin
-    product_pipe[6].re <= round_narrow(ScaleWidth'(mixed_re), 16);
-    product_pipe[6].im <= round_narrow(ScaleWidth'(mixed_im), 16);
-    product_pipe[7]    <= product_pipe[6];
+    mixed_re <= mix[0] - mix[1];
+    mixed_im <= mix[2] + mix[3];
+  end
+
+  // stage 8 : product rounded, rows aligned
+  always_ff @(posedge clk) begin
+    product.re <= round_narrow(ScaleWidth'(mixed_re), 16);
+    product.im <= round_narrow(ScaleWidth'(mixed_im), 16);
+    pow_held   <= pow;
   end
 
   always_ff @(posedge clk) begin
@@ -202,17 +228,17 @@ module tdpd_learn_output
     end
   end
 
-  // rows leave the table eight cycles after result
+  // rows leave the table eight cycles after result and wait one more
   always_comb begin
-    out_valid       = term_valid[TermStages-1];
-    out_entry.value = sample_pipe[TermStages-1];
-    out_entry.rows  = '0;
+    out_valid         = term_valid[TermStages-1];
+    out_entry.value   = sample_pipe[TermStages-1];
+    out_entry.rows    = '0;
     out_entry.rows[0] = RowWidth'(1 << (RowWidth - 1));
     for (int k = 1; k < MaxOrder; k++) begin
-      out_entry.rows[k] = pow[k];
+      out_entry.rows[k] = pow_held[k];
     end
     out_square  = square_pipe[TermStages-1];
-    out_product = product_pipe[TermStages-1];
+    out_product = product;
   end
 
 endmodule

@@ -19,6 +19,8 @@ package tdpd_learn_pkg;
   localparam int unsigned ChainDepth = WindowDepth + MaxMemory + UpdateDelay;
   localparam int unsigned DiffLag = 2;
   localparam int unsigned YcDepth = Lookahead + DiffLag + Taps;
+  localparam int unsigned EpsDepth = 16;
+  localparam int unsigned EpsIndexWidth = $clog2(EpsDepth);
 
   localparam int unsigned RowWidth = PowWidth;
   localparam int unsigned OperandWidth = 23;
@@ -100,6 +102,15 @@ package tdpd_learn_pkg;
     logic [2:0] offset;
   } term_t;
 
+  // actuator structure fields that enable a weight slot
+  typedef struct packed {
+    logic [3:0] order;
+    logic [2:0] memory;
+    logic [2:0] lag;
+    logic [2:0] lead;
+    logic [2:0] cross_order;
+  } shape_t;
+
   // ---------------------------------------------------------------------------
   // Slot decode
   // ---------------------------------------------------------------------------
@@ -122,18 +133,18 @@ package tdpd_learn_pkg;
   endfunction
 
   // window position of the row a slot reads, sample n + Lookahead first
-  function automatic int unsigned slot_position(input term_t term);
-    case (term.kind)
-      TERM_LAG:  return Lookahead + int'(term.offset);
-      TERM_LEAD: return Lookahead - int'(term.offset);
-      default:   return Lookahead + int'(term.offset);
+  function automatic int unsigned slot_position(input term_e kind, input logic [2:0] offset);
+    case (kind)
+      TERM_LAG:  return Lookahead + int'(offset);
+      TERM_LEAD: return Lookahead - int'(offset);
+      default:   return Lookahead + int'(offset);
     endcase
   endfunction
 
-  function automatic logic weight_enabled(input int unsigned slot, input act_cfg_t act);
+  function automatic logic weight_enabled(input int unsigned slot, input shape_t act);
     term_t       term;
     logic  [3:0] limit;
-    term  = slot_term(slot);
+    term = slot_term(slot);
     limit = ({1'b0, act.cross_order} < act.order - 4'd1) ? {1'b0, act.cross_order} : act.order - 4'd1;
     case (term.kind)
       TERM_MAIN: return (term.order < act.order) && (term.offset <= act.memory);

@@ -3,3 +3,7 @@ rtl/sva/tdpd_align_chk.sv
 rtl/sva/tdpd_cfr_chk.sv
 rtl/sva/tdpd_coef_chk.sv
 rtl/sva/tdpd_regs_chk.sv
+rtl/sva/tdpd_pachar_chk.sv
+rtl/sva/tdpd_sup_chk.sv
+rtl/sva/tdpd_act_chk.sv
+rtl/sva/tdpd_learn_chk.sv

@@ -1,44 +1,70 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_learn_case.py : random learning blocks with expected results
+# gen_learn_case.py : learning engine test cases with expected results
 # =============================================================================
-"""Write one unit-test case of the learning engine as a text file."""
+"""Write one unit-test case of the learning engine as a text file.
+
+The case names one scenario. Every block of the case carries its active set,
+its tuples and the results expected from the model.
+"""
 
 import argparse
 import random
+import sys
 
 import learn_model as model
+
+CASES = ("small", "basic", "cross", "order13", "full", "saturate", "keep", "reset_model",
+         "steps", "refuse", "stop", "stop_writeback", "random")
+
+# stop modes of the header
+STOP_NONE, STOP_TUPLES, STOP_BEAT = 0, 1, 2
+# reset_model modes of a block
+RESET_NONE, RESET_BEFORE, RESET_WITH_START = 0, 1, 2
+
+
+def config(order, memory, lag, lead, cross_order, pa_order, pa_memory):
+    return {"order": order, "memory": memory, "lag": lag, "lead": lead,
+            "cross_order": cross_order, "pa_order": pa_order, "pa_memory": pa_memory}
 
 
 def rand_complex(rng, scale):
     return (int(rng.gauss(0, scale)), int(rng.gauss(0, scale)))
 
 
-def make_case(seed, cfg, count, step, weight_scale, model_scale):
-    rng = random.Random(seed)
+def clamp16(value):
+    return max(-32768, min(32767, value))
+
+
+def initial_coef(rng, cfg, weight_scale):
     coef = [(0, 0)] * model.SLOTS
     coef[0] = (32768, 0)
     for slot in range(1, model.SLOTS):
         if model.slot_enabled(slot, cfg):
             coef[slot] = rand_complex(rng, weight_scale)
+    return coef
+
+
+def pa_model(rng, model_scale):
     h = [(0, 0)] * model.PA_SLOTS
     h[0] = (32768 + int(rng.gauss(0, 500)), int(rng.gauss(0, 500)))
     for slot in range(1, model.PA_SLOTS):
         h[slot] = rand_complex(rng, model_scale)
-    steps = [step] * model.SLOTS
-    u = [rand_complex(rng, 5000) for _ in range(count)]
+    return h
 
-    # captured output with the active set, then a perturbed PA as observation
-    block = model.Block(cfg, h, steps, [(c[0] << 20, c[1] << 20) for c in coef])
-    zero = (0, 0)
+
+def tuples(rng, cfg, h, coef, count, level):
+    """Input u, actuator output y_c with the active set and observation z."""
+    u = [rand_complex(rng, level) for _ in range(count)]
+    active = model.Block(cfg, h, [12] * model.SLOTS, [(c[0] << 20, c[1] << 20) for c in coef])
 
     def ufun(i):
-        return u[i] if 0 <= i < count else zero
+        return u[i] if 0 <= i < count else (0, 0)
 
     def rows(i):
         return model.pow_rows(ufun(i))
 
-    yc = [block.forward(ufun, rows, n) for n in range(count)]
+    yc = [active.forward(ufun, rows, n) for n in range(count)]
     z = []
     for n in range(count):
         acc = (0.0, 0.0)
@@ -54,54 +80,212 @@ def make_case(seed, cfg, count, step, weight_scale, model_scale):
                 scale = mag ** p / 32768.0
                 acc = (acc[0] + term[0] * scale, acc[1] + term[1] * scale)
         noise = rand_complex(rng, 40)
-        z.append((max(-32768, min(32767, int(acc[0]) + noise[0] + 300)),
-                  max(-32768, min(32767, int(acc[1]) + noise[1]))))
-    weights = [(c[0] << 20, c[1] << 20) for c in coef]
-    result = model.run_block(cfg, h, steps, weights, u, yc, z)
-    return coef, h, steps, u, yc, z, result
+        z.append((clamp16(int(acc[0]) + noise[0] + 300), clamp16(int(acc[1]) + noise[1])))
+    return u, yc, z
 
 
-def write_case(path, cfg, coef, h, steps, u, yc, z, result):
-    with open(path, "w") as out:
-        out.write(" ".join(str(v) for v in (
-            cfg["order"], cfg["memory"], cfg["lag"], cfg["lead"], cfg["cross_order"],
-            cfg["pa_order"], cfg["pa_memory"], len(u), int(result["saturated"]),
-            result["err"], result["ref"])) + "\n")
-        for c in coef:
-            out.write(f"{c[0]} {c[1]}\n")
-        for c in h:
-            out.write(f"{c[0]} {c[1]}\n")
-        for s in steps:
-            out.write(f"{s}\n")
-        for a, b, c in zip(u, yc, z):
-            out.write(f"{a[0]} {a[1]} {b[0]} {b[1]} {c[0]} {c[1]}\n")
-        for c in result["rounded"]:
-            out.write(f"{c[0]} {c[1]}\n")
+class Case:
+    """Header fields and a list of blocks, each run through the model."""
+
+    def __init__(self, cfg, h, steps):
+        self.cfg = cfg
+        self.h = h
+        self.steps = steps
+        self.gaps = 0
+        self.stop_mode = STOP_NONE
+        self.stop_at = -1
+        self.step_check = 0
+        self.blocks = []
+
+    def add_block(self, rng, coef, count, level=5000, learned=0, reset=RESET_NONE,
+                  refuse_slot=-1, start_weights=None, stopped=False):
+        """start_weights are the working weights the engine must start from."""
+        u, yc, z = tuples(rng, self.cfg, self.h, coef, count, level)
+        if start_weights is None:
+            start_weights = [(c[0] << 20, c[1] << 20) for c in coef]
+        result = model.run_block(self.cfg, self.h, self.steps, start_weights, u, yc, z)
+        block = {"coef": coef, "learned": learned, "reset": reset, "refuse": refuse_slot,
+                 "u": u, "yc": yc, "z": z, "result": result, "stopped": stopped}
+        # a set is kept after a close with no saturation and no refused beat
+        block["kept"] = int(not stopped and not result["saturated"] and refuse_slot < 0)
+        self.blocks.append(block)
+        return block
+
+    def fresh_result(self, block):
+        """The result the block would give after a fresh load of its set."""
+        weights = [(c[0] << 20, c[1] << 20) for c in block["coef"]]
+        return model.run_block(self.cfg, self.h, self.steps, weights, block["u"], block["yc"],
+                               block["z"])
+
+    def write(self, path):
+        cfg = self.cfg
+        with open(path, "w") as out:
+            out.write(" ".join(str(v) for v in (
+                cfg["order"], cfg["memory"], cfg["lag"], cfg["lead"], cfg["cross_order"],
+                cfg["pa_order"], cfg["pa_memory"], len(self.blocks), self.gaps,
+                self.stop_mode, self.stop_at, self.step_check)) + "\n")
+            for c in self.h:
+                out.write(f"{c[0]} {c[1]}\n")
+            for s in self.steps:
+                out.write(f"{s}\n")
+            for block in self.blocks:
+                result = block["result"]
+                out.write(" ".join(str(v) for v in (
+                    len(block["u"]), block["learned"], block["reset"], block["refuse"],
+                    int(result["saturated"]), result["err"], result["ref"],
+                    block["kept"])) + "\n")
+                for c in block["coef"]:
+                    out.write(f"{c[0]} {c[1]}\n")
+                for a, b, c in zip(block["u"], block["yc"], block["z"]):
+                    out.write(f"{a[0]} {a[1]} {b[0]} {b[1]} {c[0]} {c[1]}\n")
+                for c in result["rounded"]:
+                    out.write(f"{c[0]} {c[1]}\n")
+
+
+def require(condition, message):
+    if not condition:
+        sys.exit(f"gen_learn_case: {message}")
+
+
+def plain(rng, cfg, count, step=6, weight_scale=300.0, model_scale=300.0):
+    case = Case(cfg, pa_model(rng, model_scale), [step] * model.SLOTS)
+    case.add_block(rng, initial_coef(rng, cfg, weight_scale), count)
+    return case
+
+
+def make_saturate(rng):
+    # The PA model has a gain of 1/4, so the linear weight grows toward 4, the
+    # top of its range. It starts next to the clamp with the largest step.
+    cfg = config(5, 1, 0, 0, 1, 5, 1)
+    for _ in range(20):
+        h = pa_model(rng, 100.0)
+        h[0] = (8192, 0)
+        case = Case(cfg, h, [1] * model.SLOTS)
+        coef = initial_coef(rng, cfg, 100.0)
+        coef[0] = (131060, 0)
+        block = case.add_block(rng, coef, 24)
+        if block["result"]["saturated"]:
+            return case
+    sys.exit("gen_learn_case: no saturating block found")
+
+
+def make_keep(rng):
+    # Block 1 keeps the working weights of block 0, block 2 loads afresh
+    # because learned is low, and block 3 because one slot differs.
+    cfg = config(7, 2, 1, 1, 3, 5, 2)
+    case = Case(cfg, pa_model(rng, 300.0), [4] * model.SLOTS)
+    first = case.add_block(rng, initial_coef(rng, cfg, 300.0), 20)
+    second = case.add_block(rng, first["result"]["rounded"], 20, learned=1,
+                            start_weights=first["result"]["weights"])
+    require(case.fresh_result(second)["rounded"] != second["result"]["rounded"],
+            "keep and fresh load give the same weights")
+    third = case.add_block(rng, second["result"]["rounded"], 16, learned=0)
+    altered = list(third["result"]["rounded"])
+    altered[5] = (altered[5][0] + 1, altered[5][1])
+    case.add_block(rng, altered, 16, learned=1)
+    return case
+
+
+def make_reset_model(rng):
+    # The kept set is cleared by a reset_model pulse before the start and by
+    # one in the cycle of the start, so both later blocks load afresh.
+    cfg = config(7, 2, 1, 1, 3, 5, 2)
+    case = Case(cfg, pa_model(rng, 300.0), [4] * model.SLOTS)
+    first = case.add_block(rng, initial_coef(rng, cfg, 300.0), 20)
+    second = case.add_block(rng, first["result"]["rounded"], 16, learned=1,
+                            reset=RESET_BEFORE)
+    kept_result = model.run_block(cfg, case.h, case.steps, first["result"]["weights"],
+                                  second["u"], second["yc"], second["z"])
+    require(kept_result["rounded"] != second["result"]["rounded"],
+            "keep and fresh load give the same weights")
+    case.add_block(rng, second["result"]["rounded"], 16, learned=1, reset=RESET_WITH_START)
+    return case
+
+
+def make_refuse(rng):
+    # A refused beat leaves no kept set, so the next block loads afresh.
+    cfg = config(5, 2, 0, 2, 2, 5, 2)
+    case = Case(cfg, pa_model(rng, 300.0), [4] * model.SLOTS)
+    first = case.add_block(rng, initial_coef(rng, cfg, 300.0), 20, refuse_slot=37)
+    second = case.add_block(rng, first["result"]["rounded"], 16, learned=1)
+    kept_result = model.run_block(cfg, case.h, case.steps, first["result"]["weights"],
+                                  second["u"], second["yc"], second["z"])
+    require(kept_result["rounded"] != second["result"]["rounded"],
+            "keep and fresh load give the same weights")
+    return case
+
+
+def make_stop(rng, mode):
+    cfg = config(5, 2, 1, 1, 2, 5, 2)
+    case = Case(cfg, pa_model(rng, 300.0), [6] * model.SLOTS)
+    coef = initial_coef(rng, cfg, 300.0)
+    case.stop_mode = mode
+    case.stop_at = 9 if mode == STOP_TUPLES else 70
+    case.add_block(rng, coef, 24, stopped=True)
+    # the stop clears the kept set, so the next block loads afresh
+    case.add_block(rng, coef, 16, learned=1)
+    return case
+
+
+def make_random(rng):
+    order = rng.randint(1, 13)
+    cfg = config(order, rng.randint(0, 7), rng.randint(0, 4), rng.randint(0, 4),
+                 rng.randint(1, 7), rng.randint(1, 13), rng.randint(0, 7))
+    case = plain(rng, cfg, rng.randint(6, 48), step=rng.randint(4, 14),
+                 weight_scale=rng.choice((50.0, 300.0, 1000.0)),
+                 model_scale=rng.choice((50.0, 300.0)))
+    case.steps = [rng.randint(3, 16) for _ in range(model.SLOTS)]
+    block = case.blocks[0]
+    block["result"] = case.fresh_result(block)
+    block["kept"] = int(not block["result"]["saturated"])
+    case.gaps = 1
+    return case
+
+
+def make_case(name, seed):
+    rng = random.Random(seed)
+    if name == "small":
+        return plain(rng, config(1, 0, 0, 0, 1, 1, 0), 12)
+    if name == "basic":
+        return plain(rng, config(5, 2, 0, 0, 1, 5, 2), 24)
+    if name == "cross":
+        return plain(rng, config(7, 1, 2, 3, 3, 4, 1), 24)
+    if name == "order13":
+        return plain(rng, config(13, 3, 0, 0, 1, 13, 3), 40)
+    if name == "full":
+        return plain(rng, config(13, 7, 4, 4, 7, 13, 7), 40)
+    if name == "saturate":
+        return make_saturate(rng)
+    if name == "keep":
+        return make_keep(rng)
+    if name == "reset_model":
+        return make_reset_model(rng)
+    if name == "steps":
+        case = plain(rng, config(5, 2, 1, 0, 2, 5, 2), 32)
+        case.step_check = 1
+        return case
+    if name == "refuse":
+        return make_refuse(rng)
+    if name == "stop":
+        return make_stop(rng, STOP_TUPLES)
+    if name == "stop_writeback":
+        return make_stop(rng, STOP_BEAT)
+    return make_random(rng)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True)
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case", choices=CASES)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--order", type=int, default=5)
-    parser.add_argument("--memory", type=int, default=2)
-    parser.add_argument("--lag", type=int, default=0)
-    parser.add_argument("--lead", type=int, default=0)
-    parser.add_argument("--cross-order", type=int, default=1)
-    parser.add_argument("--pa-order", type=int, default=5)
-    parser.add_argument("--pa-memory", type=int, default=2)
-    parser.add_argument("--count", type=int, default=24)
-    parser.add_argument("--step", type=int, default=6)
-    parser.add_argument("--weight-scale", type=float, default=300.0)
-    parser.add_argument("--model-scale", type=float, default=300.0)
+    parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    cfg = {"order": args.order, "memory": args.memory, "lag": args.lag, "lead": args.lead,
-           "cross_order": args.cross_order, "pa_order": args.pa_order,
-           "pa_memory": args.pa_memory}
-    case = make_case(args.seed, cfg, args.count, args.step, args.weight_scale, args.model_scale)
-    write_case(args.out, cfg, *case)
-    result = case[-1]
-    print(f"{args.out}: saturated {result['saturated']} err {result['err']} ref {result['ref']}")
+    case = make_case(args.case, args.seed)
+    case.write(args.out)
+    for index, block in enumerate(case.blocks):
+        result = block["result"]
+        print(f"{args.out}: block {index} samples {len(block['u'])} saturated "
+              f"{result['saturated']} err {result['err']} ref {result['ref']} "
+              f"kept {block['kept']}")
 
 
 if __name__ == "__main__":

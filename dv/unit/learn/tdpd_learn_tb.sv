@@ -5,7 +5,18 @@
 module tdpd_learn_tb;
   import tdpd_pkg::*;
 
-  localparam int unsigned MaxTuples = 4096;
+  localparam int MaxTuples = 4096;
+  localparam int MaxBlocks = 4;
+  localparam int Timeout = 200000;
+  localparam int StopTuples = 1;
+  localparam int StopBeat = 2;
+  localparam int ResetBefore = 1;
+  localparam int ResetWithStart = 2;
+
+  localparam int AddrStatus = 32'h0000;
+  localparam int AddrTuples = 32'h0004;
+  localparam int AddrPeriod = 32'h000C;
+  localparam int AddrStep = 32'h2000;
 
   logic clk;
   logic rst_n;
@@ -38,45 +49,99 @@ module tdpd_learn_tb;
   // ---------------------------------------------------------------------------
   // Case data
   // ---------------------------------------------------------------------------
-  int order, memory, lag, lead, cross_order, pa_order, pa_memory, count, expect_sat;
-  longint expect_err, expect_ref;
-  int coef_re[Slots], coef_im[Slots], step[Slots];
-  int h_re[PaSlots], h_im[PaSlots];
+  int order, memory, lag, lead, cross_order, pa_order, pa_memory;
+  int blocks, gaps, stop_mode, stop_at, step_check;
+  int h_re[PaSlots], h_im[PaSlots], step[Slots];
+  int count[MaxBlocks], learned[MaxBlocks], reset_mode[MaxBlocks], refuse_slot[MaxBlocks];
+  int expect_sat[MaxBlocks], expect_kept[MaxBlocks], base[MaxBlocks];
+  longint expect_err[MaxBlocks], expect_ref[MaxBlocks];
+  int coef_re[MaxBlocks][Slots], coef_im[MaxBlocks][Slots];
+  int expect_re[MaxBlocks][Slots], expect_im[MaxBlocks][Slots];
   int u_i[MaxTuples], u_q[MaxTuples], yc_i[MaxTuples], yc_q[MaxTuples];
   int z_i[MaxTuples], z_q[MaxTuples];
-  int expect_re[Slots], expect_im[Slots];
-  int got_re[Slots], got_im[Slots];
-  bit got[Slots];
   int errors;
-  int beats;
-  int aborts;
-  int closes;
-  int dones;
-  longint take_time[MaxTuples];
-  int taken;
-  int stop_at;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 30) $display("learn tb: ERROR %s", message);
+  endtask
+
+  task automatic scan(input int got, input int wanted);
+    if (got != wanted) $fatal(1, "learn tb: case file ends early or is malformed");
+  endtask
 
   task automatic read_case(input string path);
-    int fd, n;
+    int fd;
+    int n;
+    int total;
     fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", order, memory, lag, lead, cross_order,
-                pa_order, pa_memory, count, expect_sat, expect_err, expect_ref);
-    for (int s = 0; s < Slots; s++) n = $fscanf(fd, "%d %d", coef_re[s], coef_im[s]);
-    for (int s = 0; s < PaSlots; s++) n = $fscanf(fd, "%d %d", h_re[s], h_im[s]);
-    for (int s = 0; s < Slots; s++) n = $fscanf(fd, "%d", step[s]);
-    for (int i = 0; i < count; i++) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d", u_i[i], u_q[i], yc_i[i], yc_q[i], z_i[i], z_q[i]);
+    if (fd == 0) $fatal(1, "learn tb: cannot open %s", path);
+    n = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        order,
+        memory,
+        lag,
+        lead,
+        cross_order,
+        pa_order,
+        pa_memory,
+        blocks,
+        gaps,
+        stop_mode,
+        stop_at,
+        step_check
+    );
+    scan(n, 12);
+    if (blocks < 1 || blocks > MaxBlocks) $fatal(1, "learn tb: %0d blocks", blocks);
+    for (int s = 0; s < PaSlots; s++) begin
+      n = $fscanf(fd, "%d %d", h_re[s], h_im[s]);
+      scan(n, 2);
     end
-    for (int s = 0; s < Slots; s++) n = $fscanf(fd, "%d %d", expect_re[s], expect_im[s]);
+    for (int s = 0; s < Slots; s++) begin
+      n = $fscanf(fd, "%d", step[s]);
+      scan(n, 1);
+    end
+    total = 0;
+    for (int b = 0; b < blocks; b++) begin
+      n = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d",
+          count[b],
+          learned[b],
+          reset_mode[b],
+          refuse_slot[b],
+          expect_sat[b],
+          expect_err[b],
+          expect_ref[b],
+          expect_kept[b]
+      );
+      scan(n, 8);
+      if (count[b] < 1 || total + count[b] > MaxTuples) $fatal(1, "learn tb: block too long");
+      base[b] = total;
+      for (int s = 0; s < Slots; s++) begin
+        n = $fscanf(fd, "%d %d", coef_re[b][s], coef_im[b][s]);
+        scan(n, 2);
+      end
+      for (int i = total; i < total + count[b]; i++) begin
+        n = $fscanf(fd, "%d %d %d %d %d %d", u_i[i], u_q[i], yc_i[i], yc_q[i], z_i[i], z_q[i]);
+        scan(n, 6);
+      end
+      for (int s = 0; s < Slots; s++) begin
+        n = $fscanf(fd, "%d %d", expect_re[b][s], expect_im[b][s]);
+        scan(n, 2);
+      end
+      total += count[b];
+    end
     $fclose(fd);
   endtask
 
   // ---------------------------------------------------------------------------
   // Window access
   // ---------------------------------------------------------------------------
+  // pulse 1 raises reset_model and pulse 2 raises start in the cycle after req
   task automatic win_access(input bit write, input int addr, input int data, output int rdata,
-                            output bit err);
+                            output bit err, input int pulse = 0);
     @(negedge clk);
     win.req   = 1'b1;
     win.write = write;
@@ -84,65 +149,366 @@ module tdpd_learn_tb;
     win.wdata = data;
     @(negedge clk);
     win.req = 1'b0;
+    engctl.reset_model = (pulse == 1);
+    engctl.start = (pulse == 2);
+    @(negedge clk);
+    engctl.reset_model = 1'b0;
+    engctl.start = 1'b0;
     while (!win.ack) @(negedge clk);
     rdata = win.rdata;
     err   = win.err;
   endtask
 
+  task automatic expect_access(input bit write, input int addr, input int data,
+                               input bit expect_err, input string what, input int pulse = 0);
+    int rdata;
+    bit err;
+    win_access(write, addr, data, rdata, err, pulse);
+    if (err != expect_err) fail($sformatf("%s: pslverr %0d, expected %0d", what, err, expect_err));
+  endtask
+
+  task automatic expect_read(input int addr, input int value, input string what);
+    int rdata;
+    bit err;
+    win_access(1'b0, addr, 0, rdata, err);
+    if (err) fail($sformatf("%s: read refused", what));
+    if (rdata != value) fail($sformatf("%s: read %0d, expected %0d", what, rdata, value));
+  endtask
+
   // ---------------------------------------------------------------------------
-  // Stream and write-back monitor
+  // Stream
   // ---------------------------------------------------------------------------
   longint cycle;
+  int index;
+  int stream_first;
+  int stream_end;
+  int refuse_now;
+  logic restart;
   logic streaming;
+  logic holding;
+  logic gap;
+  logic take;
+  int at;
+
+  assign take = aligned.valid && aligned.take_learn && aligned.ready_learn &&
+      (!aligned.take_pachar || aligned.ready_pachar);
+  assign at = (index >= 0 && index < MaxTuples) ? index : 0;
+
+  always_comb begin
+    aligned.valid = streaming && (index < stream_end) && (holding || !gap);
+    aligned.u.i   = 16'(u_i[at]);
+    aligned.u.q   = 16'(u_q[at]);
+    aligned.yc.i  = 16'(yc_i[at]);
+    aligned.yc.q  = 16'(yc_q[at]);
+    aligned.z.i   = 16'(z_i[at]);
+    aligned.z.q   = 16'(z_q[at]);
+    aligned.first = (index == stream_first);
+    aligned.last  = (index == stream_end - 1);
+  end
+
+  // random holes and a PA engine that is not always ready
+  always @(posedge clk) begin
+    gap                  <= (gaps != 0) && ($urandom % 4 == 0);
+    aligned.ready_pachar <= (gaps == 0) || ($urandom % 3 != 0);
+    holding              <= aligned.valid && !take;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  longint take_time[MaxTuples];
+  int taken;
+  int beats;
+  int aborts;
+  int closes;
+  int dones;
+  int open_cycles;
+  int refusals;
+  int done_events;
+  int saturate_events;
+  int refuse_events;
+  int misplaced_events;
+  int got_re[Slots], got_im[Slots];
+  bit got[Slots];
+  logic refused_last;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && aligned.valid && aligned.take_learn && aligned.ready_learn) begin
-      take_time[taken] = cycle;
-      taken = taken + 1;
-    end
-    if (rst_n && bankwr.valid) begin
-      if (!bankwr.open) begin
-        $error("write-back beat outside open");
-        errors++;
+    bankwr.refused <= rst_n && bankwr.valid && (int'(bankwr.slot) == refuse_now);
+    refused_last <= bankwr.refused;
+    if (restart) begin
+      index            <= stream_first;
+      taken            <= 0;
+      beats            <= 0;
+      aborts           <= 0;
+      closes           <= 0;
+      dones            <= 0;
+      open_cycles      <= 0;
+      refusals         <= 0;
+      done_events      <= 0;
+      saturate_events  <= 0;
+      refuse_events    <= 0;
+      misplaced_events <= 0;
+      for (int s = 0; s < Slots; s++) got[s] <= 1'b0;
+    end else if (rst_n) begin
+      if (take) begin
+        take_time[taken%MaxTuples] <= cycle;
+        taken <= taken + 1;
+        index <= index + 1;
       end
-      got_re[bankwr.slot] = bankwr.value.re;
-      got_im[bankwr.slot] = bankwr.value.im;
-      got[bankwr.slot]    = 1'b1;
-      beats++;
+      if (bankwr.valid) begin
+        got_re[int'(bankwr.slot)%Slots] <= int'(bankwr.value.re);
+        got_im[int'(bankwr.slot)%Slots] <= int'(bankwr.value.im);
+        got[int'(bankwr.slot)%Slots]    <= 1'b1;
+        beats <= beats + 1;
+      end
+      if (bankwr.open) open_cycles <= open_cycles + 1;
+      if (bankwr.abort) aborts <= aborts + 1;
+      if (bankwr.close) closes <= closes + 1;
+      if (bankwr.refused) refusals <= refusals + 1;
+      if (engctl.done) dones <= dones + 1;
+      if (win.events[0]) done_events <= done_events + 1;
+      if (win.events[1]) saturate_events <= saturate_events + 1;
+      if (win.events[2]) refuse_events <= refuse_events + 1;
+      // done and saturation events with done, refusal events after refused
+      if ((win.events[0] && !engctl.done) ||
+          (win.events[1] && !(engctl.done && engctl.saturated)) ||
+          (win.events[2] && !refused_last)) begin
+        misplaced_events <= misplaced_events + 1;
+      end
     end
-    if (rst_n && bankwr.abort) aborts++;
-    if (rst_n && bankwr.close) closes++;
-    if (rst_n && engctl.done) dones++;
   end
 
-  always_comb begin
-    aligned.valid = streaming && (taken < count);
-    aligned.u.i   = u_i[taken];
-    aligned.u.q   = u_q[taken];
-    aligned.yc.i  = yc_i[taken];
-    aligned.yc.q  = yc_q[taken];
-    aligned.z.i   = z_i[taken];
-    aligned.z.q   = z_q[taken];
-    aligned.first = (taken == 0);
-    aligned.last  = (taken == count - 1);
-  end
+  // ---------------------------------------------------------------------------
+  // Block runner
+  // ---------------------------------------------------------------------------
+  task automatic pulse_start(input int b);
+    @(negedge clk);
+    stream_first = base[b];
+    stream_end   = base[b] + count[b];
+    refuse_now   = refuse_slot[b];
+    restart      = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    engctl.start = 1'b1;
+    engctl.reset_model = (reset_mode[b] == ResetWithStart);
+    @(negedge clk);
+    engctl.start = 1'b0;
+    engctl.reset_model = 1'b0;
+    streaming = 1'b1;
+  endtask
 
+  task automatic pulse_stop();
+    engctl.stop = 1'b1;
+    @(negedge clk);
+    engctl.stop = 1'b0;
+  endtask
+
+  task automatic check_steps_running();
+    int probe;
+    probe = (step[0] % 40) + 1;
+    expect_access(1'b1, AddrStep, probe, 1'b1, "STEP write while busy");
+    expect_read(AddrStep, step[0], "STEP after a refused write");
+    expect_read(AddrStatus, 32'(engctl.saturated) << 1 | 32'd1, "STATUS while busy");
+  endtask
+
+  task automatic check_steps_idle();
+    int rdata;
+    bit err;
+    ctl.running = 1'b1;
+    expect_access(1'b1, AddrStep + 4 * 5, 7, 1'b1, "STEP write while running");
+    ctl.running = 1'b0;
+    expect_access(1'b1, AddrStep + 4 * 5, 0, 1'b1, "STEP write of 0");
+    expect_access(1'b1, AddrStep + 4 * 5, 41, 1'b1, "STEP write of 41");
+    expect_access(1'b1, AddrStep + 4 * 5, 63, 1'b1, "STEP write of 63");
+    expect_access(1'b1, AddrStep + 4 * 5, 9, 1'b1, "STEP write with reset_model", 1);
+    expect_read(AddrStep + 4 * 5, step[5], "STEP after refused writes");
+    expect_access(1'b1, AddrStep + 4 * Slots, 5, 1'b1, "STEP write above slot 159");
+    win_access(1'b0, AddrStep + 4 * Slots, 0, rdata, err);
+    if (!err || rdata != 0) fail("read above slot 159 not refused");
+    expect_access(1'b1, AddrStatus, 1, 1'b1, "STATUS write");
+    win_access(1'b0, 32'h0020, 0, rdata, err);
+    if (!err || rdata != 0) fail("read of an unlisted offset not refused");
+    expect_access(1'b1, AddrStep + 4 * 7, 40, 1'b0, "STEP write of 40");
+    expect_read(AddrStep + 4 * 7, 40, "STEP of 40");
+    expect_access(1'b1, AddrStep + 4 * 7, 1, 1'b0, "STEP write of 1");
+    expect_read(AddrStep + 4 * 7, 1, "STEP of 1");
+    expect_access(1'b1, AddrStep + 4 * 7, step[7], 1'b0, "STEP restore");
+
+    // a start in the cycle after req refuses the write and begins a block
+    stream_end = stream_first;
+    expect_access(1'b1, AddrStep + 4 * 7, 9, 1'b1, "STEP write with start", 2);
+    if (!engctl.busy) fail("start with a window write not taken");
+    pulse_stop();
+    repeat (3) @(negedge clk);
+    if (engctl.busy) fail("busy after a stop of an empty block");
+    expect_read(AddrStep + 4 * 7, step[7], "STEP after a write with start");
+  endtask
+
+  task automatic run_block(input int b);
+    int wait_cycles;
+    bit stopped;
+    int status;
+    int rdata;
+    bit err;
+
+    for (int s = 0; s < Slots; s++) begin
+      coef_link.coef[s].re = CoefWidth'(coef_re[b][s]);
+      coef_link.coef[s].im = CoefWidth'(coef_im[b][s]);
+    end
+    coef_link.learned = (learned[b] != 0);
+
+    if (reset_mode[b] == ResetBefore) begin
+      @(negedge clk);
+      engctl.reset_model = 1'b1;
+      @(negedge clk);
+      engctl.reset_model = 1'b0;
+      win_access(1'b0, AddrStatus, 0, status, err);
+      if (status[3]) fail($sformatf("block %0d: kept set after reset_model", b));
+    end
+
+    pulse_start(b);
+    stopped = 1'b0;
+    wait_cycles = 0;
+    while (dones == 0 && wait_cycles < Timeout && !stopped) begin
+      if (b == 0 && step_check != 0 && taken == 4) begin
+        check_steps_running();
+      end
+      if (b == 0 && stop_mode == StopTuples && taken >= stop_at && engctl.busy) begin
+        pulse_stop();
+        stopped = 1'b1;
+      end else if (b == 0 && stop_mode == StopBeat && bankwr.valid &&
+                   int'(bankwr.slot) == stop_at) begin
+        pulse_stop();
+        stopped = 1'b1;
+      end else begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+    end
+    if (wait_cycles >= Timeout) fail($sformatf("block %0d: no done", b));
+
+    if (stopped) begin
+      repeat (2) @(negedge clk);
+      if (engctl.busy) fail($sformatf("block %0d: busy two cycles after stop", b));
+      repeat (400) @(negedge clk);
+      streaming = 1'b0;
+      if (dones != 0) fail($sformatf("block %0d: done after stop", b));
+      if (stop_mode == StopTuples && (beats != 0 || open_cycles != 0)) begin
+        fail($sformatf("block %0d: write-back after stop", b));
+      end
+      if (stop_mode == StopTuples && taken > stop_at + 1) begin
+        fail($sformatf("block %0d: %0d tuples taken after stop", b, taken));
+      end
+      if (stop_mode == StopBeat && (beats != stop_at + 1 || aborts != 1 || closes != 0)) begin
+        fail($sformatf(
+             "block %0d: stopped write-back beats %0d aborts %0d closes %0d",
+             b,
+             beats,
+             aborts,
+             closes
+             ));
+      end
+      win_access(1'b0, AddrStatus, 0, status, err);
+      if (status[2] || status[3]) fail($sformatf("block %0d: STATUS %0h after stop", b, status));
+      return;
+    end
+
+    repeat (4) @(negedge clk);
+    streaming = 1'b0;
+    if (dones != 1) fail($sformatf("block %0d: %0d done pulses", b, dones));
+    if (taken != count[b]) fail($sformatf("block %0d: %0d tuples taken", b, taken));
+    if (engctl.saturated !== 1'(expect_sat[b])) begin
+      fail($sformatf("block %0d: saturated %0d, expected %0d", b, engctl.saturated, expect_sat[b]));
+    end
+    if (expect_sat[b] != 0) begin
+      // open for one cycle with abort and no beat
+      if (beats != 0 || aborts != 1 || closes != 0 || open_cycles != 1) begin
+        fail($sformatf(
+             "block %0d: saturated write-back beats %0d aborts %0d closes %0d open %0d",
+             b,
+             beats,
+             aborts,
+             closes,
+             open_cycles
+             ));
+      end
+    end else begin
+      if (beats != Slots || closes != 1 || aborts != 0 || open_cycles != Slots + 1) begin
+        fail($sformatf(
+             "block %0d: write-back beats %0d closes %0d aborts %0d open %0d",
+             b,
+             beats,
+             closes,
+             aborts,
+             open_cycles
+             ));
+      end
+      for (int s = 0; s < Slots; s++) begin
+        if (!got[s] || got_re[s] != expect_re[b][s] || got_im[s] != expect_im[b][s]) begin
+          fail($sformatf(
+               "block %0d slot %0d: got (%0d, %0d), expected (%0d, %0d)",
+               b,
+               s,
+               got_re[s],
+               got_im[s],
+               expect_re[b][s],
+               expect_im[b][s]
+               ));
+        end
+      end
+    end
+    if (longint'(engctl.err_energy) != expect_err[b]) begin
+      fail($sformatf("block %0d: err_energy %0d, expected %0d", b, engctl.err_energy, expect_err[b]
+           ));
+    end
+    if (longint'(engctl.ref_energy) != expect_ref[b]) begin
+      fail($sformatf("block %0d: ref_energy %0d, expected %0d", b, engctl.ref_energy, expect_ref[b]
+           ));
+    end
+
+    // events and status
+    if (done_events != 1 || saturate_events != expect_sat[b] || misplaced_events != 0) begin
+      fail($sformatf(
+           "block %0d: events done %0d saturate %0d misplaced %0d",
+           b,
+           done_events,
+           saturate_events,
+           misplaced_events
+           ));
+    end
+    if (refuse_events != refusals || refusals != 32'(refuse_slot[b] >= 0)) begin
+      fail($sformatf("block %0d: %0d refusals, %0d refusal events", b, refusals, refuse_events));
+    end
+    win_access(1'b0, AddrStatus, 0, status, err);
+    if (status[4:0] != {1'(refuse_slot[b] >= 0), 1'(expect_kept[b]), 1'b1, 1'(expect_sat[b]), 1'b0})
+    begin
+      fail($sformatf("block %0d: STATUS %0h", b, status));
+    end
+    expect_read(AddrTuples, count[b], "TUPLES");
+    win_access(1'b0, AddrPeriod, 0, rdata, err);
+    $display("learn tb: block %0d, %0d tuples, PERIOD register %0d cycles", b, count[b], rdata);
+    if (gaps == 0 && count[b] > 20) begin
+      $display("learn tb: block %0d, stream measured %0.2f cycles per sample", b,
+               real'(take_time[count[b]-1] - take_time[9]) / real'(count[b] - 10));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
   initial begin
     string path;
     int rdata;
     bit err;
-    int timeout;
-    errors    = 0;
-    beats     = 0;
-    aborts    = 0;
-    closes    = 0;
-    dones     = 0;
-    taken     = 0;
-    cycle     = 0;
-    streaming = 1'b0;
-    if (!$value$plusargs("CASE=%s", path)) path = "case.txt";
-    if (!$value$plusargs("STOP_AT=%d", stop_at)) stop_at = -1;
+    errors       = 0;
+    cycle        = 0;
+    streaming    = 1'b0;
+    restart      = 1'b0;
+    stream_first = 0;
+    stream_end   = 0;
+    refuse_now   = -1;
+    if (!$value$plusargs("CASE=%s", path)) $fatal(1, "learn tb: no +CASE=<case file>");
     read_case(path);
 
     cfg_link.cfg = '0;
@@ -160,9 +526,7 @@ module tdpd_learn_tb;
     engctl.stop = 1'b0;
     engctl.reset_model = 1'b0;
     aligned.take_learn = 1'b1;
-    aligned.take_pachar = 1'b0;
-    aligned.ready_pachar = 1'b0;
-    bankwr.refused = 1'b0;
+    aligned.take_pachar = (gaps != 0);
     win.req = 1'b0;
     win.write = 1'b0;
     win.addr = '0;
@@ -170,10 +534,6 @@ module tdpd_learn_tb;
     win.wstrb = '0;
     coef_link.tag = 1'b0;
     coef_link.learned = 1'b0;
-    for (int s = 0; s < Slots; s++) begin
-      coef_link.coef[s].re = CoefWidth'(coef_re[s]);
-      coef_link.coef[s].im = CoefWidth'(coef_im[s]);
-    end
     for (int s = 0; s < PaSlots; s++) begin
       hmodel.h[s].re = CoefWidth'(h_re[s]);
       hmodel.h[s].im = CoefWidth'(h_im[s]);
@@ -183,95 +543,22 @@ module tdpd_learn_tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // steps
     for (int s = 0; s < Slots; s++) begin
-      win_access(1'b1, 32'h2000 + 4 * s, step[s], rdata, err);
-      if (err) begin
-        $error("step write refused at slot %0d", s);
-        errors++;
-      end
+      win_access(1'b1, AddrStep + 4 * s, step[s], rdata, err);
+      if (err) fail($sformatf("STEP write refused at slot %0d", s));
     end
 
-    @(negedge clk);
-    engctl.start = 1'b1;
-    @(negedge clk);
-    engctl.start = 1'b0;
-    streaming = 1'b1;
-
-    timeout = 0;
-    while (dones == 0 && timeout < 200000) begin
-      @(negedge clk);
-      timeout++;
-      if (stop_at >= 0 && taken >= stop_at && engctl.busy) begin
-        engctl.stop = 1'b1;
-        @(negedge clk);
-        engctl.stop = 1'b0;
-        repeat (3) @(negedge clk);
-        break;
-      end
+    for (int b = 0; b < blocks; b++) begin
+      run_block(b);
     end
+    if (step_check != 0) check_steps_idle();
+    repeat (4) @(negedge clk);
 
-    if (stop_at >= 0) begin
-      repeat (400) @(negedge clk);
-      if (engctl.busy) begin
-        $error("busy after stop");
-        errors++;
-      end
-      if (dones != 0 || beats != 0) begin
-        $error("stopped block wrote %0d beats, %0d dones", beats, dones);
-        errors++;
-      end
-      if (taken > stop_at + 1) begin
-        $error("tuples taken after stop: %0d", taken);
-        errors++;
-      end
-    end else begin
-      if (dones != 1) begin
-        $error("done count %0d", dones);
-        errors++;
-      end
-      if (engctl.saturated !== 1'(expect_sat)) begin
-        $error("saturated %0d, expected %0d", engctl.saturated, expect_sat);
-        errors++;
-      end
-      if (expect_sat != 0) begin
-        if (beats != 0 || aborts != 1 || closes != 0) begin
-          $error("saturated block: beats %0d aborts %0d closes %0d", beats, aborts, closes);
-          errors++;
-        end
-      end else begin
-        if (beats != Slots || closes != 1 || aborts != 0) begin
-          $error("write-back: beats %0d closes %0d aborts %0d", beats, closes, aborts);
-          errors++;
-        end
-        for (int s = 0; s < Slots; s++) begin
-          if (!got[s] || got_re[s] != expect_re[s] || got_im[s] != expect_im[s]) begin
-            if (errors < 20) begin
-              $error("slot %0d: got (%0d, %0d), expected (%0d, %0d)", s, got_re[s], got_im[s],
-                     expect_re[s], expect_im[s]);
-            end
-            errors++;
-          end
-        end
-        if (longint'(engctl.err_energy) != expect_err) begin
-          $error("err_energy %0d, expected %0d", engctl.err_energy, expect_err);
-          errors++;
-        end
-        if (longint'(engctl.ref_energy) != expect_ref) begin
-          $error("ref_energy %0d, expected %0d", engctl.ref_energy, expect_ref);
-          errors++;
-        end
-      end
-      win_access(1'b0, 32'h000C, 0, rdata, err);
-      $display("learn tb: %0d tuples, PERIOD register %0d cycles", count, rdata);
-      if (count > 20) begin
-        $display("learn tb: stream measured %0.2f cycles per sample",
-                 real'(take_time[count-1] - take_time[9]) / real'(count - 10));
-      end
+    if (dut.u_learn_chk.failures != 0) begin
+      fail($sformatf("%0d checker assertions failed", dut.u_learn_chk.failures));
     end
-
-    if (errors == 0) $display("learn tb: PASS");
-    else $error("learn tb: FAIL with %0d errors", errors);
+    if (errors != 0) $fatal(1, "learn tb: FAIL with %0d errors", errors);
+    $display("learn tb: PASS");
     $finish;
   end
 

@@ -1,0 +1,271 @@
+// =============================================================================
+// tdpd_learn_chk.sv : learning engine stream, block and write-back checks
+// =============================================================================
+
+module tdpd_learn_chk
+  import tdpd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    valid,
+    input logic                    take_learn,
+    input logic                    take_pachar,
+    input logic                    ready_pachar,
+    input logic                    ready,
+    input logic                    last,
+    input sample_t                 u,
+    input sample_t                 yc,
+    input sample_t                 z,
+    input logic                    start,
+    input logic                    stop,
+    input logic                    reset_model,
+    input logic                    busy,
+    input logic                    done,
+    input logic                    saturated,
+    input logic                    idle,
+    input logic                    last_seen,
+    input logic                    kept,
+    input logic                    open,
+    input logic                    beat,
+    input logic    [SlotWidth-1:0] slot,
+    input logic                    close,
+    input logic                    abort
+);
+
+  localparam int unsigned BeatCountWidth = SlotWidth + 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic                             take;
+  logic                             started;
+  logic                             stop_seen;
+  logic        [BeatCountWidth-1:0] beats;
+  int unsigned                      failures = 0;
+
+  // failures is read by the unit testbench before it reports a pass
+  function automatic void fail(input string name);
+    failures++;
+    $error("tdpd_learn_chk: %s failed", name);
+  endfunction
+
+  assign take = valid && take_learn && ready && (!take_pachar || ready_pachar);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started   <= 1'b0;
+      stop_seen <= 1'b0;
+    end else begin
+      if (start && !busy) begin
+        started   <= 1'b1;
+        stop_seen <= 1'b0;
+      end else if (done) begin
+        started <= 1'b0;
+      end
+      if (stop && busy) begin
+        stop_seen <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !open) begin
+      beats <= '0;
+    end else if (beat) begin
+      beats <= beats + 1'b1;
+    end
+  end
+
+  // aligned stream
+  a_tuple_held :
+  assert property (valid && take_learn && !take && busy && !stop |=> valid && $stable(
+      u
+  ) && $stable(
+      yc
+  ) && $stable(
+      z
+  ) && $stable(
+      last
+  ))
+  else fail("a_tuple_held");
+
+  a_no_take_idle :
+  assert property (take |-> busy && !idle)
+  else fail("a_no_take_idle");
+
+  a_ready_idle :
+  assert property (idle || !busy |-> !ready)
+  else fail("a_ready_idle");
+
+  a_no_take_after_last :
+  assert property (last_seen |-> !ready)
+  else fail("a_no_take_after_last");
+
+  a_last_closes_stream :
+  assert property (take && last |=> !ready)
+  else fail("a_last_closes_stream");
+
+  a_no_take_after_stop :
+  assert property (stop && busy |=> !ready)
+  else fail("a_no_take_after_stop");
+
+  // write-back framing
+  a_beat_in_open :
+  assert property (beat |-> open)
+  else fail("a_beat_in_open");
+
+  a_close_in_open :
+  assert property (close |-> open)
+  else fail("a_close_in_open");
+
+  a_abort_in_open :
+  assert property (abort |-> open)
+  else fail("a_abort_in_open");
+
+  a_close_or_abort :
+  assert property (!(close && abort))
+  else fail("a_close_or_abort");
+
+  a_open_holds :
+  assert property (open && !close && !abort |=> open)
+  else fail("a_open_holds");
+
+  a_close_ends_open :
+  assert property (close |=> !open)
+  else fail("a_close_ends_open");
+
+  a_abort_ends_open :
+  assert property (abort |=> !open)
+  else fail("a_abort_ends_open");
+
+  a_open_begins :
+  assert property ($rose(open) |-> beat || abort)
+  else fail("a_open_begins");
+
+  a_open_busy :
+  assert property (open |-> busy)
+  else fail("a_open_busy");
+
+  // write-back beats
+  a_first_slot :
+  assert property ($rose(open) && beat |-> slot == '0)
+  else fail("a_first_slot");
+
+  a_slot_order :
+  assert property (beat ##1 beat |-> slot == $past(slot) + 1'b1)
+  else fail("a_slot_order");
+
+  a_slot_range :
+  assert property (beat |-> slot < SlotWidth'(Slots))
+  else fail("a_slot_range");
+
+  a_close_after_last_beat :
+  assert property (close |-> !beat && beats == BeatCountWidth'(Slots) && $past(beat))
+  else fail("a_close_after_last_beat");
+
+  a_abort_no_beat :
+  assert property (abort |-> !beat)
+  else fail("a_abort_no_beat");
+
+  a_close_unsaturated :
+  assert property (close |-> !saturated)
+  else fail("a_close_unsaturated");
+
+  // block
+  a_start_raises_busy :
+  assert property (start && !busy |=> busy)
+  else fail("a_start_raises_busy");
+
+  a_idle_not_busy :
+  assert property (idle |-> !busy)
+  else fail("a_idle_not_busy");
+
+  a_done_pulse :
+  assert property (done |=> !done)
+  else fail("a_done_pulse");
+
+  a_done_once :
+  assert property (done |-> started && !busy)
+  else fail("a_done_once");
+
+  a_no_done_when_stopped :
+  assert property (done |-> !stop_seen)
+  else fail("a_no_done_when_stopped");
+
+  a_done_after_frame :
+  assert property (done |-> $past(close || abort))
+  else fail("a_done_after_frame");
+
+  a_close_then_done :
+  assert property (close && !(stop && busy) |=> done)
+  else fail("a_close_then_done");
+
+  a_abort_then_done :
+  assert property (abort && !stop_seen && !(stop && busy) |=> done)
+  else fail("a_abort_then_done");
+
+  a_done_ends_busy :
+  assert property (busy ##1 !busy && !stop_seen |-> done)
+  else fail("a_done_ends_busy");
+
+  // stop
+  a_stop_ends_busy :
+  assert property (stop && busy ##1 !(start && !busy) |=> !busy)
+  else fail("a_stop_ends_busy");
+
+  a_stop_no_beat :
+  assert property (stop && busy |=> !beat)
+  else fail("a_stop_no_beat");
+
+  a_stop_aborts_open :
+  assert property (stop && busy && beat |=> abort)
+  else fail("a_stop_aborts_open");
+
+  // flags
+  a_saturated_cleared_at_start :
+  assert property (start && !busy |=> !saturated)
+  else fail("a_saturated_cleared_at_start");
+
+  a_saturated_held :
+  assert property (saturated && !(start && !busy) |=> saturated)
+  else fail("a_saturated_held");
+
+  a_kept_cleared_at_start :
+  assert property (start && !busy |=> !kept)
+  else fail("a_kept_cleared_at_start");
+
+  a_kept_cleared_by_reset_model :
+  assert property (reset_model && !busy |=> !kept)
+  else fail("a_kept_cleared_by_reset_model");
+
+endmodule
+
+bind tdpd_learn tdpd_learn_chk u_learn_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (aligned.valid),
+    .take_learn  (aligned.take_learn),
+    .take_pachar (aligned.take_pachar),
+    .ready_pachar(aligned.ready_pachar),
+    .ready       (aligned.ready_learn),
+    .last        (aligned.last),
+    .u           (aligned.u),
+    .yc          (aligned.yc),
+    .z           (aligned.z),
+    .start       (engctl.start),
+    .stop        (engctl.stop),
+    .reset_model (engctl.reset_model),
+    .busy        (engctl.busy),
+    .done        (engctl.done),
+    .saturated   (engctl.saturated),
+    .idle        (state == ST_IDLE),
+    .last_seen   (last_seen),
+    .kept        (kept),
+    .open        (bankwr.open),
+    .beat        (bankwr.valid),
+    .slot        (bankwr.slot),
+    .close       (bankwr.close),
+    .abort       (bankwr.abort)
+);
