@@ -1,4 +1,290 @@
-capture
+Capture
 =======
 
-To be specified.
+Function
+--------
+
+The capture unit records a block of L samples of three streams into three
+buffers of 16,384 samples each: the actuator input u, the block output y and
+the observation. It is armed by the supervisor or by firmware, waits until
+the mean power of u over a window lies between two thresholds, and then
+writes the three buffers at full rate. The buffers are read afterwards by the
+alignment unit through the engine read port and by software through three
+APB windows.
+
+Time is counted in rising edges of ``clk``. Edge 0 is the first rising edge
+at which ``rst_n`` is sampled high, and the group of a stream sampled at edge
+k holds the samples 4k to 4k + 3 of that stream, lane l being sample 4k + l.
+The three streams are listed in the table below.
+
+======  ===========================  ===============================================
+Stream  Tap                          Relation to the ports
+======  ===========================  ===============================================
+u       Actuator input               Transmit input beat of edge k - 72 after CFR
+y       Block output                 ``m_axis_tx`` as sampled downstream at edge k
+obs     Observation input            ``s_axis_obs`` as sampled at edge k
+======  ===========================  ===============================================
+
+A u group sampled at edge k leaves as the y group of edge k + 22. The
+observation input is sampled on every edge, and ``s_axis_obs_tready`` is
+only an indication that the block is out of reset.
+
+Configuration
+-------------
+
+The capture uses the configuration fields below (Registers section). Their
+active values are copied when a capture is armed, so an apply during a
+capture does not affect it.
+
+===========================  ======  =====================================================
+Field                        Symbol  Use
+===========================  ======  =====================================================
+``CAP_LENGTH_K``             K       L = 1024 K samples. 0 is taken as 1 and values above 16 as 16
+``CAP_POWER_WINDOW_LOG2``    p       Window of 2^p samples. Values below 2 are taken as 2
+``CAP_POWER_LOW``            P_lo    Lower trigger bound, inclusive
+``CAP_POWER_HIGH``           P_hi    Upper trigger bound, inclusive
+``CAP_LOOP_DELAY``           D       Coarse loop delay from u to the observation, in samples
+``CAP_OVERRANGE``            T       Overrange threshold
+``CAP_TIMEOUT``              T_out   Trigger timeout in cycles, 0 for none
+===========================  ======  =====================================================
+
+Arming
+------
+
+A capture is armed by either of two sources.
+
+* The supervisor raises ``arm`` on the capture control interface for one
+  cycle. The arm is taken at the edge that samples it if the unit is idle and
+  is ignored otherwise.
+* Firmware writes one to ``CAP_CONTROL.ARM``. The write is taken if the unit
+  is idle, the active ``SUP_MODE`` is frozen (adaptation stopped) and the
+  supervisor does not arm at the same edge. Otherwise the write completes
+  with ``pslverr`` high and has no effect.
+
+The edge at which the arm is taken is called a. The unit is busy from the
+cycle after edge a until the capture ends. When it ends, the done signal is
+high for one cycle, busy is already low in that cycle, and the result
+(reason, length and overrange count) is valid from that cycle until the next
+arm, which clears it to zero. A capture is stopped by ``stop`` on the
+capture control interface or by writing one to ``CAP_CONTROL.STOP``. Both
+act only while the unit is busy, and a stop write to an idle unit completes
+without error.
+
+Trigger
+-------
+
+The samples of u that follow edge a are divided into consecutive windows of
+N = 2^p samples, that is N / 4 groups. Window j holds the u groups of the
+edges a + 1 + jN/4 to a + (j + 1)N/4, so its last group is sampled at edge
+e_j = a + (j + 1)N/4. The power of one sample is I^2 + Q^2 of its 16-bit
+components, an exact unsigned integer, and the samples of a group that is
+not valid count as zero. The mean power of a window is
+
+.. math::
+
+   P_j = \left\lfloor 2^{-p} \sum_{n \in \text{window } j} (I_n^2 + Q_n^2) \right\rfloor
+
+which never exceeds 2^31. Windows are taken in order, and the first window
+for which every rule below holds triggers the capture:
+
+1. every u group of the window is valid,
+2. P_lo <= P_j <= P_hi, compared as unsigned 32-bit integers, and
+3. T_out is zero or e_j - a <= T_out.
+
+The first window whose last edge has e_j - a > T_out (with T_out not zero)
+is not evaluated, and the capture aborts with the timeout reason. The mean
+power of the last evaluated window, whether it triggered or not, is shown
+in ``CAP_WINDOW_POWER``. The last edge of the triggering window is called e.
+
+Buffer contents
+---------------
+
+Let W = L / 4, the number of 128-bit words written to each buffer. After the
+trigger the buffers receive the following samples, for n = 0 to L - 1.
+
+============  ==============================================================
+Buffer        Sample at index n
+============  ==============================================================
+u             u sample 4 (e + 72) + n, so u(0) is lane 0 of the group of edge e + 72
+y             y sample 4 (e + 94) + n, which is u(n) after the block
+observation   observation sample 4 (e + 72) + D - 260 + n
+============  ==============================================================
+
+Index n of the three buffers therefore refers to one sample of u, to the
+output sample that u(n) produced, and to the observation sample D - 260
+samples later than u(n). With D = 260 the observation at index n was sampled
+in the same cycle as u(n). The 72 groups between the trigger window and u(0)
+give the trigger its pipeline and let the observation start up to 260
+samples ahead of u(0). Samples outside the written range keep their earlier
+values. ``CAP_START_CYCLE`` holds e + 72, the edge of u(0), as a 32-bit
+count that wraps.
+
+Every buffer is 4,096 words of 128 bits, and word w holds the samples
+4w to 4w + 3 with sample 4w + l in bits [32l + 31:32l]. Each sample holds
+I in its low 16 bits and Q in its high 16 bits, as on the ports.
+
+Completion and aborts
+---------------------
+
+A capture that writes all L samples of every buffer ends with reason
+``CAP_OK`` and length L. Its done cycle is the cycle after edge
+e + max(94, 9 + floor(D / 4)) + W + 1, and every buffer write has completed
+by then.
+
+A capture that meets one of the conditions below ends early with its reason,
+length 0 and overrange count 0. The buffers then hold a mix of new and old
+samples. For a gap or a stop the done cycle is the cycle after the edge that
+sampled the condition, and for a missing observation beat it comes at most
+two cycles later than that. For a timeout it is the cycle after edge
+e_j + 8 of the expired window. When conditions meet in one cycle, the reason
+with the smallest code is reported.
+
+====  ================  =============================================================
+Code  Reason            Condition
+====  ================  =============================================================
+0     ``CAP_OK``        All samples written
+1     ``CAP_GAP``       A u or y group to be written is not valid
+2     ``CAP_OBS_MISS``  An observation beat that holds a sample to be written is not valid
+3     ``CAP_TIMEOUT``   No window triggered in time, as the Trigger section defines
+4     ``CAP_STOPPED``   A stop arrived while busy
+====  ================  =============================================================
+
+Note that a transmit gap before edge e + 72 is not an abort, because no
+u sample is written before that edge, but it prevents any window that holds
+it from triggering.
+
+Overrange count
+---------------
+
+An observation sample written at index n (0 to L - 1) is overranged when
+\|I\| >= T or \|Q\| >= T, where \|I\| and \|Q\| are the magnitudes of the
+16-bit components as unsigned 17-bit numbers (so -32768 has magnitude 32768)
+and T is unsigned. Each overranged sample counts once. The count of a
+complete capture is at most 16,384 and is reported with the result. A
+threshold of 0 counts every sample.
+
+Capture control interface
+-------------------------
+
+The supervisor side of the capture control interface carries the signals
+below.
+
+===================  ====  =====  ===========================================
+Signal               Dir   Width  Function
+===================  ====  =====  ===========================================
+``arm``              in    1      Arm a capture (one-cycle pulse)
+``stop``             in    1      Stop the capture
+``busy``             out   1      A capture is armed or in progress
+``done``             out   1      One-cycle pulse at the end of every capture
+``reason``           out   3      Result reason
+``length``           out   15     Samples written, L or 0
+``overrange_count``  out   16     Overranged observation samples
+===================  ====  =====  ===========================================
+
+The done pulse follows every capture, including manual ones, so the
+supervisor must not arm while busy is high.
+
+Capture window
+--------------
+
+The capture control and status registers are at APB base 0xC0000. Reads of
+the registers never fail, also during a capture. The registers are listed
+below. Every register is zero after reset.
+
+======  =====================  ======  ===============================================
+Offset  Name                   Access  Function
+======  =====================  ======  ===============================================
+0x00    ``CAP_CONTROL``        WO      Bit 0 ``ARM``, bit 1 ``STOP``
+0x04    ``CAP_STATUS``         RO      Busy, result and source
+0x08    ``CAP_LENGTH``         RO      Result length, bits [14:0]
+0x0C    ``CAP_OVERRANGE``      RO      Result overrange count, bits [15:0]
+0x10    ``CAP_WINDOW_POWER``   RO      Mean power of the last evaluated window
+0x14    ``CAP_START_CYCLE``    RO      Edge of u(0) in the last triggered capture
+======  =====================  ======  ===============================================
+
+``CAP_CONTROL`` acts on the bits of byte 0 only when ``pstrb[0]`` is set.
+When ``STOP`` and ``ARM`` are both written as one, only the stop acts. The
+fields of ``CAP_STATUS`` are given below.
+
+=======  ==============  ======================================================
+Bits     Name            Function
+=======  ==============  ======================================================
+0        ``BUSY``        A capture is armed or in progress
+1        ``TRIGGERED``   The current or last capture triggered
+2        ``DONE``        The last capture has ended, cleared by the next arm
+6:4      ``REASON``      Result reason
+8        ``MANUAL``      The current or last capture was armed by firmware
+=======  ==============  ======================================================
+
+A write to a read-only register or to an offset that the table does not list,
+and a read of an unlisted offset, complete with ``pslverr`` high. The window
+has two events, which set bits 0 and 1 of ``IRQ_STATUS3``.
+
+=====  ==============  ==================================================
+Event  Name            Set when
+=====  ==============  ==================================================
+0      ``CAP_DONE``    A capture ended with ``CAP_OK``
+1      ``CAP_ABORT``   A capture ended with any other reason
+=====  ==============  ==================================================
+
+Buffer windows
+--------------
+
+The buffers are read over APB at the bases in the table below, one 32-bit
+word per sample. The word at byte offset 4n holds sample n, I in bits [15:0]
+and Q in bits [31:16].
+
+=======  ===========  =======================
+Base     Buffer       Samples
+=======  ===========  =======================
+0x90000  u            0 to 16,383
+0xA0000  y            0 to 16,383
+0xB0000  observation  0 to 16,383
+=======  ===========  =======================
+
+A read while the unit is busy completes with ``pslverr`` high and returns
+zero. A write to a buffer window is always refused with ``pslverr`` high and
+changes nothing. Other reads return the sample. A read that was accepted by
+the unit before an arm completes normally.
+
+Engine read port
+----------------
+
+The alignment unit reads whole words through a request port with
+valid/ready and in-order responses. A request names the buffer (``BUF_U``,
+``BUF_Y`` or ``BUF_OBS``) and the word index 0 to 4,095. A request accepted
+at edge k (``req_valid`` and ``req_ready`` both high) is answered by
+``rsp_valid`` and ``rsp_data`` sampled at edge k + 3, with word w in the
+same layout as the buffer. One request can be accepted per cycle, so the
+port reads at full rate when it is not contended. A request for buffer code
+3 is accepted and returns zero.
+
+``req_ready`` is low during reset, in the first cycle after reset, while the
+unit is busy, and in a cycle in which an APB read of the requested buffer
+wins the arbitration below.
+
+Sharing the buffer port
+-----------------------
+
+Each buffer is one single-port RAM. While the unit is busy the port belongs
+to the capture writes, and neither reader is served. Otherwise the engine
+port and the buffer window share the port through a round-robin arbiter per
+buffer. A pending APB read and an engine request for the same buffer in the
+same cycle are resolved in favour of the one that was not granted last on
+that buffer, so an APB read waits for at most one engine read and the engine
+port waits for at most one APB read. After reset neither reader counts as
+granted last, and the engine port wins the first tie on each buffer.
+Requests for different buffers never wait for each other.
+
+An uncontended APB read of a buffer is answered four cycles after the
+request reaches the unit, and one cycle more when it waits for an engine
+read. A read that reaches the unit in a busy cycle is answered with
+``pslverr`` in the next cycle.
+
+Reset
+-----
+
+Reset clears every register of the unit and ends a capture in progress
+without a done pulse or an event. The buffer contents are kept undefined.
+The engine port refuses requests in the first cycle after reset, and an APB
+request in that cycle is served normally.

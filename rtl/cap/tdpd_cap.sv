@@ -5,8 +5,8 @@
 module tdpd_cap
   import tdpd_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     output logic obs_ready,
     tdpd_cfg_if.unit cfg,
     tdpd_stream_if.mon u_tap,
@@ -20,74 +20,320 @@ module tdpd_cap
     tdpd_win_if.dev win_obs
 );
 
-  // not built yet: outputs hold their reset values
+  localparam int unsigned Buffers = 3;
+  localparam int unsigned MinWindowLog2 = 2;
+  localparam int unsigned MaxLengthK = CapDepth / 1024;
+  localparam int unsigned ReadLatency = 2;
+
+  // ---------------------------------------------------------------------------
+  // Reset release and cycle count
+  // ---------------------------------------------------------------------------
+  logic        out_of_reset_q;
+  logic [31:0] cycle_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      obs_ready <= 1'b0;
+      out_of_reset_q <= 1'b0;
+      cycle_q        <= '0;
     end else begin
-      obs_ready <= 1'b1;
+      out_of_reset_q <= 1'b1;
+      cycle_q        <= cycle_q + 1'b1;
     end
   end
 
-  assign capctl.busy            = 1'b0;
-  assign capctl.done            = 1'b0;
-  assign capctl.reason          = CAP_OK;
-  assign capctl.length          = '0;
-  assign capctl.overrange_count = '0;
-  assign caprd.req_ready        = 1'b0;
-  assign caprd.rsp_valid        = 1'b0;
-  assign caprd.rsp_data         = '0;
+  assign obs_ready = out_of_reset_q;
 
-  // window
+  // ---------------------------------------------------------------------------
+  // Capture window decode
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    REG_CONTROL      = 3'd0,
+    REG_STATUS       = 3'd1,
+    REG_LENGTH       = 3'd2,
+    REG_OVERRANGE    = 3'd3,
+    REG_WINDOW_POWER = 3'd4,
+    REG_START_CYCLE  = 3'd5
+  } reg_e;
+
+  localparam int unsigned ArmBit = 0;
+  localparam int unsigned StopBit = 1;
+
+  logic reg_mapped;
+  reg_e reg_index;
+  logic control_write;
+  logic manual_arm;
+  logic manual_stop;
+  logic busy;
+  logic start;
+  logic manual_refused;
+
+  assign reg_index = reg_e'(win.addr[4:2]);
+  assign reg_mapped = (win.addr[WinAddrWidth-1:5] == '0) && (win.addr[4:2] <= 3'(REG_START_CYCLE));
+  assign control_write = win.req && win.write && reg_mapped && reg_index == REG_CONTROL && win.wstrb[0];
+  assign manual_stop = control_write && win.wdata[StopBit];
+  assign manual_arm = control_write && win.wdata[ArmBit] && !win.wdata[StopBit];
+
+  assign manual_refused = manual_arm && (busy || capctl.arm || cfg.cfg.sup.mode != MODE_FROZEN);
+  assign start = !busy && (capctl.arm || manual_arm && !manual_refused);
+
+  // ---------------------------------------------------------------------------
+  // Configuration taken at arming
+  // ---------------------------------------------------------------------------
+  logic [ 4:0] length_k_q;
+  logic [ 3:0] window_log2_q;
+  logic [31:0] power_low_q;
+  logic [31:0] power_high_q;
+  logic [13:0] loop_delay_q;
+  logic [15:0] overrange_q;
+  logic [31:0] timeout_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      win.ack <= 1'b0;
-    end else begin
-      win.ack <= win.req;
+      length_k_q    <= 5'(MaxLengthK);
+      window_log2_q <= 4'(MinWindowLog2);
+      power_low_q   <= '0;
+      power_high_q  <= '0;
+      loop_delay_q  <= '0;
+      overrange_q   <= '0;
+      timeout_q     <= '0;
+    end else if (start) begin
+      if (cfg.cfg.cap.length_k == '0) begin
+        length_k_q <= 5'd1;
+      end else if (cfg.cfg.cap.length_k > 5'(MaxLengthK)) begin
+        length_k_q <= 5'(MaxLengthK);
+      end else begin
+        length_k_q <= cfg.cfg.cap.length_k;
+      end
+      if (cfg.cfg.cap.power_window_log2 < 4'(MinWindowLog2)) begin
+        window_log2_q <= 4'(MinWindowLog2);
+      end else begin
+        window_log2_q <= cfg.cfg.cap.power_window_log2;
+      end
+      power_low_q  <= cfg.cfg.cap.power_low;
+      power_high_q <= cfg.cfg.cap.power_high;
+      loop_delay_q <= cfg.cfg.cap.loop_delay;
+      overrange_q  <= cfg.cfg.cap.overrange;
+      timeout_q    <= cfg.cfg.cap.timeout;
     end
   end
 
-  assign win.rdata  = '0;
-  assign win.err    = 1'b1;
-  assign win.events = '0;
+  // ---------------------------------------------------------------------------
+  // Trigger
+  // ---------------------------------------------------------------------------
+  logic        trigger;
+  logic        expired;
+  logic        cancel;
+  logic [31:0] window_power;
 
-  // window
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      win_u.ack <= 1'b0;
-    end else begin
-      win_u.ack <= win_u.req;
+  tdpd_cap_trigger u_trigger (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .cancel     (cancel),
+      .window_log2(window_log2_q),
+      .power_low  (power_low_q),
+      .power_high (power_high_q),
+      .timeout    (timeout_q),
+      .u_valid    (u_tap.valid),
+      .u_data     (u_tap.data),
+      .trigger    (trigger),
+      .expired    (expired),
+      .power      (window_power)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  logic                           done;
+  cap_reason_e                    reason;
+  logic        [  CapAddrWidth:0] length;
+  logic        [            15:0] overrange_count;
+  logic                           triggered;
+  logic                           manual_capture;
+  logic        [            31:0] start_cycle;
+  logic        [     Buffers-1:0] write_enable;
+  logic        [CapWordWidth-1:0] write_word      [Buffers];
+  group_t                         write_data      [Buffers];
+
+  tdpd_cap_seq u_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .manual         (!capctl.arm),
+      .stop           (capctl.stop || manual_stop),
+      .trigger        (trigger),
+      .expired        (expired),
+      .length_k       (length_k_q),
+      .loop_delay     (loop_delay_q),
+      .overrange      (overrange_q),
+      .cycle          (cycle_q),
+      .u_valid        (u_tap.valid),
+      .u_data         (u_tap.data),
+      .y_valid        (y_tap.valid),
+      .y_data         (y_tap.data),
+      .obs_valid      (obs.valid && obs_ready),
+      .obs_data       (obs.data),
+      .busy           (busy),
+      .cancel         (cancel),
+      .done           (done),
+      .reason         (reason),
+      .length         (length),
+      .overrange_count(overrange_count),
+      .triggered      (triggered),
+      .manual_capture (manual_capture),
+      .start_cycle    (start_cycle),
+      .write_enable   (write_enable),
+      .write_word     (write_word),
+      .write_data     (write_data)
+  );
+
+  assign capctl.busy            = busy;
+  assign capctl.done            = done;
+  assign capctl.reason          = reason;
+  assign capctl.length          = length;
+  assign capctl.overrange_count = overrange_count;
+
+  // ---------------------------------------------------------------------------
+  // Engine read port
+  // ---------------------------------------------------------------------------
+  logic     [Buffers-1:0] engine_allowed;
+  logic     [Buffers-1:0] engine_take;
+  group_t                 read_data      [    Buffers];
+  logic                   take;
+  logic                   take_q         [ReadLatency];
+  cap_buf_e               take_buf_q     [ReadLatency];
+
+  always_comb begin
+    caprd.req_ready = out_of_reset_q && !busy;
+    if (caprd.req_buf != 2'd3) begin
+      caprd.req_ready = caprd.req_ready && engine_allowed[caprd.req_buf];
     end
   end
 
-  assign win_u.rdata  = '0;
-  assign win_u.err    = 1'b1;
-  assign win_u.events = '0;
+  assign take = caprd.req_valid && caprd.req_ready;
 
-  // window
+  for (genvar b = 0; b < Buffers; b++) begin : g_take
+    assign engine_take[b] = take && caprd.req_buf == cap_buf_e'(b);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      win_y.ack <= 1'b0;
+      for (int stage = 0; stage < ReadLatency; stage++) begin
+        take_q[stage] <= 1'b0;
+      end
+      caprd.rsp_valid <= 1'b0;
     end else begin
-      win_y.ack <= win_y.req;
+      take_q[0] <= take;
+      for (int stage = 1; stage < ReadLatency; stage++) begin
+        take_q[stage] <= take_q[stage-1];
+      end
+      caprd.rsp_valid <= take_q[ReadLatency-1];
     end
   end
 
-  assign win_y.rdata  = '0;
-  assign win_y.err    = 1'b1;
-  assign win_y.events = '0;
-
-  // window
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      win_obs.ack <= 1'b0;
-    end else begin
-      win_obs.ack <= win_obs.req;
+    take_buf_q[0] <= caprd.req_buf;
+    for (int stage = 1; stage < ReadLatency; stage++) begin
+      take_buf_q[stage] <= take_buf_q[stage-1];
+    end
+    if (take_q[ReadLatency-1]) begin
+      caprd.rsp_data <= (take_buf_q[ReadLatency-1] == 2'd3) ? '0 :
+          read_data[take_buf_q[ReadLatency-1]];
     end
   end
 
-  assign win_obs.rdata  = '0;
-  assign win_obs.err    = 1'b1;
-  assign win_obs.events = '0;
+  // ---------------------------------------------------------------------------
+  // Buffers
+  // ---------------------------------------------------------------------------
+  tdpd_cap_port u_port_u (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .busy          (busy),
+      .write_enable  (write_enable[BUF_U]),
+      .write_word    (write_word[BUF_U]),
+      .write_data    (write_data[BUF_U]),
+      .engine_take   (engine_take[BUF_U]),
+      .engine_word   (caprd.req_word),
+      .engine_allowed(engine_allowed[BUF_U]),
+      .read_data     (read_data[BUF_U]),
+      .win           (win_u)
+  );
+
+  tdpd_cap_port u_port_y (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .busy          (busy),
+      .write_enable  (write_enable[BUF_Y]),
+      .write_word    (write_word[BUF_Y]),
+      .write_data    (write_data[BUF_Y]),
+      .engine_take   (engine_take[BUF_Y]),
+      .engine_word   (caprd.req_word),
+      .engine_allowed(engine_allowed[BUF_Y]),
+      .read_data     (read_data[BUF_Y]),
+      .win           (win_y)
+  );
+
+  tdpd_cap_port u_port_obs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .busy          (busy),
+      .write_enable  (write_enable[BUF_OBS]),
+      .write_word    (write_word[BUF_OBS]),
+      .write_data    (write_data[BUF_OBS]),
+      .engine_take   (engine_take[BUF_OBS]),
+      .engine_word   (caprd.req_word),
+      .engine_allowed(engine_allowed[BUF_OBS]),
+      .read_data     (read_data[BUF_OBS]),
+      .win           (win_obs)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Capture window response
+  // ---------------------------------------------------------------------------
+  logic [31:0] status;
+  logic [31:0] register_value;
+  logic        register_error;
+
+  logic        ended_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      ended_q <= 1'b0;
+    end else if (done) begin
+      ended_q <= 1'b1;
+    end
+  end
+
+  assign status = {23'd0, manual_capture, 1'b0, reason, 1'b0, ended_q, triggered, busy};
+
+  always_comb begin
+    case (reg_index)
+      REG_STATUS:       register_value = status;
+      REG_LENGTH:       register_value = 32'(length);
+      REG_OVERRANGE:    register_value = 32'(overrange_count);
+      REG_WINDOW_POWER: register_value = window_power;
+      REG_START_CYCLE:  register_value = start_cycle;
+      default:          register_value = '0;
+    endcase
+  end
+
+  assign register_error = !reg_mapped || (win.write && reg_index != REG_CONTROL) || manual_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win.ack   <= 1'b0;
+      win.err   <= 1'b0;
+      win.rdata <= '0;
+    end else begin
+      win.ack   <= win.req;
+      win.err   <= win.req && register_error;
+      win.rdata <= (win.req && !win.write && reg_mapped) ? register_value : '0;
+    end
+  end
+
+  // events
+  assign win.events = {
+    {(WinEvents - 2) {1'b0}}, done && reason != CAP_OK, done && reason == CAP_OK
+  };
 
 endmodule

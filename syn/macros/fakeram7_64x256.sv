@@ -1,0 +1,29 @@
+// =============================================================================
+// fakeram7_64x256.sv : simulation model of the 64 x 256 fakeram
+// =============================================================================
+
+// The macro has one port and no write mask. rd_out changes only on a read, and
+// is undefined after a write, so the model drives unknowns there.
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem[64];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
