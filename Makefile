@@ -17,18 +17,19 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-LINT_DEFINES := "" TDPD_ASAP7_MACROS
+# the two shipped builds: behavioural RAMs, and ASAP7 macros with their models
+LINT_BUILDS := plain macros
+LINT_plain  :=
+LINT_macros := -DTDPD_ASAP7_MACROS -f syn/macros/macros.f
 
 lint:
 	@mkdir -p $(BUILD)/lint
-	@for d in $(LINT_DEFINES); do \
-	  flag=$${d:+-D$$d}; \
-	  echo "lint: verilator $$flag"; \
-	  verilator --lint-only -Wall $$flag --top-module $(TOP) -f $(RTL_F) -f $(SVA_F) \
+	@$(foreach b,$(LINT_BUILDS), \
+	  echo "lint: verilator, $(b) build"; \
+	  verilator --lint-only -Wall $(LINT_$(b)) --top-module $(TOP) -f $(RTL_F) -f $(SVA_F) \
 	    rtl/lint_waivers.vlt || exit 1; \
-	  echo "lint: slang $$flag"; \
-	  slang -q $$flag --top $(TOP) -f $(RTL_F) -f $(SVA_F) || exit 1; \
-	done
+	  echo "lint: slang, $(b) build"; \
+	  slang -q $(LINT_$(b)) --top $(TOP) -f $(RTL_F) -f $(SVA_F) || exit 1;)
 	@echo "lint: documents"
 	@for d in doc/*.rst; do \
 	  $(PYTHON) -m docutils --halt=warning $$d $(BUILD)/lint/$$(basename $$d .rst).html || exit 1; \

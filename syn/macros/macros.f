@@ -1,0 +1,2 @@
+syn/macros/fakeram_256x128.sv
+syn/macros/fakeram7_64x256.sv
