@@ -81,6 +81,10 @@ endef
 $(foreach c,$(LEARN_CASES),$(eval $(call learn_case,$(c))))
 UNIT_TESTS += $(LEARN_CASES:%=unit_learn_%)
 
+# cycle budgets per sample at full size and at order 13, memory 3
+unit_learn_full_ARGS    += +MAX_PERIOD=48
+unit_learn_order13_ARGS += +MAX_PERIOD=24
+
 # the update equations in float64, which catch a sign or conjugation slip
 $(TEST_DIR)/learn_float/result: FORCE
 	@mkdir -p $(@D)

@@ -489,8 +489,13 @@ module tdpd_learn_tb;
     win_access(1'b0, AddrPeriod, 0, rdata, err);
     $display("learn tb: block %0d, %0d tuples, PERIOD register %0d cycles", b, count[b], rdata);
     if (gaps == 0 && count[b] > 20) begin
-      $display("learn tb: block %0d, stream measured %0.2f cycles per sample", b,
-               real'(take_time[count[b]-1] - take_time[9]) / real'(count[b] - 10));
+      real per_sample;
+      real budget;
+      per_sample = real'(take_time[count[b]-1] - take_time[9]) / real'(count[b] - 10);
+      $display("learn tb: block %0d, stream measured %0.2f cycles per sample", b, per_sample);
+      if ($value$plusargs("MAX_PERIOD=%f", budget) && per_sample > budget) begin
+        fail($sformatf("block %0d: %0.2f cycles per sample, budget %0.2f", b, per_sample, budget));
+      end
     end
   endtask
 
