@@ -592,3 +592,291 @@ block must take as zeros. The structure is applied before a set is loaded,
 because an apply that changes the structure puts the identity set on air.
 The write refusals for a protected shadow and for running adaptation can not
 be reached while adaptation is not built, so no case covers them.
+
+Closed loop
+-----------
+
+The closed-loop cases run adaptation at the top level with the observation
+path of the testbench in the loop. They are defined in
+``dv/tests/cases/loop_cases.py`` and post-checked by
+``dv/model/tdpd_model/loopcheck.py``. Every case drives one continuous
+100 MHz OFDM carrier (64QAM, -12 dBFS RMS, every beat valid) made of tiled
+segments of 2^18 lines, programs the mode through the shadow registers and
+one apply, writes the step exponents while adaptation is stopped, and starts
+with the cold start command. The common settings are listed below.
+
+===========================  ==================================================
+Setting                      Value
+===========================  ==================================================
+CFR                          Both stages enabled (counting only), hard clip at
+                             9 dB above the RMS (``CLIP_LEVEL`` 23198)
+Observation path             175.25 samples of delay, gain 1, SNR 60 dB against
+                             -12 dBFS, 14-bit ADC
+Capture and alignment        ``CAP_LOOP_DELAY`` 260, ``CAP_POWER_LOW`` 0,
+                             ``ALIGN_NORM`` 1.0
+Capture length               16K (B = 15,856), 4K in ``loop_unusable``
+===========================  ==================================================
+
+The clip level is a reading of the CFR section, which gives no setting for
+the loop. A hard clip at 7.5 dB puts the adjacent-channel power of the
+actuator input itself at -42.9 dBc, and at 9 dB at -53.3 dBc, so only the
+higher level leaves room to show a 15 dB improvement at the PA output.
+
+The cases are listed in the table below. The register checks are masked
+compares in the command file, because the testbench returns no read data. A
+threshold on an NMSE word is therefore a range aligned to a power of two in
+units of 1/256 dB, for example [-64, -32) dB, and a bound on a 48-bit sum is
+a set of upper bits that must be zero.
+
+=======================  =============================================================
+Case                     Checks
+=======================  =============================================================
+``loop_char_arctan``     Characterize only, arctangent PA, P_pa 13, M_pa 0, all steps
+                         2^-3. ``PA_READY`` with ``SUP_PA_NMSE_LIMIT`` at -32 dB within
+                         three capture cycles (``SUP_CYCLES`` at most 3 after the
+                         stop), ``SUP_PA_NMSE`` in [-64, -32) dB, E_err of the PA
+                         window below 2^29, no saturation, freeze, timeout, commit or
+                         rollback, and every output line equal to the model
+``loop_char_wh``         The same with the Wiener-Hammerstein PA, P_pa 13, M_pa 3
+``loop_unusable``        Characterize only. Dead path with zeros (``FREEZE_ALIGN``),
+                         gain 3 (``FREEZE_OVERRANGE``), dead path with tvalid low
+                         (``FREEZE_ABORT``) and gain 0.01 (``FREEZE_LOW_POWER``), each
+                         set during a PA pass. For each the case checks the reason,
+                         the frozen event, a retry after ``SUP_RETRY_INTERVAL`` that
+                         fails again without a PA pass, and the first usable capture
+                         after the path returns, which clears the freeze and runs a
+                         PA pass. Every output line is compared
+``loop_learn_wh``        Learn from a cold start, order 13 and memory 3 for the
+                         actuator and the PA model, steps 2^-4 for order 0 and 2^-3
+                         above. After 34 commits (539,104 updates, the first count of
+                         whole blocks at or above 2^19) and the verification of the
+                         last one, adaptation is stopped and a window of 2^16 lines
+                         is measured
+``loop_pa_step``         Learn as above, rollback limit 0. After six commits the PA
+                         gain steps by -1 dB and its phase by 20 degrees. A rollback
+                         event and then an accepted event must follow, and the
+                         final window is measured against the stepped PA
+=======================  =============================================================
+
+Expected lines cover the whole stream of a characterize-only case, because
+the active set stays the identity set. A learn case compares the lines up to
+2 B lines after the cold start, before which no commit can take effect (a
+characterization pass and a learning pass each take at least one cycle per
+tuple). Its later lines are judged by the post-checks below.
+
+==================  ========================================================================
+Check               Pass condition
+==================  ========================================================================
+``loop_clean``      Every dump line of the stream is known, well formed and valid
+``loop_nmse``       The dump of the final window, passed through the float64 PA model of
+                    the testbench, is within -40 dB of G u, with \|G\| = 1 (the gain of
+                    ``ALIGN_NORM`` and of the path) and the phase fitted, and within
+                    1.5 dB of the float twin run with the same structure, steps, clip,
+                    RMS, SNR, block and number of updates
+``loop_acpr``       The worse adjacent 100 MHz channel against the carrier at the PA
+                    output, from SciPy Welch (Hann, 4096 points), improves by at least
+                    15 dB from the window before the cold start to the final window
+``loop_recovery``   The final window after the PA step is within -30 dB of G u
+==================  ========================================================================
+
+A learn case needs ``+max_cycles`` from ``max_cycles`` of its ``case.json``
+(about 17.6 million cycles for ``loop_learn_wh``), because the default
+watchdog of 2,000,000 cycles ends it early.
+
+The figures of the last run are given below.
+
+=======================  ===============================================================
+Case                     Figure
+=======================  ===============================================================
+``loop_char_arctan``     Passes. Float LMS PA NMSE per block -20.8, -34.3 and -37.9 dB
+``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
+``loop_unusable``        Passes, in 1.47 million cycles
+``loop_learn_wh``        Fails while the learning engine does not answer. No commit in
+                         17.4 million cycles, 41 timeouts, NMSE against G u -13.9 dB and
+                         ACPR -33.2 dBc at the PA output before and after. Float twin
+                         -56.7 dB after 539,104 updates
+``loop_pa_step``         Fails for the same reason. No commit, so no rollback follows the
+                         step, and the final window is at -21.0 dB
+=======================  ===============================================================
+
+Float twin
+----------
+
+The float twin runs the adaptation loop in float64 and is the reference for
+the convergence target: on the Wiener-Hammerstein PA at order 13 and memory
+3, the NMSE against G u must reach -40 dB or better after 2^19 learning
+updates from a cold start, and the block must come within 1.5 dB of the
+twin with the same settings. The loop is ``dv/model/tdpd_model/twin.py``,
+the PA models and the observation path are ``dv/model/tdpd_model/plant.py``,
+and ``python3 dv/model/run_twin.py`` runs the loop from a cold start with
+fixed seeds and prints the NMSE of every capture cycle and the final figure.
+A run takes about 30 seconds.
+
+Each capture cycle takes the next B = 15,856 samples of the stimulus,
+passes them through the float GMP with the active set (saturated to the
+16-bit range per component), the PA and the observation path, and forms the
+system NMSE sum \|u - z\|^2 / sum \|u\|^2 as the evaluate pass does. The
+twin also forms the NMSE against the noiseless PA output divided by G, the
+definition of the thesis "An FPGA Implementation of Adaptive
+Linearization of Power Amplifiers" (Chapter 3), and reports that figure as the
+result. A warm-up of 64 samples ahead of every block settles the PA filters
+and the actuator memory and is then dropped. The delay of the observation
+is known, so no alignment is modelled.
+
+The supervisor is modelled as the Supervisor section gives it: a baseline
+after the cold start, characterize-only cycles until the PA-model NMSE is
+below ``SUP_PA_NMSE_LIMIT`` (-25 dB) without saturation, then learn cycles
+in which both engines take every tuple of the block in lockstep, a commit
+after every learn pass, and verification of the committed set by the next
+capture against the best accepted NMSE plus the divergence margin (1 dB),
+with rollback, re-characterization and a new baseline when it fails. The
+twin counts B updates for every committed learn pass and ends with the
+capture that verifies the commit that brings the count to 2^19 or more,
+that is 34 commits and 539,104 updates. The NMSE of that capture is the
+final figure.
+
+Both engines follow the Estimation engines section in float64. The PA
+characterization engine runs the strict LMS h <- h + 2^-k e phi*(y_c) with
+the a priori error. The learning engine takes a snapshot of h at the start
+of the pass, recomputes y_w with its current weights, forms the corrected
+error, the A and B sums and beta_r, and applies w <- w + mu eps(m)
+phi*(u)(m) under the order of operations of that section, so y_w(n) uses
+exactly the updates eps(m) with m <= n - M_pa - 5 and the partial sums of
+the last M_pa samples are applied at the end of the block. Inside a block
+the samples before sample 0 are zero. The rounding and saturation of the
+fixed-point engines are not modelled, apart from the 16-bit saturation of
+y_w and of the actuator output. The option ``--check`` checks the twin
+against itself, and the checks are listed below.
+
+==============================  ==========================================================
+Check                           Pass condition
+==============================  ==========================================================
+Wiener-Hammerstein PA           The vectorized PA equals the difference equations 3.2
+                                and 3.3 of the thesis within 1e-12, across two calls
+Path model                      Both PAs equal those of ``obs.py`` within 1e-12
+Arctangent PA                   The small-signal gain is gamma_1 zeta_1 + gamma_2 zeta_2
+Gradient                        With a step of 2^-28, the weight change of one block of
+                                40 samples is the negative gradient of
+                                sum \|u - h(GMP_w(u))\|^2 by central differences, within
+                                1e-5, in the regrouped and in the direct form
+Schedule                        200 samples with steps of 2^-3 give the same weights as
+                                the loop of the Order of operations written out term by
+                                term, within 1e-12, and 200 updates
+PA characterization             A memory polynomial of order 3 and memory 1 is identified
+                                from white input to an NMSE below -60 dB
+==============================  ==========================================================
+
+Plant
+~~~~~
+
+The PA models of the twin are listed below. They are written apart from
+the testbench path model ``obs.py`` and agree with it within 1e-12.
+
+==================  ==============================================================  =====
+PA                  Model                                                           G
+==================  ==============================================================  =====
+Arctangent          d = (gamma_1 atan(zeta_1 \|y\|) + gamma_2 atan(zeta_2 \|y\|))   10
+                    exp(j arg y) with gamma_1 = 8.00335 - j4.61157,
+                    gamma_2 = -3.77167 + j12.03758, zeta_1 = 2.26895 and
+                    zeta_2 = 0.8234
+Wiener-Hammerstein  H(z) = (1/1.5)(1 + 0.25 z^-2)/(1 + 0.4 z^-1), the               15
+                    arctangent nonlinearity, G(z) = (1/0.52)(1 - 0.1 z^-1)/
+                    (1 - 0.2 z^-1)
+Drifting            The Wiener-Hammerstein PA whose output, from a chosen           15
+                    sample on, is scaled by -1 dB and turned by 20 degrees
+                    plus 10 degrees times \|y\|^2
+==================  ==============================================================  =====
+
+The observation is the PA output divided by G, plus complex white Gaussian
+noise at an SNR of 60 dB against the nominal power of G u, rounded half up
+to 14 bits and clamped at full scale.
+
+Settings
+~~~~~~~~
+
+The stimulus is the 100 MHz carrier of ``ofdm.nr_ofdm`` (3,276 subcarriers
+of 64QAM at 30 kHz) at -12 dBFS RMS, rounded to 16 bits and clipped by the
+bit-exact hard clip at ``CLIP_LEVEL`` 23198, 9 dB above the RMS. At this
+drive the uncorrected NMSE against G u is -13.8 dB on the
+Wiener-Hammerstein PA and -10.6 dB on the arctangent PA, against -13.806 dB
+and -10.46 dB in the thesis (Section 3.2), so the PA runs into compression
+as in the thesis. The clip changes these figures by less than 0.01 dB. It
+keeps the predistorted signal inside the 16-bit range, because the
+Wiener-Hammerstein PA delivers the clipped peak of 0.708 at \|y\| of about
+0.72 and the arctangent PA at about 0.93. Without the clip, peaks up to
+0.97 of full scale occur, above what either PA delivers at \|y\| = 1 (0.85
+and 0.73).
+
+Every coefficient of order k gets the step 2^-kappa_k with
+
+.. math::
+
+   \kappa_k = \max(\kappa_{min}, \mathrm{round}(\log_2(K\, E|\phi_k|^2 / \alpha)))
+
+where K is the number of enabled coefficients and E\|phi_k\|^2 =
+E\|u\|^(2k+2) is taken over 2^17 samples of the stimulus (seed 7). The
+settings and the resulting exponents are listed below.
+
+==========================  =====  ============  =============================  ===================
+Engine                      alpha  kappa_min     Wiener-Hammerstein, k = 0..12  Arctangent
+==========================  =====  ============  =============================  ===================
+PA characterization         2^-2   3             4, then 3                      3 for every order
+Predistorter learning       2^-4   4             6, then 4                      4 for every order
+==========================  =====  ============  =============================  ===================
+
+The values come from runs of the whole loop. Larger learning steps (a floor
+of 3, 2 or 1) converge faster in the first passes, but a pass over a block
+with a stretch of peaks near its end then commits a set that is 10 to 40 dB
+worse, which the verification must roll back. The update reaches the forward
+value M_pa + 5 samples late and the basis is close to collinear at 15 times
+oversampling, so large steps turn unstable on the peaks. Smaller steps
+(floors of 5 and 6) end 3 to 5 dB higher after 2^19 updates.
+
+Results
+~~~~~~~
+
+The figures of the twin with the settings above are listed below. The
+NMSE after a number of commits is measured on the capture that follows the
+commit, and the final figures are for the seeds 1, 2 and 3.
+
+=============================================  ======================  ======================
+Figure                                         Wiener-Hammerstein      Arctangent
+=============================================  ======================  ======================
+Order and memory (actuator and PA model)       13 and 3                13 and 0
+Uncorrected NMSE                               -13.8 dB                -10.6 dB
+After 1, 2, 4 and 8 commits (seed 1)           -39.3, -44.9, -48.4,    -31.5, -33.6, -33.5,
+                                               -52.2 dB                -34.2 dB
+Final NMSE after 539,104 updates               -55.4, -54.9, -55.2 dB  -42.5, -42.2, -42.3 dB
+Rollbacks before the end (seed 1)              2                       7
+=============================================  ======================  ======================
+
+The drifting PA with the step at capture 12 is rolled back at the capture
+after the step, re-characterized and relearned, and ends at -45.5 dB. The
+system NMSE against the observation lies 1.3 dB above the figure against
+G u at an SNR of 60 dB, and stops near -40 dB at an SNR of 40 dB while the
+figure against G u still reaches -52.5 dB.
+
+The verification rolls back sets that are good. The best accepted NMSE
+keeps the lowest value ever measured, and the NMSE of one set varies by
+about 1.5 dB from block to block, so with the margin of 1 dB every run
+above has 2 to 10 rollbacks in 34 commits, and the arctangent runs reach 3
+in a row. The twin therefore disables the rollback limit unless
+``--rollback-limit`` is given. With the register default of 4 every run
+above still reaches 2^19 updates. Rolled-back passes count their updates,
+as ``SUP_COMMITS`` counts their commits. NMSE against G u is read as
+against the actuator input u, after the hard clip, as the evaluate pass
+forms it.
+
+The commands of the figures are listed below. ``--expect -40`` makes a run
+exit with 1 when its final figure is above -40 dB. Other options set the
+seed, the drive, the clip, the SNR, the steps, the block length, the
+update schedule and the rollback settings.
+
+=================================================  ====================================
+Command                                            Run
+=================================================  ====================================
+``python3 dv/model/run_twin.py --check``           Self-checks
+``python3 dv/model/run_twin.py --pa wh``           Wiener-Hammerstein PA, seed 1
+``python3 dv/model/run_twin.py --pa arctan``       Arctangent PA, seed 1
+``python3 dv/model/run_twin.py --pa drift``        Drifting PA, step at capture 12
+=================================================  ====================================

@@ -10,7 +10,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from tdpd_model import checks  # noqa: E402
+from tdpd_model import checks, loopcheck  # noqa: E402
 from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.stream import read_stream  # noqa: E402
 
@@ -31,14 +31,18 @@ def main():
         print("CHECK %s FAIL no dump %s" % (args.case, dump_path))
         return 1
 
-    dump = read_stream(dump_path)
-    expect = read_stream(os.path.join(args.outdir, "expect.txt"))
+    # the closed-loop checks read their own windows of a long dump
+    if not set(meta["checks"]) <= loopcheck.CHECKS:
+        dump = read_stream(dump_path)
+        expect = read_stream(os.path.join(args.outdir, "expect.txt"))
     valid = arrays["valid"]
     data = arrays["data"]
 
     failed = 0
     for name in meta["checks"]:
-        if name == "expect":
+        if name in loopcheck.CHECKS:
+            ok, message = loopcheck.run(name, meta, arrays, args.outdir)
+        elif name == "expect":
             ok, message = checks.check_expect(dump, expect)
         elif name == "windows":
             ok, message = checks.check_windows(dump, valid, data, regimes, windows, meta["context"])

@@ -1,0 +1,294 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_twin.py : float twin of the adaptation loop from a cold start
+# =============================================================================
+
+import argparse
+import os
+import sys
+import time
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+from tdpd_model import obs, plant, twin  # noqa: E402
+
+# order and memory of predistorter and PA model, as in the thesis, Section 3.2
+DEFAULT_STRUCTURE = {"wh": (13, 3), "drift": (13, 3), "arctan": (13, 0)}
+
+DRIVE_DBFS = -12.0
+ALPHA_PA = 2.0 ** -2
+ALPHA_LEARN = 2.0 ** -4
+PA_STEP_FLOOR = 3
+LEARN_STEP_FLOOR = 4
+STEP_SEED = 7
+FINAL_BLOCKS = 4
+CLIP_LEVEL = 23198
+
+
+def parse():
+    p = argparse.ArgumentParser(description=__doc__)
+    p.add_argument("--pa", choices=["wh", "arctan", "drift"], default="wh")
+    p.add_argument("--order", type=int)
+    p.add_argument("--memory", type=int)
+    p.add_argument("--rms", type=float, default=DRIVE_DBFS, help="drive in dBFS RMS")
+    p.add_argument("--clip", type=int, default=CLIP_LEVEL, help="CFR hard clip level in 16-bit units, 0 for none")
+    p.add_argument("--snr", type=float, default=60.0, help="observation SNR in dB, 0 for none")
+    p.add_argument("--adc-bits", type=int, default=plant.ADC_BITS, help="0 for no ADC")
+    p.add_argument("--block", type=int, default=twin.BLOCK_MAX)
+    p.add_argument("--updates", type=int, default=1 << 19)
+    p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--alpha-pa", type=float, default=ALPHA_PA)
+    p.add_argument("--alpha-learn", type=float, default=ALPHA_LEARN)
+    p.add_argument("--pa-steps", help="comma-separated exponents, one per order")
+    p.add_argument("--learn-steps", help="comma-separated exponents, one per order")
+    p.add_argument("--form", choices=["regrouped", "direct"], default="regrouped")
+    p.add_argument("--delay", type=int, default=4)
+    p.add_argument("--tail", choices=["flush", "drop"], default="flush")
+    p.add_argument("--pa-limit", type=float, default=-25.0)
+    p.add_argument("--margin", type=float, default=1.0, help="divergence margin in dB")
+    p.add_argument("--rollback-limit", type=int, default=0, help="0 disables the limit")
+    p.add_argument("--round-bank", action="store_true",
+                   help="the actuator uses the 18-bit rounded set")
+    p.add_argument("--drift-at", type=int, default=12, help="capture at which the drifting PA steps")
+    p.add_argument("--drift-gain", type=float, default=-1.0, help="gain step of the drifting PA in dB")
+    p.add_argument("--drift-phase", type=float, default=20.0, help="phase step in degrees")
+    p.add_argument("--drift-ampm", type=float, default=10.0,
+                   help="AM/PM step in degrees at full scale, in proportion to |y|^2")
+    p.add_argument("--max-cycles", type=int, default=200)
+    p.add_argument("--expect", type=float, help="exit 1 unless the final NMSE is at or below this")
+    p.add_argument("--check", action="store_true", help="run the self-checks of the twin and exit")
+    return p.parse_args()
+
+
+# -----------------------------------------------------------------------------
+# Self-checks of the twin
+# -----------------------------------------------------------------------------
+def spec_learn(w, h, structure, pa_structure, mu, u, yc, z, lag):
+    """The learning loop written out term by term, for checking twin.Learn."""
+    count = u.size
+    depth = pa_structure.memory
+    order = pa_structure.order
+    hm = h.reshape(depth + 1, order)
+    phi_u = twin.basis(u, structure)
+    w = w.copy()
+    yw = np.zeros(count, complex)
+    beta = np.zeros((count, depth + 1), complex)
+
+    def model(x, n):
+        total = 0j
+        for m in range(depth + 1):
+            if n - m >= 0:
+                v = x[n - m]
+                total += sum(hm[m, p] * v * abs(v) ** p for p in range(order))
+        return total
+
+    for i in range(count + depth + lag):
+        if i < count:
+            y = phi_u[i] @ w
+            y = complex(min(max(y.real, -1.0), 1.0 - 2.0 ** -15),
+                        min(max(y.imag, -1.0), 1.0 - 2.0 ** -15))
+            yw[i] = y
+            e = u[i] - z[i] - (model(yw, i) - model(yc, i))
+            for r in range(depth + 1):
+                if i - r < 0:
+                    continue
+                v = yw[i - r]
+                a = sum(k * hm[r, k] * abs(v) ** (k - 2) * v * v for k in range(2, order))
+                if order > 1 and v != 0:
+                    a += hm[r, 1] * v * v / abs(v)
+                b = sum((k + 2) * np.conj(hm[r, k]) * abs(v) ** k for k in range(order))
+                beta[i, r] = np.conj(e) * a + e * b
+        m = i - depth - lag
+        if 0 <= m < count:
+            eps = sum(beta[m + r, r] for r in range(depth + 1) if m + r < count)
+            w += mu * eps * np.conj(phi_u[m])
+    return w
+
+
+def self_check():
+    failures = []
+    passes = []
+
+    def check(ok, text):
+        print("  %s %s" % ("pass" if ok else "FAIL", text))
+        (passes if ok else failures).append(text)
+
+    rng = np.random.default_rng(11)
+
+    def noise(count, rms):
+        return rms * (rng.standard_normal(count) + 1j * rng.standard_normal(count)) / np.sqrt(2)
+
+    # plant against the thesis's difference equations, across call boundaries
+    x = noise(3000, 0.3)
+    fast = plant.WienerHammersteinPa()
+    slow = plant.WienerHammersteinPa()
+    out = np.concatenate([fast.run(x[:1111]), fast.run(x[1111:])])
+    error = np.max(np.abs(out - slow.run_reference(x)))
+    check(error < 1e-12, "Wiener-Hammerstein PA equals equations 3.2 and 3.3 (%.1e)" % error)
+    for kind, code in (("arctan", obs.PA_ARCTAN), ("wh", obs.PA_WH)):
+        pa = plant.make_pa(kind)
+        path = obs.PaModel(kind=code)
+        re, im = path.run(x.real, x.imag)
+        error = np.max(np.abs(pa.run(x) / pa.gain - (re + 1j * im)))
+        check(error < 1e-12, "%s PA equals the testbench path model (%.1e)" % (kind, error))
+    small = plant.ArctanPa().run(np.array([1e-6]))[0] / 1e-6
+    expected = plant.GAMMA1 * plant.ZETA1 + plant.GAMMA2 * plant.ZETA2
+    check(abs(small - expected) < 1e-6, "arctangent PA small-signal gain %.4f%+.4fj" % (small.real, small.imag))
+
+    # learning step against the gradient of the model cost by finite differences
+    structure = twin.Structure(5, 2)
+    pa_structure = twin.Structure(4, 2)
+    u = noise(40, 0.3)
+    w = twin.identity(structure) + noise(structure.size, 0.03)
+    h = noise(pa_structure.size, 0.07)
+    h[0] += 1.2
+    phi_u = twin.basis(u, structure)
+
+    def cost(weights):
+        model = twin.basis(phi_u @ weights, pa_structure) @ h
+        return np.sum(np.abs(u - model) ** 2)
+
+    yc = phi_u @ w
+    z = twin.basis(yc, pa_structure) @ h
+    gradient = np.zeros(structure.size, complex)
+    delta = 1e-7
+    for i in range(structure.size):
+        d = np.zeros(structure.size, complex)
+        d[i] = delta
+        gradient[i] = (cost(w + d) - cost(w - d) + 1j * (cost(w + 1j * d) - cost(w - 1j * d))) / (2 * delta)
+    kappa = 28
+    for form in ("regrouped", "direct"):
+        engine = twin.Learn(structure, np.full(structure.size, kappa), twin.LearnSettings(form=form))
+        moved = engine.run_block(w, h, pa_structure, u, yc, z)[0]
+        error = np.max(np.abs((moved - w) * 2.0 ** kappa + gradient)) / np.max(np.abs(gradient))
+        check(error < 1e-5, "%s update is the negative model-cost gradient (%.1e)" % (form, error))
+
+    # schedule and tail against the loop written out term by term
+    u = noise(200, 0.35)
+    yc = twin.basis(u, structure) @ w
+    z = twin.basis(yc, pa_structure) @ h + noise(200, 0.01)
+    steps = np.full(structure.size, 3)
+    engine = twin.Learn(structure, steps)
+    moved, updates = engine.run_block(w, h, pa_structure, u, yc, z)[:2]
+    reference = spec_learn(w, h, structure, pa_structure, 2.0 ** -3, u, yc, z, 4)
+    error = np.max(np.abs(moved - reference))
+    check(error < 1e-12 and updates == u.size,
+          "regrouped update with a lag of 4 equals the written-out loop (%.1e, %d updates)"
+          % (error, updates))
+
+    # PA characterization identifies a memory polynomial
+    pa_structure = twin.Structure(3, 1)
+    truth = np.array([1.2 - 0.1j, -0.2 + 0.05j, -0.3j, 0.1, 0.05j, 0.02])
+    steps = twin.normalized_steps(noise(40000, 0.5), pa_structure, 0.5, (0, 34))
+    engine = twin.PaChar(pa_structure, steps)
+    for _ in range(12):
+        y = noise(4000, 0.5)
+        err, ref, _ = engine.run_block(y, twin.basis(y, pa_structure) @ truth)
+    error = np.max(np.abs(engine.h - truth))
+    check(twin.db(err / ref) < -60 and error < 1e-2,
+          "PA model NMSE %.1f dB, largest coefficient error %.1e" % (twin.db(err / ref), error))
+
+    print("%d passed, %d failed" % (len(passes), len(failures)))
+    return 1 if failures else 0
+
+
+def step_vector(text, structure):
+    per_order = [int(v) for v in text.split(",")]
+    if len(per_order) != structure.order:
+        raise SystemExit("need %d step exponents" % structure.order)
+    return np.tile(per_order, structure.memory + 1)
+
+
+def main():
+    args = parse()
+    if args.check:
+        return self_check()
+    order, memory = DEFAULT_STRUCTURE[args.pa]
+    structure = twin.Structure(args.order or order,
+                               memory if args.memory is None else args.memory)
+    pa_structure = structure
+
+    # steps from the statistics of a separate stretch of the same stimulus
+    clip = args.clip or None
+    probe = twin.Stimulus(STEP_SEED, args.rms, clip).take(1 << 17)
+    if args.pa_steps:
+        pa_steps = step_vector(args.pa_steps, pa_structure)
+    else:
+        pa_steps = twin.normalized_steps(probe, pa_structure, args.alpha_pa,
+                                         (PA_STEP_FLOOR, twin.PA_STEP_RANGE[1]))
+    if args.learn_steps:
+        learn_steps = step_vector(args.learn_steps, structure)
+    else:
+        learn_steps = twin.normalized_steps(probe, structure, args.alpha_learn,
+                                            (LEARN_STEP_FLOOR, twin.LEARN_STEP_RANGE[1]))
+
+    cycles = args.max_cycles
+    stimulus = twin.Stimulus(args.seed, args.rms, clip)
+    pa = plant.make_pa(args.pa, step_at=args.drift_at * (args.block + twin.WARM_UP),
+                       gain_db=args.drift_gain, phase_deg=args.drift_phase,
+                       ampm_deg=args.drift_ampm)
+    path = plant.ObservationPath(gain=pa.gain, reference_power=stimulus.power,
+                                 snr_db=args.snr if args.snr > 0 else None,
+                                 bits=args.adc_bits, seed=args.seed + 1000)
+    settings = twin.LoopSettings(
+        structure=structure, pa_structure=pa_structure, pa_steps=pa_steps,
+        learn_steps=learn_steps, block=args.block, target_updates=args.updates,
+        pa_limit_db=args.pa_limit, margin_db=args.margin, rollback_limit=args.rollback_limit,
+        max_cycles=cycles, bank_rounding=args.round_bank,
+        learn=twin.LearnSettings(form=args.form, delay=args.delay, tail=args.tail))
+
+    print("PA %s, order %d, memory %d, drive %.1f dBFS RMS, SNR %s, ADC %s bits, block %d"
+          % (args.pa, structure.order, structure.memory, args.rms,
+             "%g dB" % args.snr if args.snr > 0 else "none", args.adc_bits or "no", args.block))
+    print("PA step exponents    %s" % " ".join(str(v) for v in pa_steps[:structure.order]))
+    print("learn step exponents %s" % " ".join(str(v) for v in learn_steps[:structure.order]))
+    print("update form %s, delay %d, tail %s" % (args.form, args.delay, args.tail))
+    print("NMSE in dB of the set on air against the observation (system) and against G u")
+    print("(true), PA model NMSE of the pass, learning updates committed before the capture")
+    print("%5s  %-16s %9s %9s %9s %8s  %s" % ("cycle", "pass", "system", "true", "PA", "updates",
+                                            "verdict"))
+
+    def show(r):
+        pa_text = "%9.2f" % r.pa_nmse if np.isfinite(r.pa_nmse) else "%9s" % "-"
+        extra = ""
+        if r.act_saturations:
+            extra += " sat %d" % r.act_saturations
+        if r.overrange:
+            extra += " over %d" % r.overrange
+        print("%5d  %-16s %9.2f %9.2f %s %8d  %s%s" % (r.cycle, r.kind, r.system_nmse,
+                                                     r.true_nmse, pa_text, r.updates,
+                                                     r.verdict, extra), flush=True)
+
+    start = time.time()
+    loop = twin.Twin(settings, stimulus, pa, path)
+    records = loop.run(show)
+    elapsed = time.time() - start
+
+    final = records[-1]
+    learned = [r for r in records if r.kind == "learn"]
+    print("learn passes %d, rollbacks %d, characterize passes %d"
+          % (len(learned), sum(r.verdict == "rolled back" for r in records),
+             sum(r.kind == "char" for r in records)))
+    if loop.final_set is None:
+        print("FAIL: the loop ended after %d updates without reaching %d%s"
+              % (final.updates, args.updates, " (rollback limit)" if loop.stopped else ""))
+        return 1
+    fresh, worst = loop.evaluate(loop.active, FINAL_BLOCKS)
+    print("final: %d updates, system NMSE %.2f dB, NMSE against G times the input %.2f dB"
+          % (final.updates, final.system_nmse, final.true_nmse))
+    print("set on air after the verdict, %d further blocks: %.2f dB, worst block %.2f dB"
+          % (FINAL_BLOCKS, fresh, worst))
+    print("run time %.1f s" % elapsed)
+    if args.expect is not None:
+        reached = final.true_nmse <= args.expect
+        print("%s: final NMSE %.2f dB against the limit %.2f dB"
+              % ("PASS" if reached else "FAIL", final.true_nmse, args.expect))
+        return 0 if reached else 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,256 @@
+# =============================================================================
+# loopcheck.py : post-checks of the closed-loop cases
+# =============================================================================
+
+import os
+
+import numpy as np
+
+from . import obs
+from .actuator import ActConfig
+from .cfr import CfrConfig, cfr_front
+from .stream import LANES
+
+LINE_BYTES = 35
+SAMPLE_RATE = 1474.56e6
+CARRIER_WIDTH = 98.28e6
+CHANNEL_SPACING = 100e6
+WELCH_SEGMENT = 4096
+# lines run through the CFR and the PA ahead of a window, for their history
+PRE_ROLL = 256
+
+PA_KINDS = {"arctan": obs.PA_ARCTAN, "wh": obs.PA_WH}
+
+_NIBBLE = np.full(256, 255, np.uint8)
+for _digit in range(10):
+    _NIBBLE[ord("0") + _digit] = _digit
+for _digit in range(6):
+    _NIBBLE[ord("a") + _digit] = 10 + _digit
+    _NIBBLE[ord("A") + _digit] = 10 + _digit
+
+
+def db(value):
+    return 10 * np.log10(value) if value > 0 else -np.inf
+
+
+# -----------------------------------------------------------------------------
+# Dump access
+# -----------------------------------------------------------------------------
+def dump_map(outdir):
+    path = os.path.join(outdir, "dump.txt")
+    if not os.path.exists(path) or os.path.getsize(path) == 0:
+        return None
+    return np.memmap(path, np.uint8, "r")
+
+
+def decode(raw):
+    """valid, samples and a known flag from fixed-width dump lines (rows of bytes)."""
+    valid_char = raw[:, 0]
+    nibbles = _NIBBLE[raw[:, 2:34]]
+    known = (np.all(nibbles != 255, axis=1) & ((valid_char == ord("0")) | (valid_char == ord("1")))
+             & (raw[:, 1] == ord(" ")) & (raw[:, 34] == ord("\n")))
+    nibbles = np.where(nibbles == 255, 0, nibbles).astype(np.int64)
+    samples = np.zeros((raw.shape[0], LANES), complex)
+    for lane in range(LANES):
+        first = 8 * (LANES - 1 - lane)
+        q = np.zeros(raw.shape[0], np.int64)
+        i = np.zeros(raw.shape[0], np.int64)
+        for digit in range(4):
+            q = (q << 4) | nibbles[:, first + digit]
+            i = (i << 4) | nibbles[:, first + 4 + digit]
+        q = ((q + 0x8000) & 0xFFFF) - 0x8000
+        i = ((i + 0x8000) & 0xFFFF) - 0x8000
+        samples[:, lane] = i + 1j * q
+    return valid_char == ord("1"), samples, known
+
+
+def dump_lines(dump, lo, hi):
+    raw = np.asarray(dump[lo * LINE_BYTES:hi * LINE_BYTES]).reshape(-1, LINE_BYTES)
+    return decode(raw)
+
+
+# -----------------------------------------------------------------------------
+# Case model
+# -----------------------------------------------------------------------------
+class LoopModel:
+    """Input, CFR and PA of a loop case, evaluated over a window of lines."""
+
+    def __init__(self, meta, arrays):
+        self.meta = meta
+        self.loop = meta["loop"]
+        self.segment = arrays["segment"]
+        regime = meta["regimes"][0]
+        cfr = regime["cfr"]
+        self.cfr = CfrConfig(stage_enable=tuple(cfr["stage_enable"]),
+                             stage_threshold=tuple(cfr["stage_threshold"]),
+                             clip_enable=cfr["clip_enable"], clip_level=cfr["clip_level"])
+        self.act = ActConfig(**regime["act"])
+
+    def actuator_input(self, lo, hi):
+        """u of output lines lo..hi-1 (the CFR output of the same input lines)."""
+        first = max(0, lo - PRE_ROLL)
+        index = np.arange(first, hi) % self.segment.shape[0]
+        lines = self.segment[index]
+        valid = np.ones(hi - first, bool)
+        u = cfr_front(lines.ravel(), valid, self.cfr).u
+        return u[(lo - first) * LANES:]
+
+    def pa_output(self, y, gain=1.0, phase=0.0):
+        """PA output over its ideal gain, for flat block output samples at full scale 32768."""
+        pa = obs.PaModel(kind=PA_KINDS[self.loop["pa"]], out_gain=gain, out_phase_deg=phase)
+        i, q = pa.run(y.real / obs.FULL_SCALE, y.imag / obs.FULL_SCALE)
+        return i + 1j * q
+
+
+def window_signals(dump, model, span, gain=1.0, phase=0.0):
+    """u and the PA output over a window, with a pre-roll for the PA memory."""
+    lo, hi = span
+    first = max(0, lo - PRE_ROLL)
+    valid, y, known = dump_lines(dump, first, hi)
+    if not (known.all() and valid.all()):
+        return None
+    d = model.pa_output(y.ravel(), gain, phase)[(lo - first) * LANES:]
+    u = model.actuator_input(lo, hi) / obs.FULL_SCALE
+    return u, d
+
+
+def nmse_against(u, d):
+    """NMSE of d against G u, |G| = 1 with the phase fitted, and with G fitted in full."""
+    cross = np.vdot(u, d)
+    power = np.vdot(u, u).real
+    rotated = np.exp(1j * np.angle(cross)) * u
+    fitted = cross / power * u
+    return (db(np.sum(np.abs(d - rotated) ** 2) / power),
+            db(np.sum(np.abs(d - fitted) ** 2) / power),
+            cross / power)
+
+
+def acpr(signal):
+    """Worse adjacent channel against the carrier, in dB, from a Welch PSD."""
+    from scipy.signal import welch
+
+    freq, psd = welch(signal, fs=SAMPLE_RATE, window="hann", nperseg=WELCH_SEGMENT,
+                      return_onesided=False, detrend=False)
+    half = CARRIER_WIDTH / 2
+    main = psd[np.abs(freq) < half].sum()
+    upper = psd[(freq > CHANNEL_SPACING - half) & (freq < CHANNEL_SPACING + half)].sum()
+    lower = psd[(freq > -CHANNEL_SPACING - half) & (freq < -CHANNEL_SPACING + half)].sum()
+    return db(max(upper, lower) / main)
+
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+def check_clean(dump, meta):
+    """Every dumped line is known and valid, and the dump covers the stream."""
+    lines = meta["lines"]
+    if dump is None:
+        return False, "no dump"
+    if dump.size < lines * LINE_BYTES:
+        return False, "dump has %d lines, the stream %d" % (dump.size // LINE_BYTES, lines)
+    chunk = 1 << 18
+    for lo in range(0, lines, chunk):
+        hi = min(lines, lo + chunk)
+        valid, _, known = dump_lines(dump, lo, hi)
+        if not known.all():
+            return False, "unknown or malformed output at line %d" % (lo + np.flatnonzero(~known)[0])
+        if not valid.all():
+            return False, "output not valid at line %d" % (lo + np.flatnonzero(~valid)[0])
+    return True, "%d lines known and valid" % lines
+
+
+def twin_figure(meta, arrays):
+    """NMSE against G u of the float twin after the same number of updates.
+
+    The twin runs its own loop on its own capture blocks of the same kind of
+    stimulus, with the structure, steps, clip level, RMS and SNR of the case.
+    """
+    from . import plant, twin
+
+    loop = meta["loop"]
+    structure = twin.Structure(13, 3)
+    pa_steps = np.tile(np.array(loop["pa_steps"], int), 4)
+    learn_steps = np.tile(np.array(loop["learn_steps"], int), 4)
+    settings = twin.LoopSettings(structure=structure, pa_structure=structure, pa_steps=pa_steps,
+                                 learn_steps=learn_steps, target_updates=loop["updates"])
+    stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
+    pa = plant.make_pa(loop["pa"])
+    path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
+                                 snr_db=loop["snr"], seed=meta["seed"])
+    runner = twin.Twin(settings, stimulus, pa, path)
+    runner.run()
+    final = runner.records[-1]
+    return final.true_nmse, final.updates
+
+
+def check_nmse(dump, meta, arrays, twin_nmse=None):
+    loop = meta["loop"]
+    model = LoopModel(meta, arrays)
+    signals = window_signals(dump, model, loop["after"])
+    if signals is None:
+        return False, "final window not known and valid in the dump"
+    fixed, fitted, gain = nmse_against(*signals)
+    message = ("NMSE against G u %.2f dB (|G| = 1, phase fitted), %.2f dB with G fitted "
+               "(|G| %.4f, %.2f deg), target %.1f dB"
+               % (fixed, fitted, abs(gain), np.degrees(np.angle(gain)), loop["nmse_target"]))
+    ok = fixed <= loop["nmse_target"]
+    if twin_nmse is None:
+        try:
+            twin_nmse, updates = twin_figure(meta, arrays)
+        except Exception as error:  # a twin that cannot run fails the check
+            return False, message + "; float twin did not run: %r" % (error,)
+    else:
+        updates = loop["updates"]
+    ok = ok and abs(fixed - twin_nmse) <= loop["twin_margin"]
+    message += "; float twin %.2f dB after %d updates (within %.1f dB required)" % (
+        twin_nmse, updates, loop["twin_margin"])
+    return ok, message
+
+
+def check_acpr(dump, meta, arrays):
+    loop = meta["loop"]
+    model = LoopModel(meta, arrays)
+    before = window_signals(dump, model, loop["before"])
+    after = window_signals(dump, model, loop["after"])
+    if before is None or after is None:
+        return False, "a measurement window is not known and valid in the dump"
+    input_acpr = acpr(before[0])
+    first = acpr(before[1])
+    last = acpr(after[1])
+    improvement = first - last
+    return (improvement >= loop["acpr_improvement"],
+            "ACPR at the PA output %.2f dB before and %.2f dB after learning, improvement "
+            "%.2f dB (at least %.1f dB required); CFR output %.2f dB"
+            % (first, last, improvement, loop["acpr_improvement"], input_acpr))
+
+
+def check_recovery(dump, meta, arrays):
+    loop = meta["loop"]
+    model = LoopModel(meta, arrays)
+    before = window_signals(dump, model, loop["before"])
+    after = window_signals(dump, model, loop["after"], loop["pa_gain"], loop["pa_phase"])
+    if before is None or after is None:
+        return False, "a measurement window is not known and valid in the dump"
+    start, _, _ = nmse_against(*before)
+    end, _, _ = nmse_against(*after)
+    return (end <= loop["recovered_nmse"],
+            "NMSE against G u %.2f dB before learning, %.2f dB after the step and the "
+            "resumed learning (%.1f dB or better required)" % (start, end, loop["recovered_nmse"]))
+
+
+CHECKS = {"loop_clean", "loop_nmse", "loop_acpr", "loop_recovery"}
+
+
+def run(name, meta, arrays, outdir):
+    dump = dump_map(outdir)
+    if name == "loop_clean":
+        return check_clean(dump, meta)
+    if dump is None:
+        return False, "no dump"
+    if name == "loop_nmse":
+        return check_nmse(dump, meta, arrays)
+    if name == "loop_acpr":
+        return check_acpr(dump, meta, arrays)
+    if name == "loop_recovery":
+        return check_recovery(dump, meta, arrays)
+    return False, "unknown check"
