@@ -60,6 +60,17 @@ unit_act_reset_RANDOM := tdpd_act
 
 UNIT_TESTS += unit_act unit_act_reset
 
+unit_cap_FILES  := dv/unit/cap/cap.f
+unit_cap_TOP    := tdpd_cap_tb
+unit_cap_RANDOM := tdpd_cap
+
+# the same testbench on the ASAP7 macro models behind the RAM wrapper
+unit_cap_macros_FILES := dv/unit/cap/cap.f syn/macros/macros.f
+unit_cap_macros_TOP   := tdpd_cap_tb
+unit_cap_macros_ARGS  := +define+TDPD_ASAP7_MACROS
+
+UNIT_TESTS += unit_cap unit_cap_macros
+
 PACHAR_CASES := sweep throughput stream stop saturate
 define pachar_case
 unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f

@@ -41,7 +41,8 @@ module tdpd_cap
     end
   end
 
-  assign obs_ready = out_of_reset_q;
+  // gated by reset itself, so no beat is taken at an edge that resets the unit
+  assign obs_ready = out_of_reset_q && rst_n;
 
   // ---------------------------------------------------------------------------
   // Capture window decode

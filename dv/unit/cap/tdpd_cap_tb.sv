@@ -432,6 +432,10 @@ module tdpd_cap_tb;
     caprd.req_buf   <= buffer;
     caprd.req_word  <= CapWordWidth'(word);
     do @(negedge clk); while (engine_accepts == start);
+  endtask
+
+  // valid drops only after a burst, so one edge never sees two writes of it
+  task automatic engine_idle();
     caprd.req_valid <= 1'b0;
   endtask
 
@@ -613,6 +617,7 @@ module tdpd_cap_tb;
         engine_read(cap_buf_e'(b), w);
       end
     end
+    engine_idle();
     repeat (5) @(negedge clk);
     check(engine_responses - start == 3 * length / 4, "engine response count");
   endtask
@@ -649,6 +654,7 @@ module tdpd_cap_tb;
     end
     $display("%s: reason %0d trigger %0d done %0d overrange %0d", name, r.reason, r.trigger_edge,
              r.done_edge, r.overrange_count);
+    $fflush();
   endtask
 
   function automatic capture_t default_capture();
@@ -805,6 +811,7 @@ module tdpd_cap_tb;
             engine_read(BUF_U, w);
           end
         end
+        engine_idle();
       end
       begin
         for (int t = 0; t < 100; t++) begin
@@ -823,6 +830,7 @@ module tdpd_cap_tb;
     check(engine_stalls - stalls >= 50, $sformatf("engine stalled %0d times", engine_stalls - stalls
           ));
     engine_read(cap_buf_e'(2'd3), 0);
+    engine_idle();
     repeat (5) @(negedge clk);
   endtask
 
