@@ -49,6 +49,7 @@ rtl/align/tdpd_align_farrow.sv
 rtl/align/tdpd_align_normalize.sv
 rtl/align/tdpd_align_sums.sv
 rtl/align/tdpd_align_stream.sv
+rtl/align/tdpd_align_win.sv
 rtl/align/tdpd_align.sv
 rtl/pachar/tdpd_pachar_pkg.sv
 rtl/pachar/tdpd_pachar_input.sv
@@ -71,6 +72,8 @@ rtl/sup/tdpd_sup_log_table.sv
 rtl/sup/tdpd_sup_log.sv
 rtl/sup/tdpd_sup_nmse.sv
 rtl/sup/tdpd_sup_win.sv
+rtl/sup/tdpd_sup_state.sv
+rtl/sup/tdpd_sup_pass.sv
 rtl/sup/tdpd_sup.sv
 rtl/stat/tdpd_stat.sv
 rtl/regs/tdpd_regs_cfg.sv

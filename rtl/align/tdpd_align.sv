@@ -48,92 +48,46 @@ module tdpd_align
     ALIGN_FINISH
   } align_state_e;
 
-  // register offsets
-  typedef enum logic [7:0] {
-    REG_CONTROL   = 8'h00,
-    REG_LENGTH    = 8'h04,
-    REG_STATUS    = 8'h08,
-    REG_LAG       = 8'h0C,
-    REG_FRACTION  = 8'h10,
-    REG_PEAK_LO   = 8'h14,
-    REG_PEAK_HI   = 8'h18,
-    REG_SIDE_LO   = 8'h1C,
-    REG_SIDE_HI   = 8'h20,
-    REG_QUALITY   = 8'h24,
-    REG_CURVATURE = 8'h28,
-    REG_GAIN      = 8'h2C,
-    REG_PHASE     = 8'h30,
-    REG_NORM_RE   = 8'h34,
-    REG_NORM_IM   = 8'h38,
-    REG_BLOCK     = 8'h3C,
-    REG_WINDOW    = 8'h40,
-    REG_ERR_LO    = 8'h44,
-    REG_ERR_HI    = 8'h48,
-    REG_REF_LO    = 8'h4C,
-    REG_REF_HI    = 8'h50,
-    REG_OBS_LO    = 8'h54,
-    REG_OBS_HI    = 8'h58,
-    REG_CYCLES    = 8'h5C
-  } reg_offset_e;
-
-  align_state_e                                     state;
-  pass_e                                            pass;
-  logic                                             manual;
-  length_t                                          length;
-  length_t                                          block;
-  length_t                                          window;
-  logic          [           4:0]                   pass_index;
-  logic                                             hold;
-  logic                                             block_valid;
-  align_reason_e                                    block_reason;
-  logic                                             finish_fail;
-  align_reason_e                                    finish_reason;
-  logic                                             start_sup;
-  logic                                             start_manual;
-  logic                                             stop_request;
-  logic                                             window_start;
-  logic                                             window_stop;
-  length_t                                          manual_length;
-  logic                                             done_since_start;
-  logic          [          31:0]                   cycles;
-  logic                                             counting;
-  coef_t                                            factor;
-
-  // results
-  logic signed   [  LagWidth-1:0]                   result_lag;
-  logic signed   [    FracBits:0]                   result_fraction;
-  logic          [PowerWidth-1:0]                   result_peak;
-  logic          [PowerWidth-1:0]                   result_side;
-  logic          [          15:0]                   result_quality;
-  logic          [          15:0]                   result_curvature;
-  logic          [          19:0]                   result_phase;
-  logic signed   [          15:0]                   result_gain_re;
-  logic signed   [          15:0]                   result_gain_im;
-  logic          [          31:0]                   result_cycles;
-  logic          [  SumWidth-1:0]                   result_err;
-  logic          [  SumWidth-1:0]                   result_ref;
-  logic          [  SumWidth-1:0]                   result_obs;
-  length_t                                          result_block;
-  length_t                                          result_window;
+  align_state_e                           state;
+  pass_e                                  pass;
+  logic                                   manual;
+  length_t                                length;
+  length_t                                block;
+  length_t                                window;
+  logic          [ 4:0]                   pass_index;
+  logic                                   hold;
+  logic                                   block_valid;
+  align_reason_e                          block_reason;
+  logic                                   finish_fail;
+  align_reason_e                          finish_reason;
+  logic                                   start_sup;
+  logic                                   start_manual;
+  logic                                   stop_request;
+  logic                                   window_start;
+  logic                                   window_stop;
+  length_t                                manual_length;
+  logic          [31:0]                   cycles;
+  logic                                   counting;
+  coef_t                                  factor;
 
   // ---------------------------------------------------------------------------
   // Capture reads
   // ---------------------------------------------------------------------------
-  logic                                             reader_flush;
-  logic                                             reader_load;
-  logic          [           2:0]                   reader_enable;
-  logic          [           2:0][CapWordWidth-1:0] reader_first;
-  logic          [           2:0][CapWordWidth-1:0] reader_last;
-  logic          [           2:0]                   word_valid;
-  group_t        [           2:0]                   word_data;
-  logic          [           2:0]                   word_pop;
-  logic                                             reader_idle;
-  logic          [           2:0]                   unpack_load;
-  logic          [           2:0][             1:0] unpack_lane;
-  logic          [           2:0][ LengthWidth-1:0] unpack_count;
-  logic          [           2:0]                   sample_valid;
-  sample_t       [           2:0]                   sample;
-  logic          [           2:0]                   sample_take;
+  logic                                   reader_flush;
+  logic                                   reader_load;
+  logic          [ 2:0]                   reader_enable;
+  logic          [ 2:0][CapWordWidth-1:0] reader_first;
+  logic          [ 2:0][CapWordWidth-1:0] reader_last;
+  logic          [ 2:0]                   word_valid;
+  group_t        [ 2:0]                   word_data;
+  logic          [ 2:0]                   word_pop;
+  logic                                   reader_idle;
+  logic          [ 2:0]                   unpack_load;
+  logic          [ 2:0][             1:0] unpack_lane;
+  logic          [ 2:0][ LengthWidth-1:0] unpack_count;
+  logic          [ 2:0]                   sample_valid;
+  sample_t       [ 2:0]                   sample;
+  logic          [ 2:0]                   sample_take;
 
   tdpd_align_reader u_reader (
       .clk        (clk),
@@ -263,7 +217,7 @@ module tdpd_align
   logic signed   [  SumWidth:0]               cross_im;
 
   // the quality figure uses the energies scaled by 2^-18
-  logic [17:0] energy_fraction_unused;
+  logic          [        17:0]               energy_fraction_unused;
 
   assign energy_fraction_unused = energy_u[17:0] ^ peak_energy[17:0];
 
@@ -585,150 +539,54 @@ module tdpd_align
   end
 
   // ---------------------------------------------------------------------------
-  // Results
+  // Results and register window
   // ---------------------------------------------------------------------------
   logic finishing;
 
   assign finishing = (state == ALIGN_FINISH);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      result_lag       <= '0;
-      result_fraction  <= '0;
-      result_peak      <= '0;
-      result_side      <= '0;
-      result_quality   <= '0;
-      result_curvature <= '0;
-      result_phase     <= '0;
-      result_gain_re   <= '0;
-      result_gain_im   <= '0;
-      result_cycles    <= '0;
-      result_err       <= '0;
-      result_ref       <= '0;
-      result_obs       <= '0;
-      result_block     <= '0;
-      result_window    <= '0;
-      done_since_start <= 1'b0;
-      alignctl.done    <= 1'b0;
-      alignctl.fail    <= 1'b0;
-      alignctl.reason  <= ALIGN_OK;
-    end else begin
-      alignctl.done <= 1'b0;
-      if (start_sup || start_manual) begin
-        done_since_start <= 1'b0;
-      end
-      if ((state == ALIGN_SOLVE) && solve_done) begin
-        result_lag       <= peak_lag;
-        result_fraction  <= solve_fraction;
-        result_peak      <= peak_power;
-        result_side      <= side_power;
-        result_quality   <= solve_quality;
-        result_curvature <= solve_curvature;
-        result_phase     <= solve_phase;
-        result_cycles    <= cycles;
-        result_window    <= window;
-      end
-      if ((state == ALIGN_STREAM_RUN) && stream_done && (pass == PASS_EVALUATE)) begin
-        result_err   <= err_energy;
-        result_ref   <= ref_energy;
-        result_obs   <= obs_energy;
-        result_block <= block;
-      end
-      if ((state == ALIGN_GAIN) && solve_done) begin
-        result_gain_re <= gain_re;
-        result_gain_im <= gain_im;
-      end
-      if (finishing) begin
-        done_since_start <= 1'b1;
-        alignctl.done    <= !manual;
-        alignctl.fail    <= finish_fail;
-        alignctl.reason  <= finish_reason;
-      end
-    end
-  end
+  tdpd_align_win #(
+      .PowerWidth (PowerWidth),
+      .SumWidth   (SumWidth),
+      .LagWidth   (LagWidth),
+      .LengthWidth(LengthWidth)
+  ) u_win (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alignctl     (alignctl),
+      .win          (win),
+      .start        (start_sup || start_manual),
+      .solve_finish ((state == ALIGN_SOLVE) && solve_done),
+      .stream_finish((state == ALIGN_STREAM_RUN) && stream_done && (pass == PASS_EVALUATE)),
+      .gain_finish  ((state == ALIGN_GAIN) && solve_done),
+      .finishing    (finishing),
+      .finish_fail  (finish_fail),
+      .finish_reason(finish_reason),
+      .manual       (manual),
+      .pass         (pass),
+      .hold         (hold),
+      .block_valid  (block_valid),
+      .factor       (factor),
+      .cycles       (cycles),
+      .window       (window),
+      .block        (block),
+      .peak_lag     (peak_lag),
+      .fraction     (solve_fraction),
+      .peak_power   (peak_power),
+      .side_power   (side_power),
+      .quality      (solve_quality),
+      .curvature    (solve_curvature),
+      .phase        (solve_phase),
+      .gain_re      (gain_re),
+      .gain_im      (gain_im),
+      .err_energy   (err_energy),
+      .ref_energy   (ref_energy),
+      .obs_energy   (obs_energy),
+      .window_start (window_start),
+      .window_stop  (window_stop),
+      .manual_length(manual_length)
+  );
 
-  assign alignctl.busy         = (state != ALIGN_IDLE);
-  assign alignctl.err_energy   = result_err;
-  assign alignctl.ref_energy   = result_ref;
-  assign alignctl.obs_energy   = result_obs;
-  assign alignctl.block_length = result_block;
-
-  // ---------------------------------------------------------------------------
-  // Register window
-  // ---------------------------------------------------------------------------
-  logic [ 7:0] offset;
-  logic        offset_known;
-  logic [31:0] read_value;
-  logic        window_write;
-
-  assign offset       = win.addr[7:0];
-  assign window_write = win.req && win.write && (win.addr[WinAddrWidth-1:8] == '0);
-  assign window_start = window_write && (offset == REG_CONTROL) && win.wdata[0];
-  assign window_stop  = window_write && (offset == REG_CONTROL) && win.wdata[1];
-
-  always_comb begin
-    offset_known = (win.addr[WinAddrWidth-1:8] == '0) && (offset[1:0] == 2'b00)
-        && (offset <= REG_CYCLES);
-    read_value = '0;
-    case (offset)
-      REG_LENGTH:    read_value = 32'(manual_length);
-      REG_STATUS: begin
-        read_value[0]     = alignctl.busy;
-        read_value[1]     = done_since_start;
-        read_value[2]     = alignctl.fail;
-        read_value[6:4]   = alignctl.reason;
-        read_value[8]     = hold;
-        read_value[9]     = block_valid;
-        read_value[13:12] = pass;
-        read_value[16]    = manual;
-      end
-      REG_LAG:       read_value = 32'(result_lag);
-      REG_FRACTION:  read_value = 32'(result_fraction);
-      REG_PEAK_LO:   read_value = result_peak[31:0];
-      REG_PEAK_HI:   read_value = 32'(result_peak[PowerWidth-1:32]);
-      REG_SIDE_LO:   read_value = result_side[31:0];
-      REG_SIDE_HI:   read_value = 32'(result_side[PowerWidth-1:32]);
-      REG_QUALITY:   read_value = 32'(result_quality);
-      REG_CURVATURE: read_value = 32'(result_curvature);
-      REG_GAIN:      read_value = {result_gain_im, result_gain_re};
-      REG_PHASE:     read_value = 32'(result_phase);
-      REG_NORM_RE:   read_value = 32'(factor.re);
-      REG_NORM_IM:   read_value = 32'(factor.im);
-      REG_BLOCK:     read_value = 32'(result_block);
-      REG_WINDOW:    read_value = 32'(result_window);
-      REG_ERR_LO:    read_value = result_err[31:0];
-      REG_ERR_HI:    read_value = 32'(result_err[SumWidth-1:32]);
-      REG_REF_LO:    read_value = result_ref[31:0];
-      REG_REF_HI:    read_value = 32'(result_ref[SumWidth-1:32]);
-      REG_OBS_LO:    read_value = result_obs[31:0];
-      REG_OBS_HI:    read_value = 32'(result_obs[SumWidth-1:32]);
-      REG_CYCLES:    read_value = result_cycles;
-      default:       read_value = '0;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      win.ack       <= 1'b0;
-      win.rdata     <= '0;
-      win.err       <= 1'b0;
-      win.events    <= '0;
-      manual_length <= length_t'(CapDepth);
-    end else begin
-      win.ack    <= win.req;
-      win.events <= '0;
-      if (win.req) begin
-        win.err   <= !offset_known;
-        win.rdata <= (win.write || !offset_known) ? '0 : read_value;
-        if (window_write && (offset == REG_LENGTH)) begin
-          manual_length <= length_t'(win.wdata);
-        end
-      end
-      if (finishing) begin
-        win.events[0] <= 1'b1;
-        win.events[1] <= finish_fail;
-      end
-    end
-  end
+  assign alignctl.busy = (state != ALIGN_IDLE);
 
 endmodule

@@ -539,314 +539,158 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Adaptation state
   // ---------------------------------------------------------------------------
-  logic rollback_issued;
-  logic divergence;
   logic learning_stopped;
-  logic accepted;
   logic freeze_set;
-  freeze_e freeze_reason;
   logic usable;
   logic saturation;
-  logic trip_halt;
+  logic rebase;
 
-  assign rollback_issued = rollback_d;
-  assign divergence = verdict_reject;
-  assign accepted = verdict_accept;
   assign usable = (state_q == ST_VERDICT);
-  assign trip_halt = trip_req_q && !stop_req_q && ((state_d == ST_HALT) || halt_trip);
   assign learning_stopped = (unusable && !bankctl.verified && rollback_limit_hit) ||
       (verdict_reject && rollback_limit_hit);
   assign saturation       = (state_q inside {ST_CHAR, ST_LEARN}) && (state_d == ST_PA_EVALUATE) &&
       (pachar_sat_q || learn_sat_q);
+  assign rebase = !baseline_kept_q || beyond_margin;
 
+  tdpd_sup_state u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trip            (trip.trip),
+      .trip_new        (trip_new),
+      .trip_clear      (trip_clear),
+      .stop_command    (ctl.cmd_stop),
+      .swap_command    (ctl.cmd_swap),
+      .swap_issue      (swap_issue),
+      .running         (running),
+      .stopped         (stopped),
+      .start_taken     (start_taken),
+      .cold_taken      (cold_taken),
+      .apply           (cfg.apply),
+      .mode            (cfg.cfg.sup.mode),
+      .cycle_start     ((state_q == ST_IDLE) && (state_d == ST_ARM)),
+      .halt_next       (state_d == ST_HALT),
+      .stop_next       (state_d == ST_STOPPED),
+      .halt_stop       (halt_stop),
+      .halt_trip       (halt_trip),
+      .timeout         (timeout),
+      .unusable        (unusable),
+      .unusable_reason (unusable_reason),
+      .learning_stopped(learning_stopped),
+      .usable          (usable),
+      .accept          (verdict_accept),
+      .reject          (verdict_reject),
+      .rollback        (rollback_d),
+      .baseline_set    (baseline_d),
+      .rebase          (rebase),
+      .pa_evaluate     (state_q == ST_PA_EVALUATE),
+      .nmse            (nmse),
+      .nmse_valid      (nmse_valid),
+      .pachar_saturated(pachar_sat_q),
+      .pa_below_limit  (pa_below_limit),
+      .freeze_set      (freeze_set),
+      .frozen_q        (frozen_q),
+      .reason_q        (reason_q),
+      .tripped_q       (tripped_q),
+      .trip_seen_q     (trip_seen_q),
+      .trip_req_q      (trip_req_q),
+      .stop_req_q      (stop_req_q),
+      .pa_ready_q      (pa_ready_q),
+      .baseline_q      (baseline_q),
+      .baseline_kept_q (baseline_kept_q),
+      .best_known_q    (best_known_q),
+      .best_q          (best_q),
+      .system_nmse_q   (system_nmse_q),
+      .pa_nmse_q       (pa_nmse_q),
+      .consecutive_q   (consecutive_q),
+      .swap_pending_q  (swap_pending_q),
+      .mode_q          (mode_q)
+  );
+
+  // timeout record, which uses the sequencer codes
   logic bank_timeout;
 
   assign bank_timeout = finish && expired && bankctl.busy;
 
-  always_comb begin
-    freeze_set    = 1'b1;
-    freeze_reason = FREEZE_NONE;
-    if (learning_stopped) begin
-      freeze_reason = FREEZE_ROLLBACKS;
-    end else if (timeout && !halt_stop) begin
-      freeze_reason = FREEZE_ABORT;
-    end else if (unusable && !halt_stop && !halt_trip) begin
-      freeze_reason = unusable_reason;
-    end else if (trip_halt) begin
-      freeze_reason = FREEZE_TRIP;
-    end else begin
-      freeze_set = 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frozen_q        <= 1'b0;
-      reason_q        <= FREEZE_NONE;
-      timeout_q       <= TIMEOUT_NONE;
-      tripped_q       <= 1'b0;
-      trip_seen_q     <= 1'b0;
-      trip_req_q      <= 1'b0;
-      stop_req_q      <= 1'b0;
-      pa_ready_q      <= 1'b0;
-      baseline_q      <= 1'b1;
-      baseline_kept_q <= 1'b0;
-      best_known_q    <= 1'b0;
-      best_q          <= 16'sh7FFF;
-      system_nmse_q   <= 16'sh7FFF;
-      pa_nmse_q       <= 16'sh7FFF;
-      consecutive_q   <= '0;
-      swap_pending_q  <= 1'b0;
-      mode_q          <= MODE_FROZEN;
-    end else begin
-      trip_seen_q <= trip.trip;
-
-      // output-power trip
-      if (trip_new) begin
-        tripped_q <= 1'b1;
-      end else if (trip_clear) begin
-        tripped_q <= 1'b0;
+      timeout_q <= TIMEOUT_NONE;
+    end else if (start_taken) begin
+      timeout_q <= TIMEOUT_NONE;
+    end else if (freeze_set) begin
+      if (timeout) begin
+        timeout_q <= timeout_unit;
       end
-
-      if (trip_new && running) begin
-        trip_req_q <= 1'b1;
-      end else if (halt_trip || state_d == ST_HALT || state_d == ST_STOPPED) begin
-        trip_req_q <= 1'b0;
-      end
-
-      // stop
-      if (ctl.cmd_stop && running) begin
-        stop_req_q <= 1'b1;
-      end else if (state_d == ST_STOPPED) begin
-        stop_req_q <= 1'b0;
-      end
-
-      // firmware swap
-      if (ctl.cmd_swap && stopped) begin
-        swap_pending_q <= 1'b1;
-      end else if (swap_issue) begin
-        swap_pending_q <= 1'b0;
-      end
-
-      // mode is sampled when a cycle starts
-      if (state_q == ST_IDLE && state_d == ST_ARM) begin
-        mode_q <= cfg.cfg.sup.mode;
-      end
-
-      // freeze and resume
-      if (start_taken) begin
-        frozen_q  <= 1'b0;
-        reason_q  <= FREEZE_NONE;
-        timeout_q <= TIMEOUT_NONE;
-      end else if (freeze_set) begin
-        frozen_q <= 1'b1;
-        reason_q <= freeze_reason;
-        if (timeout) begin
-          timeout_q <= timeout_unit;
-        end
-      end else if (bank_timeout) begin
-        timeout_q <= TIMEOUT_BANK;
-      end else if (usable) begin
-        frozen_q  <= 1'b0;
-        reason_q  <= FREEZE_NONE;
-        timeout_q <= TIMEOUT_NONE;
-      end
-
-      // baseline and reference
-      if (cold_taken) begin
-        baseline_q      <= 1'b1;
-        baseline_kept_q <= 1'b0;
-        best_known_q    <= 1'b0;
-        best_q          <= 16'sh7FFF;
-      end else if (start_taken && !best_known_q) begin
-        baseline_q      <= 1'b1;
-        baseline_kept_q <= 1'b0;
-      end else if (cfg.apply) begin
-        baseline_q      <= 1'b1;
-        baseline_kept_q <= 1'b0;
-      end else if (rollback_issued) begin
-        baseline_q      <= 1'b1;
-        baseline_kept_q <= best_known_q;
-      end else if (accepted) begin
-        best_q <= (nmse < best_q) ? nmse : best_q;
-      end else if (baseline_d) begin
-        baseline_q   <= 1'b0;
-        best_known_q <= 1'b1;
-        if (!baseline_kept_q || beyond_margin) begin
-          best_q <= nmse;
-        end
-      end else if (swap_issue) begin
-        best_known_q <= 1'b0;
-        best_q       <= 16'sh7FFF;
-      end
-
-      // consecutive rollbacks
-      if (cold_taken || accepted) begin
-        consecutive_q <= '0;
-      end else if (rollback_issued && consecutive_q != 8'hFF) begin
-        consecutive_q <= consecutive_q + 8'd1;
-      end
-
-      // PA model readiness
-      if (cold_taken || divergence || cfg.apply) begin
-        pa_ready_q <= 1'b0;
-      end else if (state_q == ST_PA_EVALUATE && nmse_valid) begin
-        pa_ready_q <= !pachar_sat_q && pa_below_limit;
-      end
-
-      // measurements
-      if (usable) begin
-        system_nmse_q <= nmse;
-      end
-      if (state_q == ST_PA_EVALUATE && nmse_valid) begin
-        pa_nmse_q <= nmse;
-      end
+    end else if (bank_timeout) begin
+      timeout_q <= TIMEOUT_BANK;
+    end else if (usable) begin
+      timeout_q <= TIMEOUT_NONE;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Pass results
+  // Pass results and unit commands
   // ---------------------------------------------------------------------------
-  logic pass_start;
-
-  assign pass_start = align_start_d;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cap_ok_q      <= 1'b0;
-      cap_length_q  <= '0;
       obs_energy_q  <= '0;
       block_q       <= '0;
       power_floor_q <= '0;
-      align_done_q  <= 1'b0;
-      align_fail_q  <= 1'b0;
-      pachar_done_q <= 1'b0;
-      pachar_sat_q  <= 1'b0;
-      pachar_err_q  <= '0;
-      pachar_ref_q  <= '0;
-      learn_done_q  <= 1'b0;
-      learn_sat_q   <= 1'b0;
-      commit_next_q <= 1'b0;
-      pass_q        <= PASS_EVALUATE;
     end else begin
-      if (state_q == ST_CAPTURE && capctl.done) begin
-        cap_ok_q     <= 1'b1;
-        cap_length_q <= capctl.length;
-      end else if (arm_d) begin
-        cap_ok_q <= 1'b0;
-      end
-
       if (state_q == ST_ALIGN && alignctl.done) begin
         obs_energy_q <= alignctl.obs_energy;
         block_q      <= alignctl.block_length;
       end
       power_floor_q <= 48'(cfg.cfg.sup.obs_power_floor) * 48'(block_q);
-
-      if (pass_start) begin
-        pass_q <= (state_q == ST_ALIGN_START) ? PASS_EVALUATE :
-            (state_q == ST_CHAR_START) ? PASS_CHAR : PASS_LEARN;
-      end
-
-      if (pass_start) begin
-        align_done_q  <= 1'b0;
-        align_fail_q  <= 1'b0;
-        pachar_done_q <= 1'b0;
-        pachar_sat_q  <= 1'b0;
-        learn_done_q  <= 1'b0;
-        learn_sat_q   <= 1'b0;
-        commit_next_q <= 1'b0;
-      end else begin
-        if (alignctl.done && (state_q inside {ST_CHAR, ST_LEARN})) begin
-          align_done_q <= 1'b1;
-          align_fail_q <= alignctl.fail;
-        end
-        if (pachar_ctl.done && (state_q inside {ST_CHAR, ST_LEARN})) begin
-          pachar_done_q <= 1'b1;
-          pachar_sat_q  <= pachar_ctl.saturated;
-          pachar_err_q  <= pachar_ctl.err_energy;
-          pachar_ref_q  <= pachar_ctl.ref_energy;
-        end
-        if (learn_ctl.done && state_q == ST_LEARN) begin
-          learn_done_q <= 1'b1;
-          learn_sat_q  <= learn_ctl.saturated;
-        end
-        if (state_q == ST_LEARN && state_d == ST_PA_EVALUATE) begin
-          commit_next_q <= !pachar_sat_q && !learn_sat_q;
-        end
-      end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Unit commands
-  // ---------------------------------------------------------------------------
-  logic arm_q;
-  logic align_start_q;
-  logic pachar_start_q;
-  logic learn_start_q;
-  logic cap_stop_q;
-  logic align_stop_q;
-  logic pachar_stop_q;
-  logic learn_stop_q;
-  logic reset_model_q;
-  logic ramp_down_q;
-  logic ramp_up_q;
-  logic trip_clear_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arm_q          <= 1'b0;
-      align_start_q  <= 1'b0;
-      pachar_start_q <= 1'b0;
-      learn_start_q  <= 1'b0;
-      cap_stop_q     <= 1'b0;
-      align_stop_q   <= 1'b0;
-      pachar_stop_q  <= 1'b0;
-      learn_stop_q   <= 1'b0;
-      reset_model_q  <= 1'b0;
-      ramp_down_q    <= 1'b0;
-      ramp_up_q      <= 1'b0;
-      trip_clear_q   <= 1'b0;
-    end else begin
-      arm_q          <= arm_d;
-      align_start_q  <= align_start_d;
-      pachar_start_q <= pachar_start_d;
-      learn_start_q  <= learn_start_d;
-      cap_stop_q     <= stop_units_d && capctl.busy;
-      align_stop_q   <= stop_units_d && alignctl.busy;
-      pachar_stop_q  <= stop_units_d && pachar_ctl.busy;
-      learn_stop_q   <= stop_units_d && learn_ctl.busy;
-      reset_model_q  <= cold_taken;
-      ramp_down_q    <= trip_new;
-      ramp_up_q      <= trip_clear;
-      trip_clear_q   <= trip_clear;
-    end
-  end
+  tdpd_sup_pass u_pass (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .capctl        (capctl),
+      .alignctl      (alignctl),
+      .pachar_ctl    (pachar_ctl),
+      .learn_ctl     (learn_ctl),
+      .gain          (gain),
+      .trip          (trip),
+      .capturing     (state_q == ST_CAPTURE),
+      .evaluate_start(state_q == ST_ALIGN_START),
+      .char_start    (state_q == ST_CHAR_START),
+      .engines       (state_q inside {ST_CHAR, ST_LEARN}),
+      .learning      (state_q == ST_LEARN),
+      .learn_finish  ((state_q == ST_LEARN) && (state_d == ST_PA_EVALUATE)),
+      .arm           (arm_d),
+      .align_start   (align_start_d),
+      .pachar_start  (pachar_start_d),
+      .learn_start   (learn_start_d),
+      .stop_units    (stop_units_d),
+      .cold_taken    (cold_taken),
+      .trip_new      (trip_new),
+      .trip_clear    (trip_clear),
+      .cap_ok_q      (cap_ok_q),
+      .cap_length_q  (cap_length_q),
+      .pass_q        (pass_q),
+      .align_done_q  (align_done_q),
+      .align_fail_q  (align_fail_q),
+      .pachar_done_q (pachar_done_q),
+      .pachar_sat_q  (pachar_sat_q),
+      .pachar_err_q  (pachar_err_q),
+      .pachar_ref_q  (pachar_ref_q),
+      .learn_done_q  (learn_done_q),
+      .learn_sat_q   (learn_sat_q),
+      .commit_next_q (commit_next_q)
+  );
 
   // bank commands leave without a register so that busy is seen a cycle later
-  assign bankctl.copy           = copy_d;
-  assign bankctl.swap           = swap_issue;
-  assign bankctl.commit         = commit_d;
-  assign bankctl.rollback       = rollback_d;
-  assign bankctl.confirm        = confirm_d;
-  assign bankctl.baseline       = baseline_d;
-  assign bankctl.nmse           = nmse;
-
-  assign capctl.arm             = arm_q;
-  assign capctl.stop            = cap_stop_q;
-  assign alignctl.start         = align_start_q;
-  assign alignctl.pass          = pass_q;
-  assign alignctl.cap_length    = cap_length_q;
-  assign alignctl.stop          = align_stop_q;
-  assign pachar_ctl.start       = pachar_start_q;
-  assign pachar_ctl.stop        = pachar_stop_q;
-  assign pachar_ctl.reset_model = reset_model_q;
-  assign learn_ctl.start        = learn_start_q;
-  assign learn_ctl.stop         = learn_stop_q;
-  assign learn_ctl.reset_model  = reset_model_q;
-  assign gain.ramp_down         = ramp_down_q;
-  assign gain.ramp_up           = ramp_up_q;
-  assign trip.clear             = trip_clear_q;
+  assign bankctl.copy        = copy_d;
+  assign bankctl.swap        = swap_issue;
+  assign bankctl.commit      = commit_d;
+  assign bankctl.rollback    = rollback_d;
+  assign bankctl.confirm     = confirm_d;
+  assign bankctl.baseline    = baseline_d;
+  assign bankctl.nmse        = nmse;
+  assign alignctl.pass       = pass_q;
+  assign alignctl.cap_length = cap_length_q;
 
   // ---------------------------------------------------------------------------
   // Window
@@ -874,9 +718,9 @@ module tdpd_sup
       .swap_refused    (swap_refused),
       .cycle_started   (arm_d),
       .committed       (commit_d),
-      .rolled_back     (rollback_issued),
+      .rolled_back     (rollback_d),
       .froze           (freeze_set),
-      .accepted        (accepted),
+      .accepted        (verdict_accept),
       .learning_stopped(learning_stopped),
       .trip_event      (trip_new),
       .timed_out       (timeout),

@@ -17,6 +17,7 @@ rtl/align/tdpd_align_farrow.sv
 rtl/align/tdpd_align_normalize.sv
 rtl/align/tdpd_align_sums.sv
 rtl/align/tdpd_align_stream.sv
+rtl/align/tdpd_align_win.sv
 rtl/align/tdpd_align.sv
 dv/unit/align/tdpd_align_tb.sv
 rtl/sva/tdpd_align_chk.sv

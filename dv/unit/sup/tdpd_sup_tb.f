@@ -13,6 +13,8 @@ rtl/sup/tdpd_sup_log_table.sv
 rtl/sup/tdpd_sup_log.sv
 rtl/sup/tdpd_sup_nmse.sv
 rtl/sup/tdpd_sup_win.sv
+rtl/sup/tdpd_sup_state.sv
+rtl/sup/tdpd_sup_pass.sv
 rtl/sup/tdpd_sup.sv
 rtl/sva/tdpd_sup_chk.sv
 dv/unit/sup/tdpd_sup_bank_model.sv
