@@ -43,8 +43,10 @@ module tdpd_act_lane
 
   localparam logic [PowWidth-1:0] PowOne = PowWidth'(1) << (PowWidth - 1);
 
-  // the ~p terms of the real part each miss one, added back with the rounding
-  localparam logic [OutSumWidth-1:0] OutRound = OutSumWidth'((1 << (OutShift - 1)) + Taps);
+  // Only the real part adds ~p terms, each one short, so only its rounding
+  // constant carries the Taps correction. The imaginary part rounds plainly.
+  localparam logic [OutSumWidth-1:0] OutRoundRe = OutSumWidth'((1 << (OutShift - 1)) + Taps);
+  localparam logic [OutSumWidth-1:0] OutRoundIm = OutSumWidth'(1 << (OutShift - 1));
 
   typedef logic [ProductWidth-1:0] product_t;
   typedef logic signed [GainWidth-1:0] gain_t;
@@ -248,8 +250,8 @@ module tdpd_act_lane
   logic                   saturated_im;
 
   always_comb begin
-    {saturated_re, y_re_next} = round_output(out_sum_re);
-    {saturated_im, y_im_next} = round_output(out_sum_im);
+    {saturated_re, y_re_next} = round_output(out_sum_re, OutRoundRe);
+    {saturated_im, y_im_next} = round_output(out_sum_im, OutRoundIm);
   end
 
   always_ff @(posedge clk) begin
@@ -296,12 +298,13 @@ module tdpd_act_lane
   endfunction
 
   // half up to weight 2^-15, saturated to 16 bits, flag in the top bit
-  function automatic logic [SampleWidth:0] round_output(input logic [OutSumWidth-1:0] sum);
+  function automatic logic [SampleWidth:0] round_output(input logic [OutSumWidth-1:0] sum,
+                                                        input logic [OutSumWidth-1:0] bias);
     logic [                     OutSumWidth-1:0] biased;
     logic [              OutSumWidth-1:OutShift] rounded;
     logic [OutSumWidth-1:OutShift+SampleWidth-1] top;
     logic [                       SampleWidth:0] flagged;
-    biased  = sum + OutRound;
+    biased  = sum + bias;
     rounded = biased[OutSumWidth-1:OutShift];
     top     = rounded[OutSumWidth-1:OutShift+SampleWidth-1];
     flagged = {1'b0, rounded[OutShift+SampleWidth-1:OutShift]};

@@ -15,11 +15,11 @@ module tdpd_act_chk
     input logic                      out_valid,
     input group_t                    out_data,
     input logic                      bank_tag,
+    input act_cfg_t                  act_cfg,
     input coef_set_t                 coef_set,
     input logic                      coef_tag,
     input logic                      out_tag,
     input logic      [GainWidth-1:0] gain,
-    input logic      [GainWidth-1:0] gain_floor,
     input logic                      at_unity,
     input logic                      at_floor,
     input logic                      win_req,
@@ -63,7 +63,25 @@ module tdpd_act_chk
   end
 
   logic [GainWidth-1:0] floor_level;
-  assign floor_level = (gain_floor > Unity) ? Unity : gain_floor;
+  assign floor_level = (act_cfg.gain_floor > Unity) ? Unity : act_cfg.gain_floor;
+
+  // gain change over one edge and the step it was allowed
+  logic [GainWidth-1:0] gain_before;
+  logic [GainWidth-1:0] gain_move;
+  logic [         15:0] step_before;
+
+  always_ff @(posedge clk) begin
+    gain_before <= gain;
+    step_before <= act_cfg.gain_step;
+  end
+
+  assign gain_move = (gain > gain_before) ? gain - gain_before : gain_before - gain;
+
+  // the fields whose change brings the identity set
+  logic [15:0] structure;
+  assign structure = {
+    act_cfg.order, act_cfg.memory, act_cfg.lag, act_cfg.lead, act_cfg.cross_order
+  };
 
   // latency
   a_valid_latency :
@@ -78,6 +96,9 @@ module tdpd_act_chk
   // output gain
   a_gain_at_most_unity :
   assert property (gain <= Unity);
+
+  a_gain_moves_at_most_one_step :
+  assert property (##1 gain_move <= GainWidth'(step_before));
 
   a_gain_never_falls_below_floor :
   assert property (##1 gain < $past(gain) |-> gain >= $past(floor_level));
@@ -94,6 +115,11 @@ module tdpd_act_chk
 
   a_set_changes_with_tag :
   assert property (settled && $stable(coef_tag) |-> $stable(coef_set));
+
+  // The actuator delays the structure by one edge on the assumption that the
+  // bank unit swaps in the identity set on the edge after a structure change.
+  a_structure_change_swaps_bank :
+  assert property (settled && $changed(structure) |=> $changed(bank_tag));
 
   // window
   a_ack_follows_request :
@@ -127,11 +153,11 @@ bind tdpd_act tdpd_act_chk #(
     .out_valid (out.valid),
     .out_data  (out.data),
     .bank_tag  (coef.tag),
+    .act_cfg   (cfg.cfg.act),
     .coef_set  (coef_set),
     .coef_tag  (coef_tag),
     .out_tag   (tag_pipe[OutStage]),
     .gain      (gain_value),
-    .gain_floor(cfg.cfg.act.gain_floor),
     .at_unity  (gain.at_unity),
     .at_floor  (gain.at_floor),
     .win_req   (win.req),

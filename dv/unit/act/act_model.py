@@ -20,10 +20,15 @@ SCALE_BITS = 24
 POW_FRACTION = 17
 
 UNITY = 1 << 16
+OUT_SHIFT = 20
+
+# exact Y values this close to a rounding tie (weight 2^-35) are counted
+TIE_REACH = 8
 
 # cycle timing of the unit
 LATENCY = 22
 COEF_SAMPLE = 8
+STRUCTURE_SAMPLE = 7
 GAIN_SAMPLE = 19
 SAT_COUNT = 20
 TAG_DELAY = 14
@@ -113,54 +118,79 @@ def slot_mask(cfg):
     return mask
 
 
-def gmp_sample(x, rows, n, coef):
-    """Y of sample n before the output gain, and its saturation flag.
+def tap_gain(rows, n, q, coef):
+    """Exact G_q of sample n, weight 2^-32, as Python ints."""
+    g_re = 0
+    g_im = 0
+    for k in range(ORDERS):
+        t = int(rows[n - q, k]) << order_shift(k)
+        g_re += int(coef[main_slot(k, q), 0]) * t
+        g_im += int(coef[main_slot(k, q), 1]) * t
+    return g_re, g_im
 
-    x is a complex int array (re, im as int64 pairs), rows the power rows,
-    coef a (160, 2) int64 array already masked.
+
+def cross_gain(rows, n, coef):
+    """Exact C of sample n, weight 2^-32, as Python ints."""
+    c_re = 0
+    c_im = 0
+    for m in range(1, CROSS_DEPTH + 1):
+        for k in range(1, CROSS_ORDERS + 1):
+            t_lag = int(rows[n - m, k]) << order_shift(k)
+            t_lead = int(rows[n + m, k]) << order_shift(k)
+            c_re += int(coef[lag_slot(k, m), 0]) * t_lag + int(coef[lead_slot(k, m), 0]) * t_lead
+            c_im += int(coef[lag_slot(k, m), 1]) * t_lag + int(coef[lead_slot(k, m), 1]) * t_lead
+    return c_re, c_im
+
+
+def quantize_gain(g):
+    """Half up to a multiple of 2^12, saturated to 24 bits (weight 2^-20)."""
+    return int(saturate(round_shift(np.int64(g), 12), 24))
+
+
+def gmp_exact(x, rows, n, coef):
+    """Exact Y of sample n before output rounding, weight 2^-35.
+
+    x is an int array of (re, im) pairs, rows the power rows, coef a (160, 2)
+    int64 array already masked.
     """
-    re, im = coef[:, 0], coef[:, 1]
-
-    def gain(q):
-        g_re = 0
-        g_im = 0
-        for k in range(ORDERS):
-            t = int(rows[n - q, k]) << order_shift(k)
-            g_re += int(re[main_slot(k, q)]) * t
-            g_im += int(im[main_slot(k, q)]) * t
-        return g_re, g_im
-
-    def cross():
-        c_re = 0
-        c_im = 0
-        for m in range(1, CROSS_DEPTH + 1):
-            for k in range(1, CROSS_ORDERS + 1):
-                t_lag = int(rows[n - m, k]) << order_shift(k)
-                t_lead = int(rows[n + m, k]) << order_shift(k)
-                c_re += int(re[lag_slot(k, m)]) * t_lag + int(re[lead_slot(k, m)]) * t_lead
-                c_im += int(im[lag_slot(k, m)]) * t_lag + int(im[lead_slot(k, m)]) * t_lead
-        return c_re, c_im
-
-    def quantize(g):
-        return int(saturate(round_shift(np.int64(g), 12), 24))
-
     y_re = 0
     y_im = 0
     for q in range(MEMORY):
-        g_re, g_im = gain(q)
+        g_re, g_im = tap_gain(rows, n, q, coef)
         if q == 0:
-            c_re, c_im = cross()
+            c_re, c_im = cross_gain(rows, n, coef)
             g_re += c_re
             g_im += c_im
-        g_re = quantize(g_re)
-        g_im = quantize(g_im)
+        g_re = quantize_gain(g_re)
+        g_im = quantize_gain(g_im)
         x_re, x_im = int(x[n - q, 0]), int(x[n - q, 1])
         y_re += x_re * g_re - x_im * g_im
         y_im += x_re * g_im + x_im * g_re
-    y_re = (y_re + (1 << 19)) >> 20
-    y_im = (y_im + (1 << 19)) >> 20
-    sat = not (-32768 <= y_re <= 32767 and -32768 <= y_im <= 32767)
-    return int(saturate(y_re, 16)), int(saturate(y_im, 16)), sat
+    return y_re, y_im
+
+
+def round_output(y):
+    """Half up to weight 2^-15, then saturated to 16 bits, and the flag."""
+    rounded = (y + (1 << (OUT_SHIFT - 1))) >> OUT_SHIFT
+    return int(saturate(rounded, 16)), not -32768 <= rounded <= 32767
+
+
+def tie_distance(y):
+    """Signed distance of an exact Y from the nearest rounding tie, weight 2^-35."""
+    return (y % (1 << OUT_SHIFT)) - (1 << (OUT_SHIFT - 1))
+
+
+def near_tie(y):
+    return abs(tie_distance(y)) <= TIE_REACH
+
+
+def gmp_sample(x, rows, n, coef):
+    """Y of sample n before the output gain, its saturation flag, and whether
+    either part lies within TIE_REACH of a rounding tie."""
+    y_re, y_im = gmp_exact(x, rows, n, coef)
+    out_re, sat_re = round_output(y_re)
+    out_im, sat_im = round_output(y_im)
+    return out_re, out_im, sat_re or sat_im, near_tie(y_re) or near_tie(y_im)
 
 
 def gain_step(gain, target, step):
@@ -193,7 +223,11 @@ def run(stim, banks):
 
     Returns a dict with out_valid, out_data, out_tag (the tag at the output
     stage), gain and falling (the ramp state present at each edge, one more
-    entry than edges) and saturated (saturated samples of each input group).
+    entry than edges), saturated (saturated samples of each input group) and
+    ties (samples of valid groups with a part near a rounding tie).
+
+    A group sampled at edge t takes its set at edge t + COEF_SAMPLE and its
+    structure at edge t + STRUCTURE_SAMPLE.
     """
     cycles = stim.valid.size
     flat = np.where(stim.valid[:, None, None], stim.data, 0).reshape(-1, 2)
@@ -222,13 +256,14 @@ def run(stim, banks):
     saturated = np.zeros(cycles, dtype=np.int64)
     for edge in range(TAG_DELAY, cycles):
         out_tag[edge] = stim.tag[edge - TAG_DELAY]
+    ties = 0
     masks = {}
     # a group counts its saturations at GAIN_SAMPLE, before it leaves
     for t in range(cycles - GAIN_SAMPLE):
         if not stim.valid[t]:
             continue
         edge = t + COEF_SAMPLE
-        cfg = stim.cfg[edge]
+        cfg = stim.cfg[t + STRUCTURE_SAMPLE]
         key = (stim.bank[edge], tuple(sorted(cfg.items())))
         if key not in masks:
             coef = banks[stim.bank[edge]].copy()
@@ -241,9 +276,10 @@ def run(stim, banks):
             out_valid[t + LATENCY] = True
         for lane in range(LANES):
             n = base + LANES * t + lane
-            y_re, y_im, sat = gmp_sample(x, rows, n, coef)
+            y_re, y_im, sat, tie = gmp_sample(x, rows, n, coef)
             saturated[t] += sat
+            ties += tie
             if leaves:
                 out_data[t + LATENCY, lane] = (apply_gain(y_re, g), apply_gain(y_im, g))
     return {"out_valid": out_valid, "out_data": out_data, "out_tag": out_tag,
-            "gain": gain, "falling": falling, "saturated": saturated}
+            "gain": gain, "falling": falling, "saturated": saturated, "ties": ties}

@@ -19,7 +19,43 @@ import numpy as np
 
 import act_model as model
 
-CASES = ("identity", "random", "realistic", "reset", "fullscale")
+CASES = ("identity", "random", "realistic", "reset", "fullscale", "ties")
+
+STRUCTURE = ("order", "memory", "lag", "lead", "cross_order")
+
+# A set and a window of samples n - 7 to n + 4 whose exact Y(n) has an
+# imaginary part 6 units of 2^-35 below a rounding tie. Slots not listed are
+# zero. The structure is order 5, memory 4, lag 3, lead 2, cross order 4.
+TIE_STRUCTURE = {"order": 5, "memory": 4, "lag": 3, "lead": 2, "cross_order": 4}
+TIE_SLOTS = {
+    0: (31076, -421), 1: (-316, -45), 2: (1, 6599), 3: (-5, -2223), 4: (-2688, -1438),
+    13: (58, 1630), 14: (2, 577), 15: (115, 504), 16: (-1, 153), 17: (-101, 1),
+    26: (-23, -1), 27: (9, 0), 28: (5, 5), 29: (2798, -83), 30: (-51, 387),
+    39: (263, -59), 40: (-17, -10), 41: (-156, -6125), 42: (-406, 364), 43: (-71, 6146),
+    52: (-1, 1178), 53: (495, -3593), 54: (3, -7763), 55: (48, 893), 56: (-30, 51),
+    104: (-5, -15), 105: (17, -4710), 106: (-7, -44), 107: (5, 7517),
+    111: (351, 3646), 112: (-2, 515), 113: (760, 76), 114: (0, 107),
+    118: (-10, -646), 119: (-6620, 445), 120: (-5, 0), 121: (-100, -5),
+    132: (-351, 395), 133: (3, -15), 134: (204, -344), 135: (-3, -8),
+    139: (0, 435), 140: (1382, 1045), 141: (-1, -333), 142: (-43, 124),
+}
+TIE_WINDOW = [(830, 2173), (825, 1299), (827, 402), (831, -502), (832, -1393), (828, -2253),
+              (815, -3068), (790, -3824), (752, -4509), (698, -5115), (628, -5637), (540, -6072)]
+
+# sample n of a window, and the window length
+TIE_CENTER = 7
+TIE_SPAN = 12
+
+# searched structures besides TIE_STRUCTURE, and hits wanted per structure
+TIE_SEARCH = ({"order": 13, "memory": 7, "lag": 4, "lead": 4, "cross_order": 7},
+              {"order": 2, "memory": 0, "lag": 0, "lead": 1, "cross_order": 1},
+              {"order": 8, "memory": 2, "lag": 1, "lead": 3, "cross_order": 5})
+TIE_HITS = 8
+TIE_CANDIDATES = 1 << 17
+TIE_ATTEMPTS = 40
+
+# near-tie samples that each case must reach
+TIE_MINIMUM = {"random": 24, "reset": 24, "ties": 24}
 
 
 def random_set(rng, magnitude_bits):
@@ -51,6 +87,123 @@ def realistic_set(rng):
             coef[model.lag_slot(k, m)] = rng.integers(-400, 400, 2)
             coef[model.lead_slot(k, m)] = rng.integers(-400, 400, 2)
     return coef
+
+
+def tie_set():
+    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    for slot, value in TIE_SLOTS.items():
+        coef[slot] = value
+    return coef
+
+
+def search_ties(rng, cfg, coef, wanted):
+    """Windows whose centre sample has an exact Y near a rounding tie.
+
+    The neighbours of each attempt are fixed and only sample n varies, so
+    only G_0 has to be formed for every candidate.
+    """
+    coef = coef.copy()
+    coef[~model.slot_mask(cfg)] = 0
+    found = []
+    for _ in range(TIE_ATTEMPTS):
+        scale = rng.uniform(300, 9000)
+        window = np.clip(np.round(rng.normal(0, scale, (TIE_SPAN, 2))), -32768, 32767)
+        window = window.astype(np.int64)
+        rows = model.pow_rows(window[:, 0], window[:, 1])
+        n = TIE_CENTER
+
+        rest_re = 0
+        rest_im = 0
+        for q in range(1, model.MEMORY):
+            g_re, g_im = (model.quantize_gain(g) for g in model.tap_gain(rows, n, q, coef))
+            x_re, x_im = int(window[n - q, 0]), int(window[n - q, 1])
+            rest_re += x_re * g_re - x_im * g_im
+            rest_im += x_re * g_im + x_im * g_re
+        c_re, c_im = model.cross_gain(rows, n, coef)
+
+        cand = np.clip(np.round(rng.normal(0, scale, (TIE_CANDIDATES, 2))), -32768, 32767)
+        cand = cand.astype(np.int64)
+        cand_rows = model.pow_rows(cand[:, 0], cand[:, 1])
+        g0_re = np.full(TIE_CANDIDATES, c_re, dtype=np.int64)
+        g0_im = np.full(TIE_CANDIDATES, c_im, dtype=np.int64)
+        for k in range(model.ORDERS):
+            t = cand_rows[:, k] << model.order_shift(k)
+            g0_re += coef[model.main_slot(k, 0), 0] * t
+            g0_im += coef[model.main_slot(k, 0), 1] * t
+        g0_re = model.saturate(model.round_shift(g0_re, 12), 24)
+        g0_im = model.saturate(model.round_shift(g0_im, 12), 24)
+        y_re = cand[:, 0] * g0_re - cand[:, 1] * g0_im + rest_re
+        y_im = cand[:, 0] * g0_im + cand[:, 1] * g0_re + rest_im
+
+        limit = 32767 << model.OUT_SHIFT
+        near = model.near_tie(y_re) | model.near_tie(y_im)
+        near &= (np.abs(y_re) < limit) & (np.abs(y_im) < limit)
+        for index in np.flatnonzero(near):
+            hit = window.copy()
+            hit[n] = cand[index]
+            found.append(hit)
+            if len(found) == wanted:
+                return found
+    return found
+
+
+def tie_blocks(rng):
+    """(structure, set, windows) for every block of the near-tie segment."""
+    random_tie_set = random_set(rng, 12)
+    blocks = [(TIE_STRUCTURE, tie_set(), [np.array(TIE_WINDOW, dtype=np.int64)]
+               + search_ties(rng, TIE_STRUCTURE, tie_set(), TIE_HITS - 1))]
+    for cfg in TIE_SEARCH:
+        blocks.append((cfg, random_tie_set, search_ties(rng, cfg, random_tie_set, TIE_HITS)))
+    return blocks
+
+
+def place_ties(stim, sets, blocks, floor, step):
+    """Write the near-tie blocks from row 0 and return the next free row.
+
+    Every window takes four groups with sample n in lane 0 to 3 in turn and
+    zeros around it. Each block starts with a new tag and runs on for a
+    guard of gap groups, so every group of a window uses its block's set.
+    """
+    guard = model.COEF_SAMPLE + 2
+    row = 0
+    tag = 0
+    for cfg, coef, windows in blocks:
+        index = next((i for i, s in enumerate(sets) if np.array_equal(s, coef)), None)
+        if index is None:
+            sets.append(coef)
+            index = len(sets) - 1
+        tag ^= 1
+        start = row
+        for number, window in enumerate(windows):
+            flat = np.zeros((4 * model.LANES, 2), dtype=np.int64)
+            first = number % model.LANES
+            flat[first:first + TIE_SPAN] = window
+            stim.data[row:row + 4] = flat.reshape(4, model.LANES, 2)
+            stim.valid[row:row + 4] = True
+            row += 4
+        row += guard
+        block_cfg = dict(cfg, gain_floor=floor, gain_step=step)
+        stim.bank[start:row] = index
+        stim.tag[start:row] = tag
+        for i in range(start, row):
+            stim.cfg[i] = block_cfg
+    return row, tag
+
+
+def lead_structure(stim):
+    """Move every structure change one row ahead of its set.
+
+    At the top level the active configuration changes one edge before the
+    bank unit swaps in the identity set, and the unit sees the same order.
+    """
+    shifted = []
+    for c in range(len(stim.cfg)):
+        cfg = dict(stim.cfg[c])
+        if c + 1 < len(stim.cfg):
+            for name in STRUCTURE:
+                cfg[name] = stim.cfg[c + 1][name]
+        shifted.append(cfg)
+    stim.cfg = shifted
 
 
 def random_cfg(rng, floor, step):
@@ -99,6 +252,14 @@ def build(case, seed, cycles):
         current_set = 0
         tag = 0
         cfg = dict(unity_cfg)
+        c = 0
+        if case in TIE_MINIMUM:
+            c, tag = place_ties(stim, sets, tie_blocks(rng), cfg["gain_floor"], cfg["gain_step"])
+            if c > cycles - 40:
+                raise SystemExit(f"{case}: {cycles} cycles do not hold the near-tie segment")
+            current_set = int(stim.bank[c - 1])
+            cfg = dict(stim.cfg[c - 1])
+        ties_end = c
         if case == "realistic":
             sets.append(realistic_set(rng))
             current_set = 1
@@ -106,8 +267,7 @@ def build(case, seed, cycles):
             cfg = {"order": 5, "memory": 3, "lag": 2, "lead": 2, "cross_order": 2,
                    "gain_floor": 20000, "gain_step": 700}
         kind = "normal"
-        c = 0
-        while c < cycles:
+        while case != "ties" and c < cycles:
             burst = int(rng.integers(8, 120))
             if case != "realistic" and rng.random() < 0.35:
                 # a swap always brings another set and toggles the tag
@@ -139,13 +299,20 @@ def build(case, seed, cycles):
             if rng.random() < 0.5:
                 stim.valid[c:end] &= rng.random(end - c) < 0.9
             c = end
+        for i in range(c, cycles):
+            stim.bank[i] = current_set
+            stim.tag[i] = tag
+            stim.cfg[i] = cfg
         stim.ramp_down[:] = rng.random(cycles) < 0.004
         stim.ramp_up[:] = rng.random(cycles) < 0.004
+        # unity gain while the near-tie windows pass, so Y reaches the output as is
+        stim.ramp_down[:ties_end] = False
         stim.valid[-40:] = False
         if case == "reset":
             for start in (int(cycles * 0.4), int(cycles * 0.7)):
                 rst_n[start:start + int(rng.integers(1, 4))] = False
 
+    lead_structure(stim)
     return stim, rst_n, sets
 
 
@@ -194,6 +361,7 @@ def expect(stim, rst_n, sets, ops):
         "events": np.zeros(cycles, dtype=np.int64),
     }
     saturated_total = 0
+    ties = 0
     starts = [i for i in range(cycles) if rst_n[i] and (i == 0 or not rst_n[i - 1])]
     for start in starts:
         stop = start
@@ -201,6 +369,7 @@ def expect(stim, rst_n, sets, ops):
             stop += 1
         part = segment(stim, start, stop)
         run = model.run(part, sets)
+        ties += run["ties"]
         length = stop - start
         exp["check"][start:stop] = True
         exp["valid"][start:stop] = run["out_valid"]
@@ -258,7 +427,7 @@ def expect(stim, rst_n, sets, ops):
                         value = int(count[i])
                     exp["rdata"][edge + 1] = value
         saturated_total = int(count[length])
-    return exp, saturated_total
+    return exp, saturated_total, ties
 
 
 def pack_samples(group):
@@ -314,10 +483,13 @@ def main():
     args = parser.parse_args()
     stim, rst_n, sets = build(args.case, args.seed, args.cycles)
     ops = window_ops(np.random.default_rng(args.seed + 1000), args.cycles, rst_n)
-    exp, saturated = expect(stim, rst_n, sets, ops)
+    exp, saturated, ties = expect(stim, rst_n, sets, ops)
+    minimum = TIE_MINIMUM.get(args.case, 0)
+    if ties < minimum:
+        raise SystemExit(f"{args.case}: {ties} near-tie samples, {minimum} needed")
     write(args.out, stim, rst_n, sets, ops, exp)
     print(f"{args.case}: {args.cycles} cycles, {int(exp['valid'].sum())} valid groups, "
-          f"{saturated} saturated samples, {len(ops)} window accesses")
+          f"{saturated} saturated samples, {ties} near-tie samples, {len(ops)} window accesses")
 
 
 if __name__ == "__main__":
