@@ -127,7 +127,7 @@ covers it.
    * - SR-3
      - An order or memory change transmitted a truncated or stale coefficient set.
      - high
-     - An apply that changes the structure loads the identity into the shadow and swaps it in on the apply cycle.
+     - An apply that changes the structure loads the identity into the shadow and swaps it in so that it reaches the actuator with the new structure.
      - mode_change_traffic, static_apply_pending
    * - SR-4
      - Slow divergence was accepted step by step and overwrote the good set.

@@ -57,7 +57,10 @@ and the others are ignored. A copy into a shadow that is the last good bank
 is refused and flagged like a refused write.
 
 When a configuration apply changes the actuator structure, the identity set
-is written into the shadow and the shadow becomes active on the apply edge.
+is written into the shadow and the shadow becomes active on the edge after
+the apply edge, the first edge at which the bank unit sees the apply. The
+actuator takes the new structure one edge ahead of the set, so both reach
+the same output group (Actuator section).
 It becomes the last good bank, the last good NMSE becomes unknown, and an
 operation held at that edge or arriving in that cycle is dropped. The apply happens only at the safe
 point, where the active bank is the last good bank and no write-back is in

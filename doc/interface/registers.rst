@@ -238,7 +238,7 @@ status bit is set.
 
 When an apply changes the actuator structure (order, memory, lagging or
 leading cross terms, or cross order), the coefficient bank unit writes the
-identity set into the shadow bank and swaps it in on the apply cycle. The
+identity set into the shadow bank and swaps it in on the next edge. The
 new active bank becomes the last good bank, and the next usable capture is a
 baseline. A structure change therefore never transmits a truncated set or
 stale slots from an earlier structure.
