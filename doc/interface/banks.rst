@@ -66,8 +66,9 @@ operation held at that edge or arriving in that cycle is dropped. The apply happ
 point, where the active bank is the last good bank and no write-back is in
 progress, so the bank written with the identity is never the last good bank.
 
-A bank is marked as learned when a write-back to it closes with none of its
-slot writes refused. Every other write to a bank clears its mark, and a
+A bank is marked as learned when an open write-back to it closes with none
+of its slot writes refused. A close without an open write-back, or into a
+shadow that is the last good bank, marks nothing. Every other write to a bank clears its mark, and a
 write-back that aborts leaves the bank unmarked if it wrote any slot.
 
 Learning write-back

@@ -197,8 +197,8 @@ module tdpd_coef
   assign wb_accept = bankwr.valid & bankwr.open & ~protect & ~structure &
       (bankwr.slot < SlotWidth'(Slots));
   assign wb_refused = bankwr.valid & ~wb_accept;
-  assign wb_close_ok = bankwr.close & ~bankwr.abort & wb_clean_q &
-      ~(wb_refused & bankwr.open) & ~structure;
+  assign wb_close_ok = bankwr.close & bankwr.open & ~bankwr.abort & ~protect & wb_clean_q &
+      ~wb_refused & ~structure;
 
   // ---------------------------------------------------------------------------
   // Window request

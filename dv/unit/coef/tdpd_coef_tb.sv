@@ -159,8 +159,8 @@ module tdpd_coef_tb;
       count_wb_refused++;
     end
     exp_refused = refused;
-    close_ok = bankwr.close && !bankwr.abort && m_wb_clean && !(refused && bankwr.open) &&
-        !structure;
+    close_ok = bankwr.close && bankwr.open && !bankwr.abort && !protect && m_wb_clean &&
+        !refused && !structure;
     if (bankwr.close || bankwr.abort || !bankwr.open) begin
       m_wb_clean = 1'b1;
     end else if (refused) begin
