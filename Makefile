@@ -64,3 +64,19 @@ tools-check:
 .PHONY: mutants
 mutants:
 	@$(PYTHON) dv/mutants/mutate.py run
+
+# -----------------------------------------------------------------------------
+# Formal proofs (run outside the per-landing checks)
+# -----------------------------------------------------------------------------
+FORMAL_RUNS := tdpd_coef_exclusivity.prove tdpd_coef_swap.prove tdpd_coef_swap.cover \
+               tdpd_sup_recovery.prove tdpd_sup_recovery.bmc tdpd_sup_recovery.cover
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@$(foreach r,$(FORMAL_RUNS), \
+	  echo "formal: $(r)"; \
+	  sby -f -d $(BUILD)/formal/$(subst .,_,$(r)) formal/$(basename $(r)).sby \
+	    $(subst .,,$(suffix $(r))) > $(BUILD)/formal/$(subst .,_,$(r)).log 2>&1 \
+	    || { tail -20 $(BUILD)/formal/$(subst .,_,$(r)).log; exit 1; };)
+	@echo "formal: every proof passed"
