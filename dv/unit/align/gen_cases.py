@@ -97,6 +97,8 @@ def main():
         ('applied', 'ofdm', 3072, 150.85, g2, norm2, 1),
         ('frac_plus', 'noise', 2048, 3.25, g2, norm2, 0),
         ('frac_minus', 'noise', 2048, -3.4, g2, norm2, 0),
+        # peak and left neighbour almost equal, so the fraction is -32
+        ('frac_half', 'noise', 2048, -20.497, g2, norm2, 0),
     ]
     if args.long:
         plan.append(('long', 'noise', 16384, 200.6, g2, norm2, 0))
