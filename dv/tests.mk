@@ -127,7 +127,20 @@ TOP_FILES := $(RTL_F) $(SVA_F) $(TB_F)
 
 STATIC_CASES := $(patsubst dv/tests/cases/%/cmd.txt,%,$(wildcard dv/tests/cases/*/cmd.txt))
 
-top: $(TOP_CASES:%=$(TEST_DIR)/%/result) $(STATIC_CASES:%=$(TEST_DIR)/static_%/result)
+# static cases run again from a random start state of the whole design
+RANDOM_START_CASES := reset_traffic reset_first_access reg_reset_values
+
+top: $(TOP_CASES:%=$(TEST_DIR)/%/result) $(STATIC_CASES:%=$(TEST_DIR)/static_%/result) \
+     $(RANDOM_START_CASES:%=$(TEST_DIR)/random_start_%/result)
+
+$(TEST_DIR)/random_start_%/result: FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@cp -r dv/tests/cases/$*/. $(@D)/
+	@if $(call sim_run_random,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)),$(@D)/sim.log,tdpd_top) \
+	    && grep -q "CASE .* PASS" $(@D)/sim.log; then \
+	   echo PASS > $@; else echo "FAIL sim" > $@; fi
+	@echo "random_start_$*: $$(cat $@)"
 
 # A static case is a committed folder that needs no model output.
 $(TEST_DIR)/static_%/result: FORCE
