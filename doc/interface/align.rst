@@ -303,7 +303,9 @@ correlation, ends at once with ``fail`` and the reason of that correlation
 (``ALIGN_QUALITY`` when there was none). A ``stop`` pulse while ``busy`` is
 high ends the pass within 64 cycles with ``fail`` and ``ALIGN_STOPPED``. A
 stopped stream ends without ``last``, and the engines discard it. A tuple
-held at the stop is withdrawn without being taken.
+held in the cycle of the stop pulse stays on the stream, unchanged, in the
+next cycle, in which the stopped engines take nothing, and ``valid`` falls
+in the cycle after that. The tuple is withdrawn without being taken.
 
 A manual pass can also be started through the register window while
 ``busy`` is low. It runs as an evaluate pass over the capture of the length

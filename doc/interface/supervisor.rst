@@ -216,13 +216,20 @@ Stream pass of an engine pass         ``SUP_PASS_TIMEOUT``                2
 Bank operation held (busy)            1,024                               5
 ====================================  ==================================  ==============
 
+``SUP_PASS_TIMEOUT`` must exceed the longest engine pass of the applied
+configuration, which follows from the block length B and the sample periods
+of the Estimation engines section. Both engines take every tuple of a
+learning pass in the same cycle, so that pass is at least as long as the
+slower engine would take alone. The reset value covers a full-size learning
+pass at the largest block.
+
 When a wait expires, the supervisor freezes with ``FREEZE_ABORT``, records
 the unit code in ``SUP_STATUS.TIMEOUT``, raises the timeout event and takes
 the recovery path below. A stop, a trip and a failed stream pass take the
 same path.
 
 1. Every unit that is busy receives a one-cycle stop pulse (``capctl.stop``,
-   ``alignctl.stop``, ``stop`` of either engine).
+   ``alignctl.stop``, ``stop`` of either engine), all in the same cycle.
 2. The supervisor waits until none of them is busy, for at most 256 cycles.
 3. If the active set is unverified, it is rolled back. The supervisor waits
    for ``busy`` of the bank unit to be low before it issues the rollback and

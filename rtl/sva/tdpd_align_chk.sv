@@ -29,6 +29,15 @@ module tdpd_align_chk
 );
 
   logic pending;
+  logic stop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= stop;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,10 +65,12 @@ module tdpd_align_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid |-> ((32'(req_word) + 1) * Lanes <= 32'(length)));
 
-  // aligned stream, which a stop may withdraw
+  // aligned stream
+  // A tuple held at a stop stays for the cycle after the stop and is
+  // withdrawn in the cycle after that, so only that one cycle is exempt.
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stream_valid && !stream_taken && !stop |=> stream_valid && $stable(
+    stream_valid && !stream_taken && !stop_q |=> stream_valid && $stable(
       stream_u
   ) && $stable(
       stream_yc
@@ -104,5 +115,5 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .busy        (alignctl.busy),
     .done        (alignctl.done),
     .manual      (manual),
-    .stop        (alignctl.stop)
+    .stop        (stop_request)
 );

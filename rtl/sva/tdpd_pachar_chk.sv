@@ -9,7 +9,9 @@ module tdpd_pachar_chk
     input logic    rst_n,
     input logic    valid,
     input logic    take_pachar,
+    input logic    take_learn,
     input logic    ready,
+    input logic    ready_learn,
     input logic    first,
     input sample_t yc,
     input logic    start,
@@ -33,15 +35,18 @@ module tdpd_pachar_chk
   logic started;
   logic took_any;
   logic stop_seen;
+  logic stop_q;
 
-  assign take = valid && take_pachar && ready;
+  assign take = valid && take_pachar && ready && (!take_learn || ready_learn);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started   <= 1'b0;
       took_any  <= 1'b0;
       stop_seen <= 1'b0;
+      stop_q    <= 1'b0;
     end else begin
+      stop_q <= stop && busy;
       if (start && !busy) begin
         started   <= 1'b1;
         took_any  <= 1'b0;
@@ -59,9 +64,10 @@ module tdpd_pachar_chk
   end
 
   // aligned stream
-  // a stop of the pass may withdraw the held tuple
+  // The stream withdraws a tuple held at a stop two cycles after the pulse,
+  // so the cycle after the stop is the only exempt one.
   a_tuple_held :
-  assert property (valid && take_pachar && !ready && !stop |=> valid && $stable(yc));
+  assert property (valid && take_pachar && !take && !stop_q |=> valid && $stable(yc));
 
   a_first_tuple_first :
   assert property (take && !took_any |-> first);
@@ -108,7 +114,9 @@ bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
     .rst_n       (rst_n),
     .valid       (aligned.valid),
     .take_pachar (aligned.take_pachar),
+    .take_learn  (aligned.take_learn),
     .ready       (aligned.ready_pachar),
+    .ready_learn (aligned.ready_learn),
     .first       (aligned.first),
     .yc          (aligned.yc),
     .start       (engctl.start),
