@@ -305,7 +305,9 @@ high ends the pass within 64 cycles with ``fail`` and ``ALIGN_STOPPED``. A
 stopped stream ends without ``last``, and the engines discard it. A tuple
 held in the cycle of the stop pulse stays on the stream, unchanged, in the
 next cycle, in which the stopped engines take nothing, and ``valid`` falls
-in the cycle after that. The tuple is withdrawn without being taken.
+in the cycle after that. The tuple is withdrawn without being taken. A
+capture read request of the stopped pass that the capture unit has not yet
+taken is withdrawn in the same way, and its word is never read.
 
 A manual pass can also be started through the register window while
 ``busy`` is low. It runs as an evaluate pass over the capture of the length

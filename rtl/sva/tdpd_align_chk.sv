@@ -25,7 +25,8 @@ module tdpd_align_chk
     input logic                        busy,
     input logic                        done,
     input logic                        manual,
-    input logic                        stop
+    input logic                        stop,
+    input logic                        flush
 );
 
   logic pending;
@@ -52,7 +53,7 @@ module tdpd_align_chk
   // capture read port
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid && !req_ready |=> req_valid && $stable(
+    req_valid && !req_ready && !flush |=> req_valid && $stable(
       req_buf
   ) && $stable(
       req_word
@@ -115,5 +116,6 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .busy        (alignctl.busy),
     .done        (alignctl.done),
     .manual      (manual),
-    .stop        (stop_request)
+    .stop        (stop_request),
+    .flush       (reader_flush)
 );

@@ -253,6 +253,11 @@ module tdpd_align_tb;
         $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks", c, field[11],
                  field[12], value);
 
+        // cycle budget of one alignment at a 4K window
+        if (field[2] == 4096 && value > 80_000) begin
+          check($sformatf("case %0d cycles over the budget of 80000", c), value, 80_000);
+        end
+
         // learn pass with engine backpressure
         engine_ready_percent = 60;
         received = 0;
