@@ -169,7 +169,7 @@ def run(args):
     for row, verdict in zip(rows, verdicts):
         note = ""
         if verdict == "SURVIVED" and row["id"] in waived:
-            note = f" waived: {row['waiver']}"
+            note = f" ({row['waiver']})"
         elif verdict != "KILLED":
             failures += 1
         print(f"{row['id']} {row['test']} {verdict}{note}")
