@@ -223,7 +223,8 @@ learning pass in the same cycle, so that pass is at least as long as the
 slower engine would take alone. The reset value covers a full-size learning
 pass at the largest block.
 
-When a wait expires, the supervisor freezes with ``FREEZE_ABORT``, records
+When a wait of the table expires, other than the bank waits of step 3 below
+and the bank wait that follows a commit, the supervisor freezes with ``FREEZE_ABORT``, records
 the unit code in ``SUP_STATUS.TIMEOUT``, raises the timeout event and takes
 the recovery path below. A stop, a trip and a failed stream pass take the
 same path.
@@ -231,16 +232,46 @@ same path.
 1. Every unit that is busy receives a one-cycle stop pulse (``capctl.stop``,
    ``alignctl.stop``, ``stop`` of either engine), all in the same cycle.
 2. The supervisor waits until none of them is busy, for at most 256 cycles.
-3. If the active set is unverified, it is rolled back. The supervisor waits
-   for ``busy`` of the bank unit to be low before it issues the rollback and
-   after it, for at most 1,024 cycles each.
+3. If the active set is unverified or a bank operation is held, the
+   supervisor waits for ``busy`` of the bank unit to be low, for at most
+   1,024 cycles. A held commit can take effect during this wait. If the
+   active set is then unverified, it is rolled back, and the supervisor waits
+   for ``busy`` to be low again, for at most 1,024 cycles.
 4. The supervisor enters the stopped state (stop, rollback limit) or the
    frozen idle state.
 
+A bank wait of step 3, or the bank wait that follows a commit, that expires
+records unit code 5 and raises the timeout event, but does not freeze. The
+path then goes on to step 4, and the wait that follows a commit ends in the
+idle state. This is the only case in which the supervisor can leave the path
+with an unverified set or a held bank operation.
+
+A trip on the way to the idle state never waits for the bank unit. When it
+arrives during a bank wait of the path, or during the bank wait after a
+commit, the wait ends at once and the path starts again at step 1 with
+``FREEZE_TRIP``. When the bank wait expires in the same cycle, unit code 5
+is recorded as well. A trip on the way to the stopped state and a stop that
+arrives during a bank wait are taken when the wait ends.
+
 The safe state (verified set active, engines idle, no bank operation held)
-is reached within 2,314 cycles of the fault. A bank wait that expires is
-reported with unit code 5, and it is then the only case in which the
-supervisor can leave the path with an unverified set.
+is reached within 2,314 cycles of the latest fault, provided that every unit
+is idle within 256 cycles of its stop pulse. The longest case is a trip that
+arrives in the cycle before the halt of an earlier fault, while a bank
+operation is held. Its cycles, counted from the cycle in which ``trip.trip`` rises to the
+first cycle in the idle state, are listed below.
+
+=================================================  ======
+Step                                               Cycles
+=================================================  ======
+Cycle of the trip, and the halt of the earlier     2
+fault
+Unit wait of the earlier fault                     257
+Rollback state, left for the trip                  1
+Halt and unit wait with every unit idle            2
+Wait for the held operation                        1,025
+Bank wait after the rollback                       1,025
+Total                                              2,312
+=================================================  ======
 
 Reset
 -----

@@ -477,7 +477,7 @@ module tdpd_sup
 
         ST_ROLLBACK: begin
           if (!bankctl.busy) begin
-            rollback_d = 1'b1;
+            rollback_d = !bankctl.verified;
             state_d    = ST_BANK_WAIT;
             timer_d    = timer_t'(BankBound);
           end
@@ -491,7 +491,9 @@ module tdpd_sup
 
         ST_HALT_WAIT: begin
           if (units_idle || expired) begin
-            state_d = bankctl.verified ? ST_BANK_WAIT : ST_ROLLBACK;
+            // A held commit can still change the active set, so a held operation
+            // is waited for in the rollback state and the set checked after it.
+            state_d = (bankctl.verified && !bankctl.busy) ? ST_BANK_WAIT : ST_ROLLBACK;
             timer_d = timer_t'(BankBound);
           end
         end
@@ -501,8 +503,13 @@ module tdpd_sup
         end
       endcase
 
-      // bank sequence done: stop and trip requests first
-      if (finish) begin
+      // A trip on the way to the idle state ends a bank wait at once, so that a
+      // held bank operation can not defer the halt by a whole wait.
+      if ((state_q inside {ST_ROLLBACK, ST_BANK_WAIT}) && (finish_q == FINISH_IDLE) &&
+          trip_req_q && !stop_req_q) begin
+        state_d = ST_HALT;
+      end else if (finish) begin
+        // bank sequence done
         if (stop_req_q || finish_q == FINISH_STOPPED) begin
           finish_d = FINISH_STOPPED;
           if (stop_req_q && !bankctl.verified && !bankctl.busy) begin
@@ -511,8 +518,6 @@ module tdpd_sup
           end else begin
             state_d = ST_STOPPED;
           end
-        end else if (trip_req_q) begin
-          state_d = ST_HALT;
         end else begin
           state_d = ST_IDLE;
           timer_d = frozen_q ? timer_t'(cfg.cfg.sup.retry_interval) : '0;
@@ -616,12 +621,13 @@ module tdpd_sup
       timeout_q <= TIMEOUT_NONE;
     end else if (start_taken) begin
       timeout_q <= TIMEOUT_NONE;
+    end else if (bank_timeout) begin
+      // kept when a trip halts in the same cycle
+      timeout_q <= TIMEOUT_BANK;
     end else if (freeze_set) begin
       if (timeout) begin
         timeout_q <= timeout_unit;
       end
-    end else if (bank_timeout) begin
-      timeout_q <= TIMEOUT_BANK;
     end else if (usable) begin
       timeout_q <= TIMEOUT_NONE;
     end
@@ -723,7 +729,7 @@ module tdpd_sup
       .accepted        (verdict_accept),
       .learning_stopped(learning_stopped),
       .trip_event      (trip_new),
-      .timed_out       (timeout),
+      .timed_out       (timeout || bank_timeout),
       .saturated       (saturation),
       .pass_timeout    (pass_timeout)
   );

@@ -61,6 +61,22 @@ module tdpd_coef_chk
   a_output_is_active_bank :
   assert property (coef_out == (active_q ? bank1 : bank0));
 
+  function automatic coef_set_t identity_set();
+    coef_set_t set;
+    set       = '0;
+    set[0].re = CoefOne;
+    return set;
+  endfunction
+
+  a_swap_takes_whole_shadow :
+  assert property (##1 $changed(
+      tag
+  ) |-> coef_out == ($past(
+      structure
+  ) ? identity_set() : $past(
+      active_q ? bank0 : bank1
+  )));
+
   // held operation runs once the write-back closes
   a_busy_only_in_writeback :
   assert property (busy && !wb_open |=> !busy);

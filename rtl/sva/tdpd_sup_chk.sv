@@ -3,24 +3,31 @@
 // =============================================================================
 
 module tdpd_sup_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [4:0] state,
-    input logic       copy,
-    input logic       swap,
-    input logic       commit,
-    input logic       rollback,
-    input logic       confirm,
-    input logic       baseline,
-    input logic       busy,
-    input logic       verified,
-    input logic       safe,
-    input logic       apply_pending,
-    input logic       arm,
-    input logic       align_start,
-    input logic       pachar_start,
-    input logic       learn_start,
-    input logic       timeout_bank
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 4:0] state,
+    input logic [ 4:0] state_next,
+    input logic [32:0] timer,
+    input logic        expired,
+    input logic        units_idle,
+    input logic        stop_req,
+    input logic        trip_req,
+    input logic        finish_stopped,
+    input logic        copy,
+    input logic        swap,
+    input logic        commit,
+    input logic        rollback,
+    input logic        confirm,
+    input logic        baseline,
+    input logic        busy,
+    input logic        verified,
+    input logic        safe,
+    input logic        apply_pending,
+    input logic        arm,
+    input logic        align_start,
+    input logic        pachar_start,
+    input logic        learn_start,
+    input logic        timeout_bank
 );
 
   // state codes of tdpd_sup
@@ -101,25 +108,85 @@ module tdpd_sup_chk (
   assert property (in_fault_q && (state == StIdle || state == StStopped) && !timeout_bank |->
       verified);
 
+  a_fault_ends_no_bank_op :
+  assert property (in_fault_q && (state == StIdle || state == StStopped) && !timeout_bank |->
+      !busy);
+
+  a_fault_ends_units_idle :
+  assert property (in_fault_q && (state == StIdle || state == StStopped) |-> units_idle);
+
+  // recovery path: halt, unit wait, rollback, bank wait
+  logic in_path;
+
+  assign in_path = state inside {StRollback, StBankWait, StHalt, StHaltWait};
+
+  a_halt_wait_timer :
+  assert property (state == StHaltWait |-> timer <= 33'(HaltBound));
+
+  a_bank_wait_timer :
+  assert property (state inside {StRollback, StBankWait} |-> timer <= 33'(BankBound));
+
+  a_wait_ends_on_expiry :
+  assert property (in_path && expired |-> state_next != state);
+
+  a_halt_next :
+  assert property (state == StHalt |-> state_next == StHaltWait);
+
+  a_halt_wait_next :
+  assert property (state == StHaltWait |-> state_next inside {StHaltWait, StRollback, StBankWait});
+
+  a_halt_wait_units :
+  assert property (state == StHaltWait && state_next != StHaltWait |-> units_idle || expired);
+
+  a_halt_wait_bank_free :
+  assert property (state == StHaltWait && state_next == StBankWait |-> verified && !busy);
+
+  a_rollback_next :
+  assert property (state == StRollback |->
+      state_next inside {StRollback, StBankWait, StIdle, StStopped, StHalt});
+
+  a_bank_wait_next :
+  assert property (state == StBankWait |->
+      state_next inside {StBankWait, StIdle, StStopped} ||
+      (state_next == StHalt && trip_req) || (state_next == StRollback && stop_req));
+
+  a_path_no_bank_change :
+  assert property (in_path |-> !(copy || commit));
+
+  a_path_no_start :
+  assert property (in_path |=> !(arm || align_start || pachar_start || learn_start));
+
+  // a trip on the way to the idle state is never held back by a bank wait
+  a_bank_wait_trip :
+  assert property (state inside {StRollback, StBankWait} && trip_req && !stop_req &&
+      !finish_stopped |-> state_next == StHalt);
+
 endmodule
 
 bind tdpd_sup tdpd_sup_chk u_sup_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .state        (state_q),
-    .copy         (bankctl.copy),
-    .swap         (bankctl.swap),
-    .commit       (bankctl.commit),
-    .rollback     (bankctl.rollback),
-    .confirm      (bankctl.confirm),
-    .baseline     (bankctl.baseline),
-    .busy         (bankctl.busy),
-    .verified     (bankctl.verified),
-    .safe         (ctl.safe),
-    .apply_pending(ctl.apply_pending),
-    .arm          (capctl.arm),
-    .align_start  (alignctl.start),
-    .pachar_start (pachar_ctl.start),
-    .learn_start  (learn_ctl.start),
-    .timeout_bank (timeout_q == TIMEOUT_BANK)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state         (state_q),
+    .state_next    (state_d),
+    .timer         (timer_q),
+    .expired       (expired),
+    .units_idle    (units_idle),
+    .stop_req      (stop_req_q),
+    .trip_req      (trip_req_q),
+    .finish_stopped(finish_q == FINISH_STOPPED),
+    .copy          (bankctl.copy),
+    .swap          (bankctl.swap),
+    .commit        (bankctl.commit),
+    .rollback      (bankctl.rollback),
+    .confirm       (bankctl.confirm),
+    .baseline      (bankctl.baseline),
+    .busy          (bankctl.busy),
+    .verified      (bankctl.verified),
+    .safe          (ctl.safe),
+    .apply_pending (ctl.apply_pending),
+    .arm           (capctl.arm),
+    .align_start   (alignctl.start),
+    .pachar_start  (pachar_ctl.start),
+    .learn_start   (learn_ctl.start),
+    .timeout_bank  (timeout_q == TIMEOUT_BANK)
 );

@@ -169,11 +169,15 @@ module tdpd_sup_tb;
       .stops  (learn_stops)
   );
 
-  // learning write-back in the last cycles of the pass
+  // Learning write-back in the last cycles of the pass. With wb_hold set, the
+  // engine breaks its rules and keeps the write-back open for wb_hold cycles
+  // after done, then closes it.
   logic wb_open;
   logic wb_close;
   logic wb_abort;
   int learn_age;
+  int wb_hold = 0;
+  int wb_tail;
   int set_of[2];
   int refused_copies;
 
@@ -183,12 +187,21 @@ module tdpd_sup_tb;
     end else begin
       learn_age <= learn_age + 1;
     end
+    if (!rst_n) begin
+      wb_tail <= 0;
+    end else if (learn_ctl.done && !learn_ctl.saturated && wb_hold > 0) begin
+      wb_tail <= wb_hold;
+    end else if (wb_tail > 0) begin
+      wb_tail <= wb_tail - 1;
+    end
   end
 
   always_comb begin
-    wb_open  = learn_ctl.busy && !learn_hang && (learn_age >= learn_delay - 12) &&
-        (learn_age < learn_delay - 4);
-    wb_close = learn_ctl.busy && !learn_hang && !learn_sat && (learn_age == learn_delay - 4);
+    wb_open  = (learn_ctl.busy && !learn_hang && (learn_age >= learn_delay - 12) &&
+                (learn_age < learn_delay - 4 || wb_hold > 0)) ||
+        (learn_ctl.done && wb_hold > 0) || (wb_tail > 0);
+    wb_close = (learn_ctl.busy && !learn_hang && !learn_sat && wb_hold == 0 &&
+                (learn_age == learn_delay - 4)) || (wb_tail == 1);
     wb_abort = learn_ctl.busy && ((learn_sat && !learn_hang && learn_age == learn_delay - 6) ||
                                   (wb_open && learn_ctl.stop));
   end
@@ -514,6 +527,7 @@ module tdpd_sup_tb;
     pa_offset_db  = 0.0;
     pachar_sat    = 1'b0;
     learn_sat     = 1'b0;
+    wb_hold       = 0;
     set_quality.delete();
     rejected.delete();
     plan.delete();
@@ -848,6 +862,66 @@ module tdpd_sup_tb;
     pachar_hang = 1'b0;
   endtask
 
+  // The learning engine keeps its write-back open past done, so the commit is
+  // held by the bank unit. A trip comes during the bank wait after the commit.
+  // Before the held commit goes through, the path must either roll it back or
+  // report the expired bank wait with TIMEOUT = 5, within 2,314 cycles.
+  task automatic hold_commit_then_trip(input int hold, output int trip_cycle, output int end_cycle,
+                                       output int before_set);
+    wb_hold = hold;
+    wait_commits(1, 40000);
+    before_set = set_of[bankctl.active];
+    wait_cycles(60);
+    if (!bankctl.busy || dut.state_q != 5'd17) fail("commit not held in the bank wait");
+    trip.trip <= 1'b1;
+    trip_cycle = cycle;
+    wait_cycles(2);
+    while (!(dut.state_q inside {5'd0, 5'd1}) && cycle - trip_cycle < 4000) @(posedge clk);
+    end_cycle = cycle;
+    $display("trip path of %0d cycles", end_cycle - trip_cycle);
+    if (end_cycle - trip_cycle > 2314) begin
+      fail($sformatf("trip path took %0d cycles", end_cycle - trip_cycle));
+    end
+  endtask
+
+  task automatic test_held_commit_trip();
+    logic [31:0] data;
+    int          trip_cycle;
+    int          end_cycle;
+    int          before_set;
+    int          timeouts;
+    $display("test: trip while the commit is held past the bank bound");
+    reset_all(MODE_LEARN);
+    plan = '{-24.0};
+    pulse(2);
+    hold_commit_then_trip(1300, trip_cycle, end_cycle, before_set);
+    read(AddrStatus, data);
+    if (data[30:28] != 3'd5) fail($sformatf("TIMEOUT %0d after an expired bank wait", data[30:28]));
+    if (!data[StFrozen] || data[26:24] != FREEZE_TRIP) fail("trip freeze after held commit");
+    if (!bankctl.verified && data[30:28] != 3'd5) fail("unverified set without TIMEOUT = 5");
+    if (ev_count[EvTimeout] == 0) fail("no timeout event for the bank wait");
+    read(AddrTimeouts, data);
+    timeouts = int'(data);
+    if (timeouts == 0) fail("bank wait not counted as a timeout");
+    // the held commit goes through later, the supervisor stays frozen
+    wait_cycles(1400);
+    if (bankctl.busy) fail("held commit never released");
+    if (dut.state_q != 5'd1) fail("supervisor left the idle state while tripped");
+
+    $display("test: trip while the commit is held inside the bank bound");
+    reset_all(MODE_LEARN);
+    plan = '{-24.0};
+    pulse(2);
+    hold_commit_then_trip(800, trip_cycle, end_cycle, before_set);
+    read(AddrStatus, data);
+    if (data[30:28] != 3'd0) fail($sformatf("TIMEOUT %0d without an expired wait", data[30:28]));
+    if (data[26:24] != FREEZE_TRIP) fail("trip freeze after held commit");
+    expect_safe_state("held commit and trip");
+    if (set_of[bankctl.active] != before_set) fail("held commit not rolled back");
+    if (mon_rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", mon_rollbacks));
+    if (end_cycle - trip_cycle < 500) fail("path ended before the held commit went through");
+  endtask
+
   task automatic test_reset_mid_cycle();
     $display("test: reset mid-cycle");
     reset_all(MODE_LEARN);
@@ -881,6 +955,7 @@ module tdpd_sup_tb;
     test_trip();
     test_stop_unverified();
     test_timeouts();
+    test_held_commit_trip();
     test_reset_mid_cycle();
     if (errors == 0) begin
       $display("PASS tdpd_sup_tb");
