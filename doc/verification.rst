@@ -650,12 +650,15 @@ Case                     Checks
                          actuator and the PA model, steps 2^-4 for order 0 and 2^-3
                          above. After 34 commits (539,104 updates, the first count of
                          whole blocks at or above 2^19) and the verification of the
-                         last one, adaptation is stopped and a window of 2^16 lines
-                         is measured
+                         last one, adaptation is stopped in the pass that follows the
+                         verdict and a window of 2^16 lines is measured.
+                         ``SUP_COMMITS`` must then read 34, ``SUP_ROLLBACKS`` below 8,
+                         with no timeout or freeze
 ``loop_pa_step``         Learn as above, rollback limit 0. After six commits the PA
                          gain steps by -1 dB and its phase by 20 degrees. A rollback
-                         event and then an accepted event must follow, and the
-                         final window is measured against the stepped PA
+                         event and then an accepted event must follow. Adaptation is
+                         stopped in the pass after the acceptance, and the final
+                         window is measured against the stepped PA
 =======================  =============================================================
 
 Expected lines cover the whole stream of a characterize-only case, because
@@ -672,7 +675,9 @@ Check               Pass condition
                     the testbench, is within -40 dB of G u, with \|G\| = 1 (the gain of
                     ``ALIGN_NORM`` and of the path) and the phase fitted, and within
                     1.5 dB of the float twin run with the same structure, steps, clip,
-                    RMS, SNR, block and number of updates
+                    RMS, SNR, block, PA limit, divergence margin, rollback limit and
+                    number of updates, with its bank rounded to 18 bits, and measured
+                    over 17 fresh blocks (at least the 2^18 samples of the window)
 ``loop_acpr``       The worse adjacent 100 MHz channel against the carrier at the PA
                     output, from SciPy Welch (Hann, 4096 points), improves by at least
                     15 dB from the window before the cold start to the final window
@@ -680,8 +685,14 @@ Check               Pass condition
 ==================  ========================================================================
 
 A learn case needs ``+max_cycles`` from ``max_cycles`` of its ``case.json``
-(about 17.6 million cycles for ``loop_learn_wh``), because the default
-watchdog of 2,000,000 cycles ends it early.
+(about 21.3 million cycles for ``loop_learn_wh``), because the default
+watchdog of 2,000,000 cycles ends it early. The case sets
+``SUP_PASS_TIMEOUT`` to 1.25 times the longer engine pass at B = 15,856,
+which is the learning pass of 24 cycles per sample over B + 11 periods plus
+the write-back (380,970 cycles, against 364,699 for a characterization
+pass). Its cycle budget allows three characterization passes, six rollbacks
+with a further pass each, and 34 learn cycles. The stream of
+``loop_learn_wh`` is 19.9 million lines long.
 
 The figures of the last run are given below.
 
@@ -691,13 +702,21 @@ Case                     Figure
 ``loop_char_arctan``     Passes. Float LMS PA NMSE per block -20.8, -34.3 and -37.9 dB
 ``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
 ``loop_unusable``        Passes, in 1.47 million cycles
-``loop_learn_wh``        Fails while the learning engine does not answer. No commit in
-                         17.4 million cycles, 41 timeouts, NMSE against G u -13.9 dB and
-                         ACPR -33.2 dBc at the PA output before and after. Float twin
-                         -56.7 dB after 539,104 updates
-``loop_pa_step``         Fails for the same reason. No commit, so no rollback follows the
-                         step, and the final window is at -21.0 dB
+``loop_learn_wh``        Fails. Only 29 of the 34 commits fit the budget, with 12
+                         rollbacks against 5 for the float twin. The window after
+                         the stop is at -53.74 dB against G u (-54.25 dB with G
+                         fitted) and the ACPR improves from -33.21 to -49.34 dBc
+                         (16.13 dB). The float twin gives -57.36 dB after 539,104
+                         updates, 3.62 dB better
+``loop_pa_step``         Passes. -13.86 dB before learning, -33.49 dB after the step
+                         and the resumed learning
 =======================  ===============================================================
+
+The figures above are from the make target
+``$(BUILD)/test/loop_learn_wh/result``, in which the simulation ends
+with the commit poll expired after 19.6 million cycles, and the post-checks
+of ``loop_learn_wh`` were run on its dump with
+``dv/model/check_case.py``.
 
 Float twin
 ----------

@@ -163,7 +163,11 @@ def twin_figure(meta, arrays):
     """NMSE against G u of the float twin after the same number of updates.
 
     The twin runs its own loop on its own capture blocks of the same kind of
-    stimulus, with the structure, steps, clip level, RMS and SNR of the case.
+    stimulus, with the structure, steps, block length, PA limit, divergence
+    margin, rollback limit, clip level, RMS and SNR of the case, and with the
+    bank rounded to 18 bits as the actuator reads it. Its final set is then
+    measured over fresh blocks that hold at least as many samples as the
+    measurement window of the case.
     """
     from . import plant, twin
 
@@ -172,7 +176,10 @@ def twin_figure(meta, arrays):
     pa_steps = np.tile(np.array(loop["pa_steps"], int), 4)
     learn_steps = np.tile(np.array(loop["learn_steps"], int), 4)
     settings = twin.LoopSettings(structure=structure, pa_structure=structure, pa_steps=pa_steps,
-                                 learn_steps=learn_steps, target_updates=loop["updates"])
+                                 learn_steps=learn_steps, target_updates=loop["updates"],
+                                 block=loop["block"], pa_limit_db=loop["pa_limit_db"],
+                                 margin_db=loop["margin_db"],
+                                 rollback_limit=loop["rollback_limit"], bank_rounding=True)
     stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
     pa = plant.make_pa(loop["pa"])
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
@@ -180,7 +187,12 @@ def twin_figure(meta, arrays):
     runner = twin.Twin(settings, stimulus, pa, path)
     runner.run()
     final = runner.records[-1]
-    return final.true_nmse, final.updates
+    if final.updates < loop["updates"] or runner.final_set is None:
+        raise RuntimeError("twin stopped after %d updates" % final.updates)
+    blocks = -(-loop["measure_samples"] // loop["block"])
+    measured, _ = runner.evaluate(runner.final_set, blocks)
+    return measured, final.updates, final.true_nmse, sum(
+        record.verdict == "rolled back" for record in runner.records)
 
 
 def check_nmse(dump, meta, arrays, twin_nmse=None):
@@ -196,14 +208,17 @@ def check_nmse(dump, meta, arrays, twin_nmse=None):
     ok = fixed <= loop["nmse_target"]
     if twin_nmse is None:
         try:
-            twin_nmse, updates = twin_figure(meta, arrays)
+            twin_nmse, updates, last_block, rollbacks = twin_figure(meta, arrays)
         except Exception as error:  # a twin that cannot run fails the check
             return False, message + "; float twin did not run: %r" % (error,)
+        detail = " (%.2f dB in its verifying block, %d rollbacks)" % (last_block, rollbacks)
     else:
         updates = loop["updates"]
+        detail = ""
     ok = ok and abs(fixed - twin_nmse) <= loop["twin_margin"]
-    message += "; float twin %.2f dB after %d updates (within %.1f dB required)" % (
-        twin_nmse, updates, loop["twin_margin"])
+    message += ("; float twin %.2f dB after %d updates%s, difference %.2f dB "
+                "(within %.1f dB required)" % (twin_nmse, updates, detail, fixed - twin_nmse,
+                                               loop["twin_margin"]))
     return ok, message
 
 

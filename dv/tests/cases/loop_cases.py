@@ -30,6 +30,7 @@ ENG_PA_ORDER = 0x180
 ENG_PA_MEMORY = 0x184
 SUP_MODE = 0x1A0
 SUP_PA_NMSE_LIMIT = 0x1A4
+SUP_DIVERGENCE_MARGIN = 0x1A8
 SUP_RETRY_INTERVAL = 0x1B0
 SUP_ROLLBACK_LIMIT = 0x1B4
 
@@ -139,10 +140,17 @@ def char_pass_cycles(order, memory, block=BLOCK):
     return (pa_groups(order, memory) + 16) * block + 11
 
 
+# The learning engine is specified at 23.7 cycles per sample with actuator and
+# PA model both of order 13, memory 3, and budgeted at 24. Both engines take
+# every tuple of a learning pass together, so the slower one sets the pace.
+LEARN_PERIOD_13_3 = 24
+
+
 def learn_pass_cycles(act_order, act_memory, order, memory, block=BLOCK):
-    weights = len({(13 * q + k) // 16 for q in range(act_memory + 1) for k in range(act_order)})
-    groups = len({(13 * m + p) // 16 for m in range(memory + 1) for p in range(order)})
-    return (weights + 2 * groups + 6) * (block + memory + 4) + 162
+    """Block of B samples in N + M_pa + 8 periods, then the 162-cycle write-back."""
+    assert (act_order, act_memory, order, memory) == (13, 3, 13, 3), "no period for this size"
+    period = max(LEARN_PERIOD_13_3, pa_groups(order, memory) + 16)
+    return period * (block + memory + 8) + 162
 
 
 def capture_cycles(length_k=CAPTURE_K):
@@ -167,6 +175,8 @@ class LoopSettings:
     learn_steps: tuple = ()
     pass_timeout: int = 0x00100000
     retry: int = 20000
+    margin_db: float = 1.0
+    rollback_limit: int = 4
 
 
 def path_settings(pa, **changes):
@@ -288,6 +298,8 @@ class LoopCase:
         self.write(ENG_PA_MEMORY, s.pa_memory)
         self.write(SUP_MODE, mode)
         self.write(SUP_PA_NMSE_LIMIT, db_word(s.pa_limit_db))
+        self.write(SUP_DIVERGENCE_MARGIN, db_word(s.margin_db))
+        self.write(SUP_ROLLBACK_LIMIT, s.rollback_limit)
         self.write(SUP_RETRY_INTERVAL, s.retry)
         self.write(SUP_PASS_TIMEOUT, s.pass_timeout)
         self.command(regmap.CMD_APPLY)
@@ -563,6 +575,14 @@ LEARN_TARGET_UPDATES = 1 << 19
 LEARN_RUN_STEPS = (4,) + (3,) * 12
 LEARN_COMMITS = -(-LEARN_TARGET_UPDATES // BLOCK)
 MEASURE_LINES = 1 << 16
+# The float twin reaches the PA limit on its second pass, and one more is
+# allowed. Every rollback costs its verifying capture and a further pass.
+CHAR_PASSES = 3
+# rollbacks allowed for in the cycle budget of the 2^19-update run
+LEARN_ROLLBACKS = 6
+STATE_EVALUATE_PASS = 5
+STATE_LEARN_PASS = 13
+VERIFY_PENDING = 1 << 14
 
 
 def learn_settings(seed):
@@ -573,17 +593,36 @@ def learn_settings(seed):
     # the same vector for both engines.
     settings.pa_steps = LEARN_RUN_STEPS
     settings.learn_steps = [(13 * q + k, LEARN_RUN_STEPS[k]) for q in range(4) for k in range(13)]
-    settings.pass_timeout = int(1.25 * learn_pass_cycles(13, 3, 13, 3))
+    longest = max(char_pass_cycles(13, 3), learn_pass_cycles(13, 3, 13, 3))
+    settings.pass_timeout = int(1.25 * longest)
     settings.retry = 20000
     return settings
 
 
-def learn_plan(case, commits):
-    """Cycle bound of a learn run to `commits` commits, with a char cycle per rollback."""
+def learn_plan(case, commits, rollbacks):
+    """Cycle bounds of a verify-only cycle, a char cycle, a learn cycle, and of
+    a run to `commits` commits with up to `rollbacks` rollbacks."""
     s = case.settings
+    verify = case.cycle_bound(2000)
     char = case.cycle_bound(char_pass_cycles(s.pa_order, s.pa_memory))
     learn = case.cycle_bound(learn_pass_cycles(13, 3, s.pa_order, s.pa_memory) + 2000)
-    return char, learn, 4 * char + int(1.15 * commits + 1) * learn
+    budget = (CHAR_PASSES + rollbacks) * char + rollbacks * verify + commits * learn
+    return verify, char, learn, budget
+
+
+def stop_verified(case, verify):
+    """Wait for the verdict on the last commit, then stop before the next one.
+
+    The stop comes during the engine pass that follows the verdict, so the
+    set on air is the verified last commit, or the last good set after a
+    rollback.
+    """
+    case.comment("the verifying capture of the last commit is evaluated")
+    case.poll(SUP_STATUS, (STATE_EVALUATE_PASS << STATE_SHIFT) | VERIFY_PENDING,
+              STATE_MASK | VERIFY_PENDING, verify)
+    case.poll(SUP_STATUS, 0, VERIFY_PENDING, verify)
+    case.stop()
+    return 2 * verify + 6000
 
 
 def build_learn_wh(name, seed):
@@ -593,10 +632,9 @@ def build_learn_wh(name, seed):
     case.read(regmap.ID, 0x54445044)
     case.configure(MODE_LEARN)
     case.obspath(path_settings(obs.PA_WH))
-    char, learn, budget = learn_plan(case, LEARN_COMMITS)
+    verify, char, learn, budget = learn_plan(case, LEARN_COMMITS, LEARN_ROLLBACKS)
     start = SETTLE_LINES + MEASURE_LINES
-    stop_by = start + budget
-    measure = stop_by + 20000
+    measure = start + budget + 2 * verify + 6000 + 20000
     lines = measure + MEASURE_LINES + 1000
     case.start_stream(loop_stimulus(seed, lines))
 
@@ -605,10 +643,11 @@ def build_learn_wh(name, seed):
     case.command(regmap.CMD_COLD_START)
     case.comment("%d commits of %d updates" % (LEARN_COMMITS, BLOCK))
     case.poll(SUP_COMMITS, LEARN_COMMITS, 0xFFFFFFFF, budget)
-    case.comment("the last commit is verified or rolled back before the stop")
-    case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK | (1 << 14), learn)
-    case.stop()
-    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK)
+    stop_verified(case, verify)
+    case.comment("the last commit was verified, fewer than eight rollbacks, no timeout")
+    case.read(SUP_COMMITS, LEARN_COMMITS)
+    case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
     case.read(SUP_TIMEOUTS, 0)
     case.read(regmap.STATUS, 0x400, 0x400)
     case.at(measure)
@@ -621,30 +660,32 @@ def build_learn_wh(name, seed):
         "after": [measure, measure + MEASURE_LINES], "nmse_target": -40.0, "twin_margin": 1.5,
         "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
         "pa_steps": list(settings.pa_steps), "learn_steps": [s for _, s in settings.learn_steps[:13]],
-        "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
+        "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS, "snr": SNR_DB, "block": BLOCK,
+        "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
+        "rollback_limit": settings.rollback_limit,
+        "measure_samples": MEASURE_LINES * LANES,
     }
-    case.figures["cycle bounds (char, learn, budget)"] = [char, learn, budget]
+    case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
     return Built(case)
 
 
 def build_pa_step(name, seed):
     settings = learn_settings(seed)
+    settings.rollback_limit = 0
     case = LoopCase(name, seed, "PA gain and phase step in mid-learning, rollback and resume",
                     settings)
     case.read(regmap.ID, 0x54445044)
     case.configure(MODE_LEARN)
-    case.write(SUP_ROLLBACK_LIMIT, 0)
-    case.command(regmap.CMD_APPLY)
-    case.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 2000)
     case.obspath(path_settings(obs.PA_WH))
     before_step = 6
-    char, learn, budget = learn_plan(case, before_step)
+    verify, char, learn, budget = learn_plan(case, before_step, 2)
     start = SETTLE_LINES + MEASURE_LINES
-    settled = start + budget
-    step = settled + 2000
+    step = start + budget + 2000
+    # the cycle under way and the capture that sees the step
+    rollback = 2 * learn
     recover = 6 * learn + 2 * char
-    measure = step + recover + 20000
+    measure = step + rollback + recover + 6000 + 20000
     lines = measure + MEASURE_LINES + 1000
     case.start_stream(loop_stimulus(seed, lines))
 
@@ -656,13 +697,13 @@ def build_pa_step(name, seed):
     case.obskey("pa_gain", "0.891251")
     case.obskey("pa_phase", "20")
     case.clear_events(IRQ_STATUS1, EVENT_ROLLED_BACK | EVENT_ACCEPTED)
-    case.poll(IRQ_STATUS1, EVENT_ROLLED_BACK, EVENT_ROLLED_BACK, 2 * learn)
+    case.poll(IRQ_STATUS1, EVENT_ROLLED_BACK, EVENT_ROLLED_BACK, rollback)
     case.comment("rollback issued, then learning resumes and a new set is accepted")
     case.clear_events(IRQ_STATUS1, EVENT_ACCEPTED)
     case.poll(IRQ_STATUS1, EVENT_ACCEPTED, EVENT_ACCEPTED, recover)
-    case.at(measure - 10000)
-    case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK | (1 << 14), learn)
+    case.comment("stop in the pass after the acceptance, so the accepted set stays")
     case.stop()
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK | VERIFY_PENDING)
     case.read(SUP_TIMEOUTS, 0)
     case.at(measure)
     case.finish(start + 2 * BLOCK)
@@ -673,6 +714,7 @@ def build_pa_step(name, seed):
         "after": [measure, measure + MEASURE_LINES], "pa_gain": 0.891251, "pa_phase": 20.0,
         "recovered_nmse": -30.0, "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS,
     }
+    case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
     return Built(case)
 
