@@ -286,5 +286,6 @@ Reset
 
 Reset clears every register of the unit and ends a capture in progress
 without a done pulse or an event. The buffer contents are kept undefined.
+No buffer is read or written while ``rst_n`` is low.
 The engine port refuses requests in the first cycle after reset, and an APB
 request in that cycle is served normally.

@@ -27,7 +27,8 @@ module tdpd_cap_chk
     input logic        [             2:0] window_req,
     input logic        [             2:0] window_ack,
     input logic                           register_req,
-    input logic                           register_ack
+    input logic                           register_ack,
+    input logic        [             2:0] ram_enable
 );
 
   default clocking cb @(posedge clk);
@@ -133,6 +134,10 @@ module tdpd_cap_chk
   a_register_ack :
   assert property (register_req |=> register_ack);
 
+  // no buffer is touched while the unit is in reset
+  a_ram_idle_in_reset :
+  assert property ($past(!rst_n) |-> ram_enable == '0);
+
 endmodule
 
 bind tdpd_cap tdpd_cap_chk u_cap_chk (
@@ -158,5 +163,6 @@ bind tdpd_cap tdpd_cap_chk u_cap_chk (
     .window_req    ({win_obs.req, win_y.req, win_u.req}),
     .window_ack    ({win_obs.ack, win_y.ack, win_u.ack}),
     .register_req  (win.req),
-    .register_ack  (win.ack)
+    .register_ack  (win.ack),
+    .ram_enable    ({u_port_obs.ram_ce_q, u_port_y.ram_ce_q, u_port_u.ram_ce_q})
 );
