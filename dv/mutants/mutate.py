@@ -174,7 +174,11 @@ def run(args):
             failures += 1
         print(f"{row['id']} {row['test']} {verdict}{note}")
     killed = verdicts.count("KILLED")
-    print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed")
+    equivalent = sum(v == "SURVIVED" and r["waiver"].startswith("equivalent")
+                     for r, v in zip(rows, verdicts))
+    excused = sum(v == "SURVIVED" and r["id"] in waived for r, v in zip(rows, verdicts))
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, "
+          f"{excused - equivalent} waived, {failures} failed")
     return 1 if failures or not rows else 0
 
 

@@ -96,6 +96,6 @@ Each line gives an issue and its reason.
 - No synthesis, timing or layout target is built yet (`make synth`, `make pnr`). Paths suspected to miss 368.64 MHz are the alignment divider's 69-bit compare, a 26 by 26 multiply in the alignment solver, and several multiply-and-add stages of the learning engine.
 - The actuator meets -70 dBc with the realistic coefficient set of the test. Its designer's analysis gives about -60 to -67 dBc when coefficients of orders 10 and above approach full scale, which no test covers yet.
 - Line and branch coverage is not measured. The formal proofs (`make formal`, results in `doc/formal.rst`) run outside the per-landing checks.
-- The mutant table holds 27 of the 30 rows. The statistics unit's share will be drawn when it is built. Rows M05 and M14 are waived with their reasons in the table.
+- The mutant table holds 27 of the 30 rows (nine units of three). The statistics unit's share will be drawn when it is built. Rows M04, M06 and M27 are proved equivalent with eqy, and rows M05 and M14 are waived with their reasons in the table.
 - `rtl/sup/tdpd_sup.sv` holds about 640 lines of logic, a little over the house limit of about 600.
 
