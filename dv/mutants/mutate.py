@@ -21,6 +21,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WALL_LIMIT = 900
+MAX_WAIVERS = 2
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -179,6 +180,10 @@ def run(args):
     excused = sum(v == "SURVIVED" and r["id"] in waived for r, v in zip(rows, verdicts))
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, "
           f"{excused - equivalent} waived, {failures} failed")
+    waivers = sum(row["waiver"].startswith("waived") for row in read_table())
+    if waivers > MAX_WAIVERS:
+        print(f"mutants: {waivers} rows waived, at most {MAX_WAIVERS} allowed")
+        failures += 1
     return 1 if failures or not rows else 0
 
 
