@@ -22,7 +22,6 @@ module tdpd_act_coef
     output logic            tag_out
 );
 
-  localparam int unsigned LagGroups = MaxCross;
 
   // ---------------------------------------------------------------------------
   // Structure, one edge ahead of the set
@@ -46,31 +45,10 @@ module tdpd_act_coef
   // ---------------------------------------------------------------------------
   logic [Slots-1:0] enabled;
 
-  // main terms a_kq
-  for (genvar q = 0; q <= MaxMemory; q++) begin : g_memory
-    for (genvar k = 0; k < MaxOrder; k++) begin : g_order
-      if (q == 0) begin : g_center
-        assign enabled[main_slot(k, q)] = (k < order_q);
-      end else begin : g_tap
-        assign enabled[main_slot(k, q)] = (k < order_q) && (q <= memory_q);
-      end
-    end
-  end
-
-  // cross terms b_km and c_km
-  for (genvar group = 0; group < CrossGroups; group++) begin : g_cross
-    localparam int unsigned Distance = (group < LagGroups) ? group + 1 : group - LagGroups + 1;
-    logic depth_ok;
-
-    if (group < LagGroups) begin : g_lag
-      assign depth_ok = (Distance <= lag_q);
-    end else begin : g_lead
-      assign depth_ok = (Distance <= lead_q);
-    end
-
-    for (genvar k = 1; k <= MaxCrossOrder; k++) begin : g_order
-      assign enabled[cross_slot(group, k)] = depth_ok && (k <= cross_order_q) && (k < order_q);
-    end
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    assign enabled[slot] = act_slot_enabled(
+        slot, order_q, memory_q, lag_q, lead_q, cross_order_q
+    );
   end
 
   // ---------------------------------------------------------------------------

@@ -142,20 +142,11 @@ package tdpd_learn_pkg;
   endfunction
 
   function automatic logic weight_enabled(input int unsigned slot, input shape_t act);
-    term_t       term;
-    logic  [3:0] limit;
-    term = slot_term(slot);
-    limit = ({1'b0, act.cross_order} < act.order - 4'd1) ? {1'b0, act.cross_order} : act.order - 4'd1;
-    case (term.kind)
-      TERM_MAIN: return (term.order < act.order) && (term.offset <= act.memory);
-      TERM_LAG:  return (term.offset <= act.lag) && (term.order <= limit) && (act.order > 4'd1);
-      default:   return (term.offset <= act.lead) && (term.order <= limit) && (act.order > 4'd1);
-    endcase
+    return act_slot_enabled(slot, act.order, act.memory, act.lag, act.lead, act.cross_order);
   endfunction
 
   function automatic logic model_enabled(input int unsigned slot, input eng_cfg_t eng);
-    if (slot >= PaSlots) return 1'b0;
-    return (4'(slot % MaxOrder) < eng.pa_order) && (3'(slot / MaxOrder) <= eng.pa_memory);
+    return pa_slot_enabled(slot, eng.pa_order, eng.pa_memory);
   endfunction
 
 endpackage

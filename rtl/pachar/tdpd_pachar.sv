@@ -41,8 +41,8 @@ module tdpd_pachar
 
   always_comb begin
     for (int unsigned slot = 0; slot < PaSlots; slot++) begin
-      slot_enabled_now[slot] = (4'(slot_order(slot)) < cfg.cfg.eng.pa_order) &&
-          (3'(slot_memory(slot)) <= cfg.cfg.eng.pa_memory);
+      slot_enabled_now[slot] = pa_slot_enabled(slot, cfg.cfg.eng.pa_order,
+                                               cfg.cfg.eng.pa_memory);
     end
   end
 

@@ -63,10 +63,6 @@ package tdpd_pachar_pkg;
     return slot % PaOrders;
   endfunction
 
-  function automatic int unsigned slot_memory(input int unsigned slot);
-    return slot / PaOrders;
-  endfunction
-
   function automatic int unsigned slot_shift(input int unsigned slot);
     return order_shift(slot_order(slot));
   endfunction

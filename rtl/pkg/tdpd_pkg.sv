@@ -59,6 +59,30 @@ package tdpd_pkg;
     return MainSlots + MaxCrossOrder * s + (k - 1);
   endfunction
 
+  // slot enabled by the actuator structure; slot is a constant index
+  function automatic logic act_slot_enabled(input int unsigned slot, input logic [3:0] order,
+                                            input logic [2:0] memory, input logic [2:0] lag,
+                                            input logic [2:0] lead, input logic [2:0] cross_order);
+    int unsigned group;
+    int unsigned k;
+    int unsigned distance;
+    int unsigned depth;
+    if (slot < MainSlots) begin
+      return (slot % MaxOrder < order) && (slot / MaxOrder <= memory);
+    end
+    group    = (slot - MainSlots) / MaxCrossOrder;
+    k        = (slot - MainSlots) % MaxCrossOrder + 1;
+    distance = (group < MaxCross) ? group + 1 : group - MaxCross + 1;
+    depth    = (group < MaxCross) ? 32'(lag) : 32'(lead);
+    return (distance <= depth) && (k <= cross_order) && (k < order);
+  endfunction
+
+  // PA model slot enabled by the model order and memory; slot is a constant index
+  function automatic logic pa_slot_enabled(input int unsigned slot, input logic [3:0] order,
+                                           input logic [2:0] memory);
+    return (slot < PaSlots) && (slot % MaxOrder < order) && (slot / MaxOrder <= memory);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Power table
   // ---------------------------------------------------------------------------
