@@ -101,9 +101,9 @@ f           0 if K = 0, else sign(Delta) floor((64 \|Delta\| + K) / (2K))
 
 q is the normalized peak in units of 2^-16 (1.0 for a noiseless, perfectly
 correlated observation). kappa is the curvature of the peak in units of
-2^-16 of the peak. f is the fractional delay in 1/64 sample (-32 to +32),
-from the vertex of the parabola through the peak and its two neighbours, and
-the measured delay is l_pk + f / 64 samples.
+2^-16 of the peak. f is the parabola fraction in 1/64 sample (-32 to +32),
+from the vertex of the parabola through the peak and its two neighbours. It
+is the starting point of the refinement below.
 
 The checks are made in the order below, and the first that fails gives the
 reason. A failed alignment reports the reason with ``fail`` and does not
@@ -128,14 +128,57 @@ and such signals may fail the uniqueness or curvature check.
 Every division is made by a sequential restoring divider, so q, kappa and
 f are exact to the definitions above.
 
+Delay refinement
+----------------
+
+The parabola misses the delay of a wideband signal by up to a few 1/64
+sample, because the correlation peak is not a parabola. After successful
+checks the unit refines the estimate by balancing the interpolated
+correlation one sample either side of it. The correlation of u with the
+observation interpolated to a delay of d / 64 samples is the same
+interpolation of the correlation sequence, so no capture word is read again.
+
+Delays d are in 1/64 sample. For any d, with l = floor(d / 64) and
+m = d - 64 l, the taps h_m(k) are those of the Farrow interpolator below at
+the fraction m, and
+
+.. math::
+
+   A(d) = \mathrm{sat}_{24}\Big(\Big\lfloor \sum_{k=-3}^{4} h_m(k)\, C(l + k)
+          \,/\, 2^{16} \Big\rfloor\Big), \qquad
+   Q(d) = A_{re}(d)^2 + A_{im}(d)^2
+
+per component, with C(l) zero beyond plus or minus 257. The balance at d is
+the signed integer
+
+.. math::
+
+   e(d) = Q(d + 64) - Q(d - 64)
+
+which is positive when the observation arrives later than d / 64 samples.
+The refinement starts at d_0 = 64 l_pk + f and runs as follows.
+
+1. The direction is s = sign(e(d_0)). When s is 0 the refined delay is
+   d_r = d_0 and no step is made.
+2. For n = 1 to 16 the unit evaluates e(d_n) at d_n = d_0 + n s, and stops at
+   the first n at which s e(d_n) is 0 or less. It then takes d_r = d_n when
+   s (e(d_(n-1)) + e(d_n)) is greater than 0, and d_r = d_(n-1) otherwise,
+   so the delay whose balance has the smaller magnitude wins, and a tie
+   keeps d_(n-1).
+3. When s e(d_n) stays positive up to n = 16, d_r = d_16.
+
+The refined fraction r = d_r - 64 l_pk lies between -48 and +48, and the
+measured delay is l_pk + r / 64 samples. The refinement never fails an
+alignment. It reads C(l) for l_pk - 5 to l_pk + 5 only, and at most 17
+balances are evaluated.
+
 Farrow interpolator
 -------------------
 
-The interpolator works with the integer lag l_i and the fraction m in
-1/64 sample (0 to 63), where l_i = l_pk and m = f when f is 0 or more, and
-l_i = l_pk - 1 and m = f + 64 when f is negative. Its eight real taps h(k),
-k = -3 to +4, are evaluated once per correlation from the cubic coefficient
-table A_d(k) as
+The interpolator of the stream works with the integer lag
+l_i = floor(d_r / 64) and the fraction m = d_r - 64 l_i (0 to 63) of the
+refined delay, so l_i is l_pk - 1 or l_pk. Its eight real taps h(k),
+k = -3 to +4, are evaluated from the cubic coefficient table A_d(k) as
 
 .. math::
 
@@ -234,7 +277,8 @@ interpolated correlation and its product with the programmed factor,
    c_s = \mathrm{sat}_{24}(\lfloor c_f / 2^{16} \rfloor), \qquad
    v = c_s \cdot \mathrm{norm}
 
-and phi = arg(v) by the vectoring CORDIC below. The applied factor N is
+and phi = arg(v) by the vectoring CORDIC below. Note that c_s equals
+A(d_r) of the refinement. The applied factor N is
 recomputed from phi only when the phase hold is released. The hold is
 released by reset, by every configuration apply (``cfg.apply``), and by a correlation that fails for any reason,
 ``ALIGN_STOPPED`` included. A successful correlation with the hold released
@@ -336,7 +380,8 @@ Stream          o         floor((257 + l_i) / 4) to floor((B + 263 + l_i) / 4)
 ==============  ========  ===========================================================
 
 With W = 4096 and a read port that accepts every request, a correlation
-with its checks, the phase measurement and the tap evaluation ends within
+with its checks, the refinement, the phase measurement and the tap
+evaluation ends within
 80,000 cycles of ``start``, and a stream of B tuples takes B plus about 40
 cycles. The correlation needs one accepted read every two cycles, so APB
 reads of the capture buffers can share the port without slowing it.
@@ -359,7 +404,7 @@ Offset   Name          Type  Content
                              [6:4] reason, [8] phase hold set, [9] block valid,
                              [13:12] pass, [16] last pass was manual
 0x00C    LAG           R     l_pk, signed
-0x010    FRACTION      R     f, signed
+0x010    FRACTION      R     r, signed
 0x014    PEAK_LO       R     P_pk [31:0]
 0x018    PEAK_HI       R     P_pk [47:32]
 0x01C    SIDE_LO       R     P_side [31:0]
@@ -378,7 +423,8 @@ Offset   Name          Type  Content
 0x050    REF_HI        R     ``ref_energy`` [47:32]
 0x054    OBS_LO        R     ``obs_energy`` [31:0]
 0x058    OBS_HI        R     ``obs_energy`` [47:32]
-0x05C    CYCLES        R     Cycles from start to the end of the checks
+0x05C    CYCLES        R     Cycles from start to the end of the phase measurement
+0x060    PARABOLA      R     f, signed
 =======  ============  ====  =====================================================
 
 The window raises two events for the interrupt logic: bit 0 pulses when any
