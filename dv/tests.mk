@@ -7,12 +7,18 @@ TEST_DIR := $(BUILD)/test
 # -----------------------------------------------------------------------------
 # Unit testbenches
 # -----------------------------------------------------------------------------
-UNIT_TESTS := unit_align unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
+UNIT_TESTS := unit_align unit_align_refine unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
 
 unit_align_FILES := dv/unit/align/files.f
 unit_align_TOP   := tdpd_align_tb
 unit_align_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align/cases --long
 unit_align_ARGS  := +CASES=$(TEST_DIR)/unit_align/cases
+
+# wideband delays held to 1/64 sample, 16K captures at a 4K window
+unit_align_refine_FILES := dv/unit/align/files.f
+unit_align_refine_TOP   := tdpd_align_tb
+unit_align_refine_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_refine/cases --refine
+unit_align_refine_ARGS  := +CASES=$(TEST_DIR)/unit_align_refine/cases
 
 unit_coef_FILES  := dv/unit/coef/tdpd_coef_tb.f
 unit_coef_TOP    := tdpd_coef_tb

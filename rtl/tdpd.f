@@ -44,6 +44,7 @@ rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv
 rtl/align/tdpd_align_cordic.sv
+rtl/align/tdpd_align_refine.sv
 rtl/align/tdpd_align_solve.sv
 rtl/align/tdpd_align_farrow.sv
 rtl/align/tdpd_align_normalize.sv

@@ -20,7 +20,7 @@ module tdpd_align
   localparam int unsigned EnergyWidth = 44;
   localparam int unsigned SumWidth = 48;
   localparam int unsigned LagWidth = 10;
-  localparam int unsigned Neighbours = 9;
+  localparam int unsigned Neighbours = 11;
   localparam int unsigned Taps = 8;
   localparam int unsigned TapWidth = 18;
   localparam int unsigned StepWidth = 13;
@@ -202,6 +202,7 @@ module tdpd_align
   logic          [        15:0]               solve_quality;
   logic          [        15:0]               solve_curvature;
   logic signed   [  FracBits:0]               solve_fraction;
+  logic signed   [  FracBits:0]               solve_refined;
   logic signed   [LagWidth-1:0]               tap_lag;
   logic signed   [    Taps-1:0][TapWidth-1:0] taps;
   logic          [        19:0]               solve_phase;
@@ -250,6 +251,7 @@ module tdpd_align
       .quality        (solve_quality),
       .curvature      (solve_curvature),
       .fraction       (solve_fraction),
+      .refined        (solve_refined),
       .tap_lag        (tap_lag),
       .taps           (taps),
       .phase          (solve_phase),
@@ -571,7 +573,8 @@ module tdpd_align
       .window       (window),
       .block        (block),
       .peak_lag     (peak_lag),
-      .fraction     (solve_fraction),
+      .fraction     (solve_refined),
+      .parabola     (solve_fraction),
       .peak_power   (peak_power),
       .side_power   (side_power),
       .quality      (solve_quality),

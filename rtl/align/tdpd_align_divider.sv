@@ -22,11 +22,15 @@ module tdpd_align_divider #(
 );
 
   localparam int unsigned RemWidth = (NumWidth > ShiftWidth) ? NumWidth : ShiftWidth;
+  localparam int unsigned LowWidth = (RemWidth + 1) / 2;
+  localparam int unsigned HighWidth = RemWidth - LowWidth;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     DIV_IDLE,
-    DIV_RANGE,
-    DIV_ITERATE
+    DIV_RANGE_LOW,
+    DIV_RANGE_HIGH,
+    DIV_LOW,
+    DIV_HIGH
   } div_state_e;
 
   div_state_e                 state;
@@ -35,27 +39,42 @@ module tdpd_align_divider #(
   logic       [BitsWidth-1:0] index;
   logic       [BitsWidth-1:0] width;
   logic                       zero_den;
+  logic       [ LowWidth-1:0] low_difference;
+  logic                       low_borrow;
+  logic       [   LowWidth:0] low_next;
+  logic       [  HighWidth:0] high_next;
+  logic                       below;
 
   assign busy = (state != DIV_IDLE);
 
-  // Quotient bits come out MSB first, one per cycle. The range check saves
+  // Each compare of remainder and divisor is split over two cycles, the low
+  // half first with its borrow registered, to keep the 69-bit subtract off
+  // one clock period.
+  assign low_next = {1'b0, remainder[LowWidth-1:0]} - {1'b0, divisor[LowWidth-1:0]};
+  assign high_next = {1'b0, remainder[RemWidth-1:LowWidth]} - {1'b0, divisor[RemWidth-1:LowWidth]}
+      - (HighWidth + 1)'(low_borrow);
+  assign below = high_next[HighWidth];
+
+  // Quotient bits come out MSB first, one per two cycles. The range check saves
   // the iterations above the requested width and gives the saturated value.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state     <= DIV_IDLE;
-      remainder <= '0;
-      divisor   <= '0;
-      index     <= '0;
-      width     <= '0;
-      zero_den  <= 1'b0;
-      quotient  <= '0;
-      done      <= 1'b0;
+      state          <= DIV_IDLE;
+      remainder      <= '0;
+      divisor        <= '0;
+      index          <= '0;
+      width          <= '0;
+      zero_den       <= 1'b0;
+      quotient       <= '0;
+      low_difference <= '0;
+      low_borrow     <= 1'b0;
+      done           <= 1'b0;
     end else begin
       done <= 1'b0;
       case (state)
         DIV_IDLE: begin
           if (start) begin
-            state     <= DIV_RANGE;
+            state     <= DIV_RANGE_LOW;
             remainder <= RemWidth'(numerator);
             divisor   <= RemWidth'(denominator) << bits;
             width     <= bits;
@@ -63,11 +82,18 @@ module tdpd_align_divider #(
             quotient  <= '0;
           end
         end
-        DIV_RANGE: begin
+        DIV_RANGE_LOW: begin
           if (zero_den) begin
             state <= DIV_IDLE;
             done  <= 1'b1;
-          end else if (remainder >= divisor) begin
+          end else begin
+            low_difference <= low_next[LowWidth-1:0];
+            low_borrow     <= low_next[LowWidth];
+            state          <= DIV_RANGE_HIGH;
+          end
+        end
+        DIV_RANGE_HIGH: begin
+          if (!below) begin
             quotient <= QuotWidth'((1 << width) - 1);
             state    <= DIV_IDLE;
             done     <= 1'b1;
@@ -77,12 +103,17 @@ module tdpd_align_divider #(
           end else begin
             divisor <= divisor >> 1;
             index   <= width - 1'b1;
-            state   <= DIV_ITERATE;
+            state   <= DIV_LOW;
           end
         end
-        DIV_ITERATE: begin
-          if (remainder >= divisor) begin
-            remainder                    <= remainder - divisor;
+        DIV_LOW: begin
+          low_difference <= low_next[LowWidth-1:0];
+          low_borrow     <= low_next[LowWidth];
+          state          <= DIV_HIGH;
+        end
+        DIV_HIGH: begin
+          if (!below) begin
+            remainder                    <= {high_next[HighWidth-1:0], low_difference};
             quotient[IndexWidth'(index)] <= 1'b1;
           end
           divisor <= divisor >> 1;
@@ -91,6 +122,7 @@ module tdpd_align_divider #(
             done  <= 1'b1;
           end else begin
             index <= index - 1'b1;
+            state <= DIV_LOW;
           end
         end
         default: state <= DIV_IDLE;

@@ -10,7 +10,7 @@ module tdpd_align_peak
     localparam int unsigned PowerWidth = 48,
     localparam int unsigned EnergyWidth = 44,
     localparam int unsigned LagWidth = 10,
-    localparam int unsigned Neighbours = 9
+    localparam int unsigned Neighbours = 11
 ) (
     input logic clk,
     input logic rst_n,

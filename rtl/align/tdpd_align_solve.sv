@@ -10,7 +10,7 @@ module tdpd_align_solve
     localparam int unsigned ScaledWidth = 26,
     localparam int unsigned SumWidth = 48,
     localparam int unsigned LagWidth = 10,
-    localparam int unsigned Neighbours = 9,
+    localparam int unsigned Neighbours = 11,
     localparam int unsigned Taps = 8,
     localparam int unsigned TapWidth = 18,
     localparam int unsigned AngleWidth = 20,
@@ -49,6 +49,7 @@ module tdpd_align_solve
     output logic          [          15:0]               quality,
     output logic          [          15:0]               curvature,
     output logic signed   [    FracBits:0]               fraction,
+    output logic signed   [    FracBits:0]               refined,
     output logic signed   [  LagWidth-1:0]               tap_lag,
     output logic signed   [      Taps-1:0][TapWidth-1:0] taps,
     output logic          [AngleWidth-1:0]               phase,
@@ -61,48 +62,11 @@ module tdpd_align_solve
   localparam int unsigned DenWidth = 52;
   localparam int unsigned NumWidth = 68;
   localparam int unsigned QuotWidth = 16;
-  localparam int unsigned HornerWidth = 42;
-  localparam int unsigned CrossWidth = CorrWidth + TapWidth + 4;
+  localparam int unsigned HalfWidth = ScaledWidth / 2;
   localparam int unsigned VectorWidth = CorrWidth + CoefWidth + 1;
   localparam int unsigned CordicWidth = 48;
   localparam int unsigned InverseGain = 79594;
   localparam logic signed [LagWidth-1:0] EdgeLag = LagWidth'(AlignMaxLag + 1);
-
-  // cubic Farrow coefficients, row d = 0..3, tap k = -3..4
-  localparam logic [3:0][Taps-1:0][TapWidth-1:0] Farrow = {
-    18'sd319,
-    -18'sd3292,
-    18'sd22970,
-    -18'sd54681,
-    18'sd54681,
-    -18'sd22970,
-    18'sd3292,
-    -18'sd319,
-    18'sd778,
-    -18'sd3911,
-    18'sd1080,
-    18'sd54083,
-    -18'sd109959,
-    18'sd69990,
-    -18'sd13786,
-    18'sd1736,
-    -18'sd1096,
-    18'sd7188,
-    -18'sd24000,
-    18'sd66045,
-    -18'sd10169,
-    -18'sd47070,
-    18'sd10508,
-    -18'sd1418,
-    18'sd10,
-    -18'sd62,
-    18'sd117,
-    -18'sd39,
-    18'sd65408,
-    18'sd166,
-    -18'sd76,
-    18'sd12
-  };
 
   typedef enum logic [4:0] {
     SOLVE_IDLE,
@@ -113,11 +77,7 @@ module tdpd_align_solve
     SOLVE_CURVATURE,
     SOLVE_CURVATURE_CHECK,
     SOLVE_FRACTION,
-    SOLVE_SPLIT,
-    SOLVE_HORNER_MUL,
-    SOLVE_HORNER_ADD,
-    SOLVE_CROSS_MUL,
-    SOLVE_CROSS_ADD,
+    SOLVE_REFINE,
     SOLVE_VECTOR_MUL,
     SOLVE_VECTOR_ADD,
     SOLVE_VECTORING,
@@ -156,6 +116,28 @@ module tdpd_align_solve
       .quotient   (div_quotient)
   );
 
+  // refinement
+  logic                                      refine_start;
+  logic                                      refine_done;
+  logic signed [   FracBits:0]               refine_fraction;
+  logic signed [     Taps-1:0][TapWidth-1:0] refine_taps;
+  logic signed [CorrWidth-1:0]               refine_re;
+  logic signed [CorrWidth-1:0]               refine_im;
+
+  tdpd_align_refine u_refine (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .start         (refine_start),
+      .start_fraction(fraction),
+      .neighbours    (neighbours),
+      .done          (refine_done),
+      .fraction      (refine_fraction),
+      .taps          (refine_taps),
+      .corr_re       (refine_re),
+      .corr_im       (refine_im)
+  );
+
   // CORDIC
   logic                          cordic_start;
   logic                          cordic_rotate;
@@ -186,40 +168,23 @@ module tdpd_align_solve
   );
 
   // working registers
-  logic        [          DenWidth-1:0] denominator;
-  logic        [        PowerWidth+8:0] side_scaled;
-  logic        [        PowerWidth+1:0] bend;
-  logic signed [        PowerWidth+1:0] slope;
-  logic                                 div_pending;
-  logic        [                   2:0] tap;
-  logic        [                   1:0] degree;
-  logic        [          FracBits-1:0] offset;
-  logic signed [       HornerWidth-1:0] horner;
-  logic signed [       HornerWidth-1:0] horner_product;
-  logic        [                   3:0] neighbour_base;
-  logic signed [        CrossWidth-1:0] cross_acc_re;
-  logic signed [        CrossWidth-1:0] cross_acc_im;
-  logic signed [CorrWidth+TapWidth-1:0] cross_product_re;
-  logic signed [CorrWidth+TapWidth-1:0] cross_product_im;
-  logic signed [         CorrWidth-1:0] cs_re;
-  logic signed [         CorrWidth-1:0] cs_im;
-  logic signed [       VectorWidth-1:0] vector_rr;
-  logic signed [       VectorWidth-1:0] vector_ii;
-  logic signed [       VectorWidth-1:0] vector_ri;
-  logic signed [       VectorWidth-1:0] vector_ir;
-  logic signed [        CoefWidth+18:0] scale_re;
-  logic signed [        CoefWidth+18:0] scale_im;
-  logic signed [       CordicWidth-1:0] scaled_re;
-  logic signed [       CordicWidth-1:0] scaled_im;
-
-  function automatic logic signed [CorrWidth-1:0] sat_corr(
-      input logic signed [CrossWidth-1:0] value);
-    localparam logic signed [CrossWidth-1:0] Max = (1 <<< (CorrWidth - 1)) - 1;
-    localparam logic signed [CrossWidth-1:0] Min = -(1 <<< (CorrWidth - 1));
-    if (value > Max) return Max[CorrWidth-1:0];
-    if (value < Min) return Min[CorrWidth-1:0];
-    return value[CorrWidth-1:0];
-  endfunction
+  logic        [             DenWidth-1:0] denominator;
+  logic        [ScaledWidth+HalfWidth-1:0] denominator_low;
+  logic        [ScaledWidth+HalfWidth-1:0] denominator_high;
+  logic        [           PowerWidth+8:0] side_scaled;
+  logic        [           PowerWidth+1:0] bend;
+  logic signed [           PowerWidth+1:0] slope;
+  logic                                    div_pending;
+  logic signed [            CorrWidth-1:0] cs_re;
+  logic signed [            CorrWidth-1:0] cs_im;
+  logic signed [          VectorWidth-1:0] vector_rr;
+  logic signed [          VectorWidth-1:0] vector_ii;
+  logic signed [          VectorWidth-1:0] vector_ri;
+  logic signed [          VectorWidth-1:0] vector_ir;
+  logic signed [           CoefWidth+18:0] scale_re;
+  logic signed [           CoefWidth+18:0] scale_im;
+  logic signed [          CordicWidth-1:0] scaled_re;
+  logic signed [          CordicWidth-1:0] scaled_im;
 
   function automatic logic signed [CoefWidth-1:0] sat_coef(
       input logic signed [CordicWidth-1:0] value);
@@ -235,6 +200,7 @@ module tdpd_align_solve
   endfunction
 
   assign busy = (state != SOLVE_IDLE);
+  assign denominator = DenWidth'(denominator_low) + (DenWidth'(denominator_high) << HalfWidth);
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -262,20 +228,13 @@ module tdpd_align_solve
       cordic_x         <= '0;
       cordic_y         <= '0;
       cordic_angle     <= '0;
-      denominator      <= '0;
+      denominator_low  <= '0;
+      denominator_high <= '0;
       side_scaled      <= '0;
       bend             <= '0;
       slope            <= '0;
-      tap              <= '0;
-      degree           <= '0;
-      offset           <= '0;
-      horner           <= '0;
-      horner_product   <= '0;
-      neighbour_base   <= '0;
-      cross_acc_re     <= '0;
-      cross_acc_im     <= '0;
-      cross_product_re <= '0;
-      cross_product_im <= '0;
+      refine_start     <= 1'b0;
+      refined          <= '0;
       cs_re            <= '0;
       cs_im            <= '0;
       vector_rr        <= '0;
@@ -289,15 +248,18 @@ module tdpd_align_solve
     end else begin
       done         <= 1'b0;
       div_start    <= 1'b0;
+      refine_start <= 1'b0;
       cordic_start <= 1'b0;
       norm_update  <= 1'b0;
       case (state)
         SOLVE_IDLE: begin
           if (solve_start) begin
-            denominator <= DenWidth'(energy_u * energy_obs);
-            fail        <= 1'b0;
-            reason      <= ALIGN_OK;
-            state       <= SOLVE_DENOMINATOR;
+            // the 26 by 26 product is formed in two halves and summed in the next state
+            denominator_low  <= energy_u * energy_obs[HalfWidth-1:0];
+            denominator_high <= energy_u * energy_obs[ScaledWidth-1:HalfWidth];
+            fail             <= 1'b0;
+            reason           <= ALIGN_OK;
+            state            <= SOLVE_DENOMINATOR;
           end else if (gain_start) begin
             div_start       <= 1'b1;
             div_numerator   <= NumWidth'(magnitude(cross_re)) << 14;
@@ -379,76 +341,24 @@ module tdpd_align_solve
         SOLVE_FRACTION: begin
           div_pending <= 1'b0;
           if (bend == '0) begin
-            fraction <= '0;
-            state    <= SOLVE_SPLIT;
+            fraction     <= '0;
+            refine_start <= 1'b1;
+            state        <= SOLVE_REFINE;
           end else if (div_done) begin
             fraction <= slope[PowerWidth+1] ? -(FracBits + 1)'(div_quotient)
                                             : (FracBits + 1)'(div_quotient);
-            state <= SOLVE_SPLIT;
+            refine_start <= 1'b1;
+            state <= SOLVE_REFINE;
           end
         end
-        SOLVE_SPLIT: begin
-          if (fraction < 0) begin
-            tap_lag        <= peak_lag - 1'b1;
-            offset         <= FracBits'(fraction + 64);
-            neighbour_base <= 4'd0;
-          end else begin
-            tap_lag        <= peak_lag;
-            offset         <= FracBits'(fraction);
-            neighbour_base <= 4'd1;
-          end
-          tap    <= '0;
-          degree <= 2'd3;
-          horner <= HornerWidth'(signed'(Farrow[3][0]));
-          state  <= SOLVE_HORNER_MUL;
-        end
-
-        // taps by Horner's rule in m
-        SOLVE_HORNER_MUL: begin
-          horner_product <= horner * signed'({1'b0, offset});
-          state          <= SOLVE_HORNER_ADD;
-        end
-        SOLVE_HORNER_ADD: begin
-          if (degree == 2'd1) begin
-            logic signed [HornerWidth-1:0] total;
-            total = horner_product + (HornerWidth'(signed'(Farrow[0][tap])) <<< 18);
-            taps[tap] <= TapWidth'((total + (1 <<< 17)) >>> 18);
-            if (tap == 3'(Taps - 1)) begin
-              tap          <= '0;
-              cross_acc_re <= '0;
-              cross_acc_im <= '0;
-              state        <= SOLVE_CROSS_MUL;
-            end else begin
-              tap    <= tap + 1'b1;
-              degree <= 2'd3;
-              horner <= HornerWidth'(signed'(Farrow[3][tap+1]));
-              state  <= SOLVE_HORNER_MUL;
-            end
-          end else begin
-            horner <= horner_product + (HornerWidth'(signed'(Farrow[degree-1][tap])) <<< (6 * (4 - degree)));
-            degree <= degree - 1'b1;
-            state <= SOLVE_HORNER_MUL;
-          end
-        end
-
-        // interpolated correlation at the peak
-        SOLVE_CROSS_MUL: begin
-          cross_product_re <= signed'(taps[tap]) * signed'(neighbours[neighbour_base+tap][0]);
-          cross_product_im <= signed'(taps[tap]) * signed'(neighbours[neighbour_base+tap][1]);
-          state            <= SOLVE_CROSS_ADD;
-        end
-        SOLVE_CROSS_ADD: begin
-          cross_acc_re <= cross_acc_re + CrossWidth'(cross_product_re);
-          cross_acc_im <= cross_acc_im + CrossWidth'(cross_product_im);
-          if (tap == 3'(Taps - 1)) begin
-            state <= SOLVE_VECTOR_MUL;
-          end else begin
-            tap   <= tap + 1'b1;
-            state <= SOLVE_CROSS_MUL;
-          end
-          if (tap == 3'(Taps - 1)) begin
-            cs_re <= sat_corr((cross_acc_re + CrossWidth'(cross_product_re)) >>> 16);
-            cs_im <= sat_corr((cross_acc_im + CrossWidth'(cross_product_im)) >>> 16);
+        SOLVE_REFINE: begin
+          if (refine_done) begin
+            refined <= refine_fraction;
+            tap_lag <= peak_lag + LagWidth'(refine_fraction >>> FracBits);
+            taps    <= refine_taps;
+            cs_re   <= refine_re;
+            cs_im   <= refine_im;
+            state   <= SOLVE_VECTOR_MUL;
           end
         end
 

@@ -33,6 +33,7 @@ module tdpd_align_win
     // pass results
     input  logic signed           [   LagWidth-1:0] peak_lag,
     input  logic signed           [     FracBits:0] fraction,
+    input  logic signed           [     FracBits:0] parabola,
     input  logic                  [ PowerWidth-1:0] peak_power,
     input  logic                  [ PowerWidth-1:0] side_power,
     input  logic                  [           15:0] quality,
@@ -76,7 +77,8 @@ module tdpd_align_win
     REG_REF_HI    = 8'h50,
     REG_OBS_LO    = 8'h54,
     REG_OBS_HI    = 8'h58,
-    REG_CYCLES    = 8'h5C
+    REG_CYCLES    = 8'h5C,
+    REG_PARABOLA  = 8'h60
   } reg_offset_e;
 
   // ---------------------------------------------------------------------------
@@ -84,6 +86,7 @@ module tdpd_align_win
   // ---------------------------------------------------------------------------
   logic signed [  LagWidth-1:0] result_lag;
   logic signed [    FracBits:0] result_fraction;
+  logic signed [    FracBits:0] result_parabola;
   logic        [PowerWidth-1:0] result_peak;
   logic        [PowerWidth-1:0] result_side;
   logic        [          15:0] result_quality;
@@ -103,6 +106,7 @@ module tdpd_align_win
     if (!rst_n) begin
       result_lag       <= '0;
       result_fraction  <= '0;
+      result_parabola  <= '0;
       result_peak      <= '0;
       result_side      <= '0;
       result_quality   <= '0;
@@ -128,6 +132,7 @@ module tdpd_align_win
       if (solve_finish) begin
         result_lag       <= peak_lag;
         result_fraction  <= fraction;
+        result_parabola  <= parabola;
         result_peak      <= peak_power;
         result_side      <= side_power;
         result_quality   <= quality;
@@ -175,7 +180,7 @@ module tdpd_align_win
 
   always_comb begin
     offset_known = (win.addr[WinAddrWidth-1:8] == '0) && (offset[1:0] == 2'b00)
-        && (offset <= REG_CYCLES);
+        && (offset <= REG_PARABOLA);
     read_value = '0;
     case (offset)
       REG_LENGTH:    read_value = 32'(manual_length);
@@ -210,6 +215,7 @@ module tdpd_align_win
       REG_OBS_LO:    read_value = result_obs[31:0];
       REG_OBS_HI:    read_value = 32'(result_obs[SumWidth-1:32]);
       REG_CYCLES:    read_value = result_cycles;
+      REG_PARABOLA:  read_value = 32'(result_parabola);
       default:       read_value = '0;
     endcase
   end

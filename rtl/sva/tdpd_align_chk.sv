@@ -5,28 +5,33 @@
 module tdpd_align_chk
   import tdpd_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        req_valid,
-    input logic                        req_ready,
-    input cap_buf_e                    req_buf,
-    input logic     [CapWordWidth-1:0] req_word,
-    input logic                        rsp_valid,
-    input logic                        rsp_expected,
-    input logic     [  CapAddrWidth:0] length,
-    input logic                        stream_valid,
-    input logic                        stream_taken,
-    input sample_t                     stream_u,
-    input sample_t                     stream_yc,
-    input sample_t                     stream_z,
-    input logic                        stream_first,
-    input logic                        stream_last,
-    input logic                        start,
-    input logic                        busy,
-    input logic                        done,
-    input logic                        manual,
-    input logic                        stop,
-    input logic                        flush
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           req_valid,
+    input logic                           req_ready,
+    input cap_buf_e                       req_buf,
+    input logic        [CapWordWidth-1:0] req_word,
+    input logic                           rsp_valid,
+    input logic                           rsp_expected,
+    input logic        [  CapAddrWidth:0] length,
+    input logic                           stream_valid,
+    input logic                           stream_taken,
+    input sample_t                        stream_u,
+    input sample_t                        stream_yc,
+    input sample_t                        stream_z,
+    input logic                           stream_first,
+    input logic                           stream_last,
+    input logic                           start,
+    input logic                           busy,
+    input logic                           done,
+    input logic                           manual,
+    input logic                           stop,
+    input logic                           flush,
+    input logic                           solve_finish,
+    input logic signed [      FracBits:0] parabola,
+    input logic signed [      FracBits:0] refined,
+    input logic signed [             9:0] peak_lag,
+    input logic signed [             9:0] tap_lag
 );
 
   logic pending;
@@ -90,6 +95,15 @@ module tdpd_align_chk
   a_done_single :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
 
+  // refinement at most 16 steps from the parabola, stream lag from the refined delay
+  a_refine_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    solve_finish |-> (refined - parabola <= 16) && (parabola - refined <= 16));
+
+  a_refine_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    solve_finish |-> tap_lag == peak_lag + 10'(refined >>> FracBits));
+
   a_busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n) pending && !busy |-> done || $past(done));
 
@@ -117,5 +131,10 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .done        (alignctl.done),
     .manual      (manual),
     .stop        (stop_request),
-    .flush       (reader_flush)
+    .flush       (reader_flush),
+    .solve_finish((state == ALIGN_SOLVE) && solve_done && !solve_fail),
+    .parabola    (solve_fraction),
+    .refined     (solve_refined),
+    .peak_lag    (peak_lag),
+    .tap_lag     (tap_lag)
 );

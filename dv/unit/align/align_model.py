@@ -73,6 +73,50 @@ def cordic_rotate(x, y, angle):
     return x, y
 
 
+def farrow_taps(m):
+    taps = []
+    for k in range(8):
+        t = ((int(FARROW[3][k]) * m + 64 * int(FARROW[2][k])) * m
+             + 4096 * int(FARROW[1][k])) * m + 262144 * int(FARROW[0][k])
+        taps.append((t + (1 << 17)) >> 18)
+    return taps
+
+
+def interpolate(corr_at, delay):
+    """A(d): the correlation interpolated to d / 64 samples."""
+    lag = delay // 64
+    taps = farrow_taps(delay - 64 * lag)
+    acc_re = acc_im = 0
+    for k in range(8):
+        a, b = corr_at(lag - 3 + k)
+        acc_re += taps[k] * a
+        acc_im += taps[k] * b
+    return sat(acc_re >> 16, 24), sat(acc_im >> 16, 24)
+
+
+def balance(corr_at, delay):
+    late = interpolate(corr_at, delay + 64)
+    early = interpolate(corr_at, delay - 64)
+    return late[0] ** 2 + late[1] ** 2 - early[0] ** 2 - early[1] ** 2
+
+
+def refine(corr_at, start, max_steps=16):
+    """Refined delay d_r and the number of steps made."""
+    previous = balance(corr_at, start)
+    direction = (previous > 0) - (previous < 0)
+    if direction == 0:
+        return start, 0
+    for step in range(1, max_steps + 1):
+        delay = start + step * direction
+        current = balance(corr_at, delay)
+        if direction * current <= 0:
+            if direction * (previous + current) > 0:
+                return delay, step
+            return delay - direction, step
+        previous = current
+    return start + max_steps * direction, max_steps
+
+
 def divide(num, den, bits):
     if den == 0:
         return 0
@@ -159,30 +203,19 @@ class AlignModel:
             self.block_valid = False
             res.update(fail=1, reason=reason)
             return res
-        res.update(curvature=kappa, fraction=f)
-
-        # Farrow taps
-        if f < 0:
-            tap_lag, m = peak_lag - 1, f + 64
-        else:
-            tap_lag, m = peak_lag, f
-        taps = []
-        for k in range(8):
-            t = ((int(FARROW[3][k]) * m + 64 * int(FARROW[2][k])) * m
-                 + 4096 * int(FARROW[1][k])) * m + 262144 * int(FARROW[0][k])
-            taps.append((t + (1 << 17)) >> 18)
-
-        # phase
         def corr_at(lag):
             if abs(lag) > MAX_LAG:
                 return 0, 0
             return int(cc_re[lag + MAX_LAG]), int(cc_im[lag + MAX_LAG])
-        cf_re = cf_im = 0
-        for k in range(8):
-            a, b = corr_at(tap_lag - 3 + k)
-            cf_re += taps[k] * a
-            cf_im += taps[k] * b
-        cs_re, cs_im = sat(cf_re >> 16, 24), sat(cf_im >> 16, 24)
+
+        # refinement
+        refined, steps = refine(corr_at, 64 * peak_lag + f)
+        res.update(curvature=kappa, parabola=f, fraction=refined - 64 * peak_lag, steps=steps)
+
+        # Farrow taps and phase
+        tap_lag = refined // 64
+        taps = farrow_taps(refined - 64 * tap_lag)
+        cs_re, cs_im = interpolate(corr_at, refined)
         n_re, n_im = cfg['norm']
         v_re = cs_re * n_re - cs_im * n_im
         v_im = cs_re * n_im + cs_im * n_re

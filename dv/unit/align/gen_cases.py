@@ -10,6 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from align_model import AlignModel, LEAD_IN  # noqa: E402
 
+SAMPLE_RATE_MHZ = 1474.56
 CFG = {'window': 1024, 'quality': 16384, 'unique_ratio': 32, 'min_curvature': 16}
 
 
@@ -27,6 +28,22 @@ def ofdm(rng, n, band):
     qam = (rng.integers(0, 4, size=n) * 2 - 3) + 1j * (rng.integers(0, 4, size=n) * 2 - 3)
     spec[used] = qam[used]
     return spec
+
+
+def flat_band(rng, n, band):
+    freq = np.fft.fftfreq(n)
+    spec = np.exp(2j * np.pi * rng.random(n))
+    spec[np.abs(freq) > band] = 0
+    return spec
+
+
+def carriers(rng, n, centres, half_width):
+    freq = np.fft.fftfreq(n)
+    qam = (rng.integers(0, 4, size=n) * 2 - 3) + 1j * (rng.integers(0, 4, size=n) * 2 - 3)
+    used = np.zeros(n, dtype=bool)
+    for centre in centres:
+        used |= np.abs(freq - centre) <= half_width
+    return np.where(used, qam, 0)
 
 
 def to_time(spec, delay, rms):
@@ -47,6 +64,10 @@ def make_case(rng, kind, length, delay, gain, noise=1e-3):
     n = 4 * length
     if kind == 'noise':
         spec = band_noise(rng, n, 0.2)
+    elif kind == 'flat400':
+        spec = flat_band(rng, n, 200 / SAMPLE_RATE_MHZ)
+    elif kind == 'carriers':
+        spec = carriers(rng, n, (150 / SAMPLE_RATE_MHZ, -150 / SAMPLE_RATE_MHZ), 50 / SAMPLE_RATE_MHZ)
     elif kind == 'ofdm':
         spec = ofdm(rng, n, 0.034)
     else:
@@ -75,6 +96,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
     parser.add_argument('--long', action='store_true', help='add a 16K capture at a 4K window')
+    parser.add_argument('--refine', action='store_true',
+                        help='wideband cases whose delay must come out within 1/64 sample')
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(7)
@@ -82,6 +105,9 @@ def main():
     g2 = 0.7 * np.exp(-2.0j)
     norm1 = (int(round(32768 / 0.8)), 0)
     norm2 = (int(round(32768 / 0.7 * np.cos(0.3))), int(round(32768 / 0.7 * np.sin(0.3))))
+    if args.refine:
+        run(args.out, np.random.default_rng(11), refine_plan(g1, g2, norm1, norm2), True)
+        return
     plan = [
         # name, kind, length, delay, gain, norm, apply
         ('lag0', 'noise', 2048, 0.0, g1, norm1, 1),
@@ -102,17 +128,36 @@ def main():
     ]
     if args.long:
         plan.append(('long', 'noise', 16384, 200.6, g2, norm2, 0))
+    run(args.out, rng, plan, False)
+
+
+def refine_plan(g1, g2, norm1, norm2):
+    """Two 100 MHz carriers at 16/64 and a flat 400 MHz band at eight fractions."""
+    plan = [('carriers', 'carriers', 16384, 23.25, g1, norm1, 1)]
+    lags = [-211, -97, -40, -3, 5, 66, 140, 233]
+    for index, lag in enumerate(lags):
+        # halfway between two 1/64 steps, the hardest point for a 1/64 estimate
+        delay = lag + index / 8 + 2.5 / 64
+        plan.append((f'flat400_{index}', 'flat400', 16384, delay, g2 if index % 2 else g1,
+                     norm2 if index % 2 else norm1, 1))
+    return plan
+
+
+def run(out, rng, plan, accuracy):
     model = AlignModel()
     lines = []
     for index, (name, kind, length, delay, gain, norm, apply) in enumerate(plan):
         u, y, o = make_case(rng, kind, length, delay, gain)
         cfg = dict(CFG, norm=norm)
-        if name == 'long':
+        if length == 16384:
             cfg['window'] = 4096
+        if kind == 'carriers':
+            # carriers 300 MHz apart put side lobes at 0.7 of the peak power
+            cfg['unique_ratio'] = 20
         if apply:
             model.apply()
         res = model.evaluate(u, y, o, length, cfg)
-        base = os.path.join(args.out, f'case{index}')
+        base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
         write_hex(base + '_y.hex', y)
         write_hex(base + '_o.hex', o)
@@ -122,17 +167,22 @@ def main():
             write_hex(base + '_z.hex', res['z_re'] + 1j * res['z_im'])
             fields += [res['lag'], res['fraction'], res['quality'], res['curvature'],
                        res['phase'], res['factor'][0], res['factor'][1], res['block'],
-                       res['err'], res['ref'], res['obs'], res['gain'][0], res['gain'][1]]
+                       res['err'], res['ref'], res['obs'], res['gain'][0], res['gain'][1],
+                       res['parabola']]
             estimate = res['lag'] + res['fraction'] / 64
+            parabola = res['lag'] + res['parabola'] / 64
             nmse = 10 * np.log10(res['err'] / res['ref'])
             print(f'{name:11s} delay {delay:8.3f} estimate {estimate:8.3f} '
-                  f'error {estimate - delay:+.3f} nmse {nmse:6.1f} dB '
+                  f'error {64 * (estimate - delay):+6.2f}/64 parabola {64 * (parabola - delay):+6.2f}/64 '
+                  f'steps {res["steps"]:2d} nmse {nmse:6.1f} dB '
                   f'gain {res["gain"]} q {res["quality"]} kappa {res["curvature"]}')
         else:
-            fields += [0] * 13
+            fields += [0] * 14
             print(f'{name:11s} delay {delay:8.3f} fails with reason {res["reason"]}')
+        # true delay in 1/4096 sample, and whether the testbench holds the estimate to it
+        fields += [int(round(4096 * delay)), int(accuracy)]
         lines.append(' '.join(str(int(v)) for v in fields))
-    with open(os.path.join(args.out, 'cases.txt'), 'w') as handle:
+    with open(os.path.join(out, 'cases.txt'), 'w') as handle:
         handle.write(f'{len(lines)}\n')
         handle.write('\n'.join(lines) + '\n')
 

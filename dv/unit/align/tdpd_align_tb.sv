@@ -6,7 +6,7 @@ module tdpd_align_tb;
   import tdpd_pkg::*;
 
   localparam int unsigned MaxLength = CapDepth;
-  localparam int unsigned Fields = 24;
+  localparam int unsigned Fields = 27;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -249,9 +249,23 @@ module tdpd_align_tb;
         window_access(1'b0, 16'h002C, '0, value);
         check($sformatf("case %0d gain re", c), sign_extend(value, 16), field[22]);
         check($sformatf("case %0d gain im", c), sign_extend(value >> 16, 16), field[23]);
+        window_access(1'b0, 16'h0060, '0, value);
+        check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[24]);
         window_access(1'b0, 16'h005C, '0, value);
         $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks", c, field[11],
                  field[12], value);
+
+        // estimate against the true delay, both in 1/4096 sample
+        if (field[26] != 0) begin
+          longint signed miss;
+          miss = 64 * (64 * field[11] + field[12]) - field[25];
+          $display("case %0d: delay error %0.2f/64, parabola %0.2f/64", c, real'(miss) / 64.0,
+                   real'(64 * (64 * field[11] + field[24]) - field[25]) / 64.0);
+          if (miss > 64 || miss < -64) begin
+            $error("case %0d: estimate misses the delay by more than 1/64 sample", c);
+            errors++;
+          end
+        end
 
         // cycle budget of one alignment at a 4K window
         if (field[2] == 4096 && value > 80_000) begin
@@ -296,7 +310,7 @@ module tdpd_align_tb;
     window_access(1'b1, 16'h0000, 32'h1, value);
     do window_access(1'b0, 16'h0008, '0, value); while (value[0]);
     check("manual done", value[1], 1);
-    window_access(1'b0, 16'h0060, '0, value);
+    window_access(1'b0, 16'h0064, '0, value);
     check("unmapped error", win.err, 1);
 
     $fclose(plan);

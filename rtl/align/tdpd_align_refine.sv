@@ -1,0 +1,352 @@
+// =============================================================================
+// tdpd_align_refine.sv : delay refinement by balanced interpolated correlations
+// =============================================================================
+
+module tdpd_align_refine
+  import tdpd_pkg::*;
+#(
+    localparam int unsigned CorrWidth = 24,
+    localparam int unsigned Neighbours = 11,
+    localparam int unsigned Taps = 8,
+    localparam int unsigned TapWidth = 18
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+
+    input  logic                                                      start,
+    input  logic signed [    FracBits:0]                              start_fraction,
+    input  logic signed [Neighbours-1:0][         1:0][CorrWidth-1:0] neighbours,
+    output logic                                                      done,
+    output logic signed [    FracBits:0]                              fraction,
+    output logic signed [      Taps-1:0][TapWidth-1:0]                taps,
+    output logic signed [ CorrWidth-1:0]                              corr_re,
+    output logic signed [ CorrWidth-1:0]                              corr_im
+);
+
+  localparam int unsigned MaxSteps = 16;
+  localparam int unsigned HornerWidth = 42;
+  localparam int unsigned ProductWidth = CorrWidth + TapWidth;
+  localparam int unsigned AccWidth = ProductWidth + 4;
+  localparam int unsigned PowerWidth = 2 * CorrWidth;
+  localparam int unsigned BalanceWidth = PowerWidth + 1;
+  localparam int unsigned PairWidth = BalanceWidth + 1;
+  localparam int unsigned IndexWidth = $clog2(Neighbours);
+
+  // cubic Farrow coefficients, row d = 0..3, tap k = -3..4
+  localparam logic [3:0][Taps-1:0][TapWidth-1:0] Farrow = {
+    18'sd319,
+    -18'sd3292,
+    18'sd22970,
+    -18'sd54681,
+    18'sd54681,
+    -18'sd22970,
+    18'sd3292,
+    -18'sd319,
+    18'sd778,
+    -18'sd3911,
+    18'sd1080,
+    18'sd54083,
+    -18'sd109959,
+    18'sd69990,
+    -18'sd13786,
+    18'sd1736,
+    -18'sd1096,
+    18'sd7188,
+    -18'sd24000,
+    18'sd66045,
+    -18'sd10169,
+    -18'sd47070,
+    18'sd10508,
+    -18'sd1418,
+    18'sd10,
+    -18'sd62,
+    18'sd117,
+    -18'sd39,
+    18'sd65408,
+    18'sd166,
+    -18'sd76,
+    18'sd12
+  };
+
+  typedef enum logic [3:0] {
+    REFINE_IDLE,
+    REFINE_HORNER_MUL,
+    REFINE_HORNER_ADD,
+    REFINE_DOT,
+    REFINE_DRAIN,
+    REFINE_SATURATE,
+    REFINE_SQUARE,
+    REFINE_POWER,
+    REFINE_BALANCE,
+    REFINE_COMPARE,
+    REFINE_CHOOSE,
+    REFINE_FINISH
+  } refine_state_e;
+
+  typedef logic signed [1:0][CorrWidth-1:0] corr_t;
+
+  refine_state_e                    state;
+  logic                             final_pass;
+  logic signed   [      FracBits:0] position;
+  logic signed   [      FracBits:0] count;
+  logic                             direction;
+  logic          [             2:0] tap;
+  logic          [             1:0] degree;
+  logic signed   [ HornerWidth-1:0] horner;
+  logic signed   [ HornerWidth-1:0] horner_product;
+  logic          [             3:0] issue;
+  logic                             select_valid;
+  logic                             select_first;
+  logic signed   [    TapWidth-1:0] select_tap;
+  corr_t                            select_late;
+  corr_t                            select_early;
+  logic                             dot_valid;
+  logic                             dot_first;
+  logic          [  IndexWidth-1:0] late_base;
+  logic          [  IndexWidth-1:0] early_base;
+  logic signed   [ProductWidth-1:0] late_re;
+  logic signed   [ProductWidth-1:0] late_im;
+  logic signed   [ProductWidth-1:0] early_re;
+  logic signed   [ProductWidth-1:0] early_im;
+  logic signed   [    AccWidth-1:0] late_acc_re;
+  logic signed   [    AccWidth-1:0] late_acc_im;
+  logic signed   [    AccWidth-1:0] early_acc_re;
+  logic signed   [    AccWidth-1:0] early_acc_im;
+  corr_t                            late;
+  corr_t                            early;
+  logic          [  PowerWidth-1:0] late_sq_re;
+  logic          [  PowerWidth-1:0] late_sq_im;
+  logic          [  PowerWidth-1:0] early_sq_re;
+  logic          [  PowerWidth-1:0] early_sq_im;
+  logic          [  PowerWidth-1:0] late_power;
+  logic          [  PowerWidth-1:0] early_power;
+  logic signed   [BalanceWidth-1:0] balance;
+  logic signed   [BalanceWidth-1:0] previous;
+  logic signed   [   PairWidth-1:0] pair;
+  logic                             crossed;
+
+  function automatic logic signed [CorrWidth-1:0] sat_corr(input logic signed [AccWidth-1:0] value);
+    localparam logic signed [AccWidth-1:0] Max = (1 <<< (CorrWidth - 1)) - 1;
+    localparam logic signed [AccWidth-1:0] Min = -(1 <<< (CorrWidth - 1));
+    logic signed [AccWidth-1:0] shifted;
+    shifted = value >>> 16;
+    if (shifted > Max) return Max[CorrWidth-1:0];
+    if (shifted < Min) return Min[CorrWidth-1:0];
+    return shifted[CorrWidth-1:0];
+  endfunction
+
+  // Neighbour 0 is lag l_pk - 5. A position x (1/64 sample from l_pk) reads
+  // its eight lags from index floor(x / 64) + 2.
+  logic signed [FracBits:0] whole;
+
+  assign whole      = position >>> FracBits;
+  assign late_base  = IndexWidth'(whole + (final_pass ? 2 : 3));
+  assign early_base = IndexWidth'(whole + 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      state          <= REFINE_IDLE;
+      final_pass     <= 1'b0;
+      position       <= '0;
+      count          <= '0;
+      direction      <= 1'b0;
+      tap            <= '0;
+      degree         <= '0;
+      horner         <= '0;
+      horner_product <= '0;
+      issue          <= '0;
+      taps           <= '0;
+      late           <= '0;
+      early          <= '0;
+      late_sq_re     <= '0;
+      late_sq_im     <= '0;
+      early_sq_re    <= '0;
+      early_sq_im    <= '0;
+      late_power     <= '0;
+      early_power    <= '0;
+      balance        <= '0;
+      previous       <= '0;
+      pair           <= '0;
+      crossed        <= 1'b0;
+      fraction       <= '0;
+      corr_re        <= '0;
+      corr_im        <= '0;
+      done           <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      case (state)
+        REFINE_IDLE: begin
+          if (start) begin
+            position   <= start_fraction;
+            count      <= '0;
+            final_pass <= 1'b0;
+            tap        <= '0;
+            degree     <= 2'd3;
+            horner     <= HornerWidth'(signed'(Farrow[3][0]));
+            state      <= REFINE_HORNER_MUL;
+          end
+        end
+
+        // taps at the fraction of the position, by Horner's rule
+        REFINE_HORNER_MUL: begin
+          horner_product <= horner * signed'({1'b0, position[FracBits-1:0]});
+          state          <= REFINE_HORNER_ADD;
+        end
+        REFINE_HORNER_ADD: begin
+          if (degree == 2'd1) begin
+            // the rounding constant sits below the shifted A_0 term, so one add does both
+            logic signed [HornerWidth-1:0] total;
+            total = horner_product + ((HornerWidth'(signed'(Farrow[0][tap])) <<< 18)
+                | HornerWidth'(1 << 17));
+            taps[tap] <= TapWidth'(total >>> 18);
+            if (tap == 3'(Taps - 1)) begin
+              issue <= '0;
+              state <= REFINE_DOT;
+            end else begin
+              tap    <= tap + 1'b1;
+              degree <= 2'd3;
+              horner <= HornerWidth'(signed'(Farrow[3][tap+1]));
+              state  <= REFINE_HORNER_MUL;
+            end
+          end else begin
+            horner <= horner_product
+                + (HornerWidth'(signed'(Farrow[degree-1][tap])) <<< (6 * (4 - degree)));
+            degree <= degree - 1'b1;
+            state <= REFINE_HORNER_MUL;
+          end
+        end
+
+        // one product per tap and side, accumulated a cycle later
+        REFINE_DOT: begin
+          issue <= issue + 1'b1;
+          if (issue == 4'(Taps - 1)) begin
+            state <= REFINE_DRAIN;
+          end
+        end
+        REFINE_DRAIN: begin
+          if (!select_valid && !dot_valid) begin
+            state <= REFINE_SATURATE;
+          end
+        end
+        REFINE_SATURATE: begin
+          late[0]  <= sat_corr(late_acc_re);
+          late[1]  <= sat_corr(late_acc_im);
+          early[0] <= sat_corr(early_acc_re);
+          early[1] <= sat_corr(early_acc_im);
+          state    <= final_pass ? REFINE_FINISH : REFINE_SQUARE;
+        end
+
+        // balance of the two sides
+        REFINE_SQUARE: begin
+          late_sq_re  <= PowerWidth'(signed'(late[0]) * signed'(late[0]));
+          late_sq_im  <= PowerWidth'(signed'(late[1]) * signed'(late[1]));
+          early_sq_re <= PowerWidth'(signed'(early[0]) * signed'(early[0]));
+          early_sq_im <= PowerWidth'(signed'(early[1]) * signed'(early[1]));
+          state       <= REFINE_POWER;
+        end
+        REFINE_POWER: begin
+          late_power  <= late_sq_re + late_sq_im;
+          early_power <= early_sq_re + early_sq_im;
+          state       <= REFINE_BALANCE;
+        end
+        REFINE_BALANCE: begin
+          balance <= signed'({1'b0, late_power}) - signed'({1'b0, early_power});
+          state   <= REFINE_COMPARE;
+        end
+        REFINE_COMPARE: begin
+          pair    <= PairWidth'(previous) + PairWidth'(balance);
+          crossed <= direction ? (balance >= 0) : (balance <= 0);
+          state   <= REFINE_CHOOSE;
+        end
+        REFINE_CHOOSE: begin
+          logic advance;
+          logic keep_current;
+          advance = 1'b0;
+          keep_current = direction ? (pair < 0) : (pair > 0);
+          if (count == '0) begin
+            if (balance == '0) begin
+              final_pass <= 1'b1;
+            end else begin
+              direction <= balance[BalanceWidth-1];
+              advance = 1'b1;
+            end
+          end else if (crossed) begin
+            if (!keep_current) begin
+              position <= direction ? position + 1'b1 : position - 1'b1;
+            end
+            final_pass <= 1'b1;
+          end else if (count == (FracBits + 1)'(MaxSteps)) begin
+            final_pass <= 1'b1;
+          end else begin
+            advance = 1'b1;
+          end
+          if (advance) begin
+            previous <= balance;
+            count    <= count + 1'b1;
+            if ((count == '0) ? balance[BalanceWidth-1] : direction) begin
+              position <= position - 1'b1;
+            end else begin
+              position <= position + 1'b1;
+            end
+          end
+          tap    <= '0;
+          degree <= 2'd3;
+          horner <= HornerWidth'(signed'(Farrow[3][0]));
+          state  <= REFINE_HORNER_MUL;
+        end
+
+        REFINE_FINISH: begin
+          fraction <= position;
+          corr_re  <= signed'(late[0]);
+          corr_im  <= signed'(late[1]);
+          done     <= 1'b1;
+          state    <= REFINE_IDLE;
+        end
+        default: state <= REFINE_IDLE;
+      endcase
+    end
+  end
+
+  // dot products, late side at x + 64 (or x itself in the final pass), early side at x - 64
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      select_valid <= 1'b0;
+      select_first <= 1'b0;
+      select_tap   <= '0;
+      select_late  <= '0;
+      select_early <= '0;
+      dot_valid    <= 1'b0;
+      dot_first    <= 1'b0;
+      late_re      <= '0;
+      late_im      <= '0;
+      early_re     <= '0;
+      early_im     <= '0;
+      late_acc_re  <= '0;
+      late_acc_im  <= '0;
+      early_acc_re <= '0;
+      early_acc_im <= '0;
+    end else begin
+      select_valid <= (state == REFINE_DOT);
+      select_first <= (issue == '0);
+      select_tap <= taps[issue[2:0]];
+      select_late <= neighbours[late_base+IndexWidth'(issue)];
+      select_early <= neighbours[early_base+IndexWidth'(issue)];
+
+      dot_valid <= select_valid;
+      dot_first <= select_first;
+      late_re <= signed'(select_tap) * signed'(select_late[0]);
+      late_im <= signed'(select_tap) * signed'(select_late[1]);
+      early_re <= signed'(select_tap) * signed'(select_early[0]);
+      early_im <= signed'(select_tap) * signed'(select_early[1]);
+
+      if (dot_valid) begin
+        late_acc_re  <= (dot_first ? '0 : late_acc_re) + AccWidth'(late_re);
+        late_acc_im  <= (dot_first ? '0 : late_acc_im) + AccWidth'(late_im);
+        early_acc_re <= (dot_first ? '0 : early_acc_re) + AccWidth'(early_re);
+        early_acc_im <= (dot_first ? '0 : early_acc_im) + AccWidth'(early_im);
+      end
+    end
+  end
+
+endmodule
