@@ -158,14 +158,17 @@ the signed integer
 which is positive when the observation arrives later than d / 64 samples.
 The refinement starts at d_0 = 64 l_pk + f and runs as follows.
 
-1. The direction is s = sign(e(d_0)). When s is 0 the refined delay is
+1. When l_pk is below -252 or above +252 the refined delay is d_r = d_0 and
+   no balance is evaluated, because the balance would read lags beyond the
+   correlated range.
+2. Otherwise the direction is s = sign(e(d_0)). When s is 0 the refined delay is
    d_r = d_0 and no step is made.
-2. For n = 1 to 16 the unit evaluates e(d_n) at d_n = d_0 + n s, and stops at
+3. For n = 1 to 16 the unit evaluates e(d_n) at d_n = d_0 + n s, and stops at
    the first n at which s e(d_n) is 0 or less. It then takes d_r = d_n when
    s (e(d_(n-1)) + e(d_n)) is greater than 0, and d_r = d_(n-1) otherwise,
    so the delay whose balance has the smaller magnitude wins, and a tie
    keeps d_(n-1).
-3. When s e(d_n) stays positive up to n = 16, d_r = d_16.
+4. When s e(d_n) stays positive up to n = 16, d_r = d_16.
 
 The refined fraction r = d_r - 64 l_pk lies between -48 and +48, and the
 measured delay is l_pk + r / 64 samples. The refinement never fails an
@@ -391,8 +394,16 @@ Registers
 
 The alignment window is at APB base 0x60000. Its registers are listed in
 the table below. Writes to read-only registers are ignored, and an access
-to an unlisted offset completes with ``pslverr``. Results are updated when
-a pass ends and hold until the next pass ends. Signed values are
+to an unlisted offset completes with ``pslverr``. LAG, FRACTION, PEAK,
+SIDE, QUALITY, CURVATURE, PHASE, WINDOW, CYCLES and PARABOLA are updated
+when the checks of an evaluate pass end, whether they pass or fail. BLOCK
+and the evaluate sums are updated when its stream ends, and GAIN after them.
+NORM_RE and NORM_IM show the applied factor N. All results hold until they
+are next updated, so a stopped pass, a stream pass or a correlation refused
+for its length changes none of them.
+After failed checks the figures that were not formed read zero. These are
+kappa after an ``ALIGN_QUALITY``, ``ALIGN_EDGE`` or ``ALIGN_UNIQUE``
+failure, and f, r and phi after every failure. Signed values are
 sign-extended to 32 bits.
 
 =======  ============  ====  =====================================================

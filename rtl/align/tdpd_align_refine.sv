@@ -16,6 +16,7 @@ module tdpd_align_refine
 
     input  logic                                                      start,
     input  logic signed [    FracBits:0]                              start_fraction,
+    input  logic                                                      start_hold,
     input  logic signed [Neighbours-1:0][         1:0][CorrWidth-1:0] neighbours,
     output logic                                                      done,
     output logic signed [    FracBits:0]                              fraction,
@@ -180,7 +181,7 @@ module tdpd_align_refine
           if (start) begin
             position   <= start_fraction;
             count      <= '0;
-            final_pass <= 1'b0;
+            final_pass <= start_hold;
             tap        <= '0;
             degree     <= 2'd3;
             horner     <= HornerWidth'(signed'(Farrow[3][0]));

@@ -67,6 +67,8 @@ module tdpd_align_solve
   localparam int unsigned CordicWidth = 48;
   localparam int unsigned InverseGain = 79594;
   localparam logic signed [LagWidth-1:0] EdgeLag = LagWidth'(AlignMaxLag + 1);
+  // the balance reads five lags either side, all within the correlated range
+  localparam logic signed [LagWidth-1:0] RefineLag = LagWidth'(AlignMaxLag - 4);
 
   typedef enum logic [4:0] {
     SOLVE_IDLE,
@@ -130,6 +132,7 @@ module tdpd_align_solve
       .abort         (abort),
       .start         (refine_start),
       .start_fraction(fraction),
+      .start_hold    ((peak_lag < -RefineLag) || (peak_lag > RefineLag)),
       .neighbours    (neighbours),
       .done          (refine_done),
       .fraction      (refine_fraction),
@@ -259,6 +262,10 @@ module tdpd_align_solve
             denominator_high <= energy_u * energy_obs[ScaledWidth-1:HalfWidth];
             fail             <= 1'b0;
             reason           <= ALIGN_OK;
+            curvature        <= '0;
+            fraction         <= '0;
+            refined          <= '0;
+            phase            <= '0;
             state            <= SOLVE_DENOMINATOR;
           end else if (gain_start) begin
             div_start       <= 1'b1;

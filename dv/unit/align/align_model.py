@@ -4,6 +4,7 @@ import numpy as np
 
 LEAD_IN = 260
 MAX_LAG = 257
+REFINE_LAG = 252
 FARROW = np.array([
     [12, -76, 166, 65408, -39, 117, -62, 10],
     [-1418, 10508, -47070, -10169, 66045, -24000, 7188, -1096],
@@ -196,9 +197,10 @@ class AlignModel:
             reason = UNIQUE
         elif kappa < cfg['min_curvature']:
             reason = CURVATURE
-        if reason in (UNIQUE, CURVATURE) or reason == 0:
-            res['curvature'] = kappa if reason != UNIQUE else None
         if reason:
+            # figures that the failed checks did not form read zero
+            res.update(curvature=kappa if reason == CURVATURE else 0, fraction=0, parabola=0,
+                       phase=0)
             self.hold = False
             self.block_valid = False
             res.update(fail=1, reason=reason)
@@ -208,8 +210,11 @@ class AlignModel:
                 return 0, 0
             return int(cc_re[lag + MAX_LAG]), int(cc_im[lag + MAX_LAG])
 
-        # refinement
-        refined, steps = refine(corr_at, 64 * peak_lag + f)
+        # refinement, held at the parabola near the ends of the lag range
+        if abs(peak_lag) > REFINE_LAG:
+            refined, steps = 64 * peak_lag + f, 0
+        else:
+            refined, steps = refine(corr_at, 64 * peak_lag + f)
         res.update(curvature=kappa, parabola=f, fraction=refined - 64 * peak_lag, steps=steps)
 
         # Farrow taps and phase

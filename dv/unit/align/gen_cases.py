@@ -177,7 +177,8 @@ def run(out, rng, plan, accuracy):
                   f'steps {res["steps"]:2d} nmse {nmse:6.1f} dB '
                   f'gain {res["gain"]} q {res["quality"]} kappa {res["curvature"]}')
         else:
-            fields += [0] * 14
+            fields += [res['lag'], res['fraction'], res['quality'], res['curvature'],
+                       res['phase']] + [0] * 8 + [res['parabola']]
             print(f'{name:11s} delay {delay:8.3f} fails with reason {res["reason"]}')
         # true delay in 1/4096 sample, and whether the testbench holds the estimate to it
         fields += [int(round(4096 * delay)), int(accuracy)]

@@ -281,6 +281,18 @@ module tdpd_align_tb;
         engine_ready_percent = 100;
       end else begin
         check($sformatf("case %0d tuples", c), received, 0);
+        window_access(1'b0, 16'h000C, '0, value);
+        check($sformatf("case %0d lag", c), sign_extend(value, 32), field[11]);
+        window_access(1'b0, 16'h0010, '0, value);
+        check($sformatf("case %0d fraction", c), sign_extend(value, 32), field[12]);
+        window_access(1'b0, 16'h0024, '0, value);
+        check($sformatf("case %0d quality", c), value, field[13]);
+        window_access(1'b0, 16'h0028, '0, value);
+        check($sformatf("case %0d curvature", c), value, field[14]);
+        window_access(1'b0, 16'h0030, '0, value);
+        check($sformatf("case %0d phase", c), value, field[15]);
+        window_access(1'b0, 16'h0060, '0, value);
+        check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[24]);
         $display("case %0d: fails with reason %0d as expected", c, field[10]);
         run_pass(PASS_CHAR, capture_length, fail, reason);
         check($sformatf("case %0d char after failure", c), fail, 1);
