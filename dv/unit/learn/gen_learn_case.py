@@ -9,10 +9,12 @@ its tuples and the results expected from the model.
 """
 
 import argparse
+import pathlib
 import random
 import sys
 
-import learn_model as model
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from tdpd_model import learn as model  # noqa: E402
 
 CASES = ("small", "basic", "cross", "order13", "full", "saturate", "keep", "reset_model",
          "steps", "refuse", "stop", "stop_writeback", "random")
@@ -56,15 +58,7 @@ def pa_model(rng, model_scale):
 def tuples(rng, cfg, h, coef, count, level):
     """Input u, actuator output y_c with the active set and observation z."""
     u = [rand_complex(rng, level) for _ in range(count)]
-    active = model.Block(cfg, h, [12] * model.SLOTS, [(c[0] << 20, c[1] << 20) for c in coef])
-
-    def ufun(i):
-        return u[i] if 0 <= i < count else (0, 0)
-
-    def rows(i):
-        return model.pow_rows(ufun(i))
-
-    yc = [active.forward(ufun, rows, n) for n in range(count)]
+    yc = model.actuator_output(cfg, coef, u)
     z = []
     for n in range(count):
         acc = (0.0, 0.0)

@@ -20,10 +20,12 @@ the bound on cycles per sample to check (0 for none).
 
 import argparse
 import pathlib
+import sys
 
 import numpy as np
 
-import pachar_model as model
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from tdpd_model import pachar as model  # noqa: E402
 
 CASES = ("sweep", "throughput", "stream", "stop", "saturate")
 
@@ -40,7 +42,7 @@ class Writer:
         self.lines.append(f"C {order} {memory}")
 
     def step(self, slot, k):
-        self.engine.steps[slot] = k
+        self.engine.set_step(slot, k)
         self.lines.append(f"S {slot} {k}")
 
     def write_h(self, slot, re, im):
