@@ -13,6 +13,7 @@ WINDOW_MAX = 4096
 WINDOW_MIN = 64
 LAG_LANES = 32
 FRAC_ONE = 64
+REFINE_STEPS = 16
 
 ALIGN_OK = 0
 ALIGN_QUALITY = 1
@@ -93,6 +94,7 @@ class Correlation:
     energy_o: int = 0
     quality: int = 0
     curvature: int = 0
+    parabola: int = 0
     fraction: int = 0
     lobes: int = 0
 
@@ -103,6 +105,11 @@ class Correlation:
     @property
     def delay(self):
         return self.lag + self.fraction / FRAC_ONE
+
+    @property
+    def refined(self):
+        """Refined delay d_r in 1/64 sample."""
+        return FRAC_ONE * self.lag + self.fraction
 
 
 def lengths(length, window):
@@ -191,8 +198,8 @@ def correlate(u, obs, length, cfg):
     curv = 2 * peak - before - after
     result.curvature = 0 if peak == 0 else min(65535, (curv << 16) // peak)
     delta = after - before
-    result.fraction = 0 if curv == 0 else sign(delta) * ((64 * abs(delta) + curv) // (2 * curv))
-    result._curv = curv
+    result.parabola = 0 if curv == 0 else sign(delta) * ((64 * abs(delta) + curv) // (2 * curv))
+    result.fraction = result.parabola
 
     # checks in order
     if result.quality < cfg.quality:
@@ -205,16 +212,55 @@ def correlate(u, obs, length, cfg):
         result.reason = ALIGN_CURVATURE
     else:
         result.reason = ALIGN_OK
+        result.fraction = refine(result) - FRAC_ONE * lag
     return result
+
+
+# -----------------------------------------------------------------------------
+# Delay refinement
+# -----------------------------------------------------------------------------
+def interpolated_corr(corr, d):
+    """A(d), the correlation interpolated to the delay d / 64."""
+    lag_int, m = d // FRAC_ONE, d % FRAC_ONE
+    taps = farrow_taps(m)
+    f_re = 0
+    f_im = 0
+    for index, k in enumerate(FARROW_K):
+        lag = lag_int + int(k)
+        if -MAX_LAG <= lag <= MAX_LAG:
+            f_re += taps[index] * int(corr.corr_re[lag + MAX_LAG])
+            f_im += taps[index] * int(corr.corr_im[lag + MAX_LAG])
+    return sat(f_re >> 16, 24), sat(f_im >> 16, 24)
+
+
+def balance(corr, d):
+    later = interpolated_corr(corr, d + FRAC_ONE)
+    earlier = interpolated_corr(corr, d - FRAC_ONE)
+    return later[0] ** 2 + later[1] ** 2 - earlier[0] ** 2 - earlier[1] ** 2
+
+
+def refine(corr):
+    """d_r from the parabola start d_0 by the balance steps."""
+    start = FRAC_ONE * corr.lag + corr.parabola
+    previous = balance(corr, start)
+    direction = sign(previous)
+    if direction == 0:
+        return start
+    for n in range(1, REFINE_STEPS + 1):
+        d = start + n * direction
+        current = balance(corr, d)
+        if direction * current <= 0:
+            return d if direction * (previous + current) > 0 else d - direction
+        previous = current
+    return start + REFINE_STEPS * direction
 
 
 # -----------------------------------------------------------------------------
 # Farrow interpolator
 # -----------------------------------------------------------------------------
 def farrow_split(lag, fraction):
-    if fraction >= 0:
-        return lag, fraction
-    return lag - 1, fraction + FRAC_ONE
+    d = FRAC_ONE * lag + fraction
+    return d // FRAC_ONE, d % FRAC_ONE
 
 
 def farrow_taps(m):
@@ -282,17 +328,7 @@ def cordic_rotate(x, y, phi):
 
 
 def measured_phase(corr, cfg):
-    lag_int, m = farrow_split(corr.lag, corr.fraction)
-    taps = farrow_taps(m)
-    f_re = 0
-    f_im = 0
-    for index, k in enumerate(FARROW_K):
-        lag = lag_int + int(k)
-        if -MAX_LAG <= lag <= MAX_LAG:
-            f_re += taps[index] * int(corr.corr_re[lag + MAX_LAG])
-            f_im += taps[index] * int(corr.corr_im[lag + MAX_LAG])
-    s_re = sat(f_re >> 16, 24)
-    s_im = sat(f_im >> 16, 24)
+    s_re, s_im = interpolated_corr(corr, corr.refined)
     v_re = s_re * cfg.norm_re - s_im * cfg.norm_im
     v_im = s_re * cfg.norm_im + s_im * cfg.norm_re
     return cordic_vector(v_re, v_im)

@@ -41,6 +41,7 @@ ALIGN_REGS = {
     "gain": 0x02C, "phase": 0x030, "norm_re": 0x034, "norm_im": 0x038,
     "block": 0x03C, "window": 0x040, "err_lo": 0x044, "err_hi": 0x048,
     "ref_lo": 0x04C, "ref_hi": 0x050, "obs_lo": 0x054, "obs_hi": 0x058,
+    "parabola": 0x060,
 }
 ALIGN_START = 1 << 0
 ALIGN_STOP = 1 << 1
@@ -426,7 +427,7 @@ class ObsCase:
         edge = result.reason == align.ALIGN_EDGE
         self.read(regs + ALIGN_REGS["lag"], corr.lag)
         if not edge:
-            self.read(regs + ALIGN_REGS["fraction"], corr.fraction)
+            self.read(regs + ALIGN_REGS["parabola"], corr.parabola)
         self.read(regs + ALIGN_REGS["peak_lo"], corr.peak & 0xFFFFFFFF)
         self.read(regs + ALIGN_REGS["peak_hi"], corr.peak >> 32, 0xFFFF)
         self.read(regs + ALIGN_REGS["side_lo"], corr.side & 0xFFFFFFFF)
@@ -438,6 +439,8 @@ class ObsCase:
         self.read(regs + ALIGN_REGS["norm_im"], result.norm_im)
         if result.fail:
             return result
+        # the refined fraction is formed after successful checks only
+        self.read(regs + ALIGN_REGS["fraction"], corr.fraction)
         self.read(regs + ALIGN_REGS["block"], corr.block, 0x7FFF)
         self.read(regs + ALIGN_REGS["window"], corr.window, 0x1FFF)
         self.read(regs + ALIGN_REGS["phase"], result.phase, 0xFFFFF)
@@ -450,8 +453,8 @@ class ObsCase:
                 self.read(regs + ALIGN_REGS[key + "_hi"], value >> 32, 0xFFFF)
         nmse = 10 * np.log10(max(result.err_energy, 1) / max(result.ref_energy, 1))
         self.figures["align %d" % len(self.figures)] = (
-            "lag %d fraction %d/64 q %d kappa %d side %d lobes %d nmse %.1f dB"
-            % (corr.lag, corr.fraction, corr.quality, corr.curvature, corr.side, corr.lobes, nmse))
+            "lag %d fraction %d/64 parabola %d/64 q %d kappa %d side %d lobes %d nmse %.1f dB"
+            % (corr.lag, corr.fraction, corr.parabola, corr.quality, corr.curvature, corr.side, corr.lobes, nmse))
         return result
 
     def check_delay(self, applied, tolerance=3.0 / 64):
