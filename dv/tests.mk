@@ -71,7 +71,7 @@ unit_cap_macros_ARGS  := +define+TDPD_ASAP7_MACROS
 
 UNIT_TESTS += unit_cap unit_cap_macros
 
-PACHAR_CASES := sweep throughput stream stop saturate
+PACHAR_CASES := sweep throughput stream stop saturate corners
 define pachar_case
 unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f
 unit_pachar_$(1)_TOP   := tdpd_pachar_tb
@@ -82,7 +82,7 @@ $(foreach c,$(PACHAR_CASES),$(eval $(call pachar_case,$(c))))
 UNIT_TESTS += $(PACHAR_CASES:%=unit_pachar_%)
 
 LEARN_CASES := small basic cross order13 full saturate keep reset_model steps refuse stop \
-               stop_writeback random
+               stop_writeback random clamps
 define learn_case
 unit_learn_$(1)_FILES := dv/unit/learn/tdpd_learn_tb.f
 unit_learn_$(1)_TOP   := tdpd_learn_tb

@@ -45,6 +45,14 @@ def sat(value, bits):
     return min(max(value, low), high)
 
 
+def clip(value, bits, stats, name):
+    """sat_N that counts the clamped components in stats[name]."""
+    result = sat(value, bits)
+    if stats is not None and result != value:
+        stats[name] = stats.get(name, 0) + 1
+    return result
+
+
 def cmul(a, b):
     return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
 
@@ -118,7 +126,7 @@ class Forward:
             return self.rows[i][k]
         return powtab.POW_ONE if k == 0 else 0
 
-    def value(self, coef, n):
+    def value(self, coef, n, stats=None):
         """y(n) for the rounded coefficients coef[slot] = (re, im)."""
         gains = [[0, 0] for _ in range(MAX_MEMORY + 1)]
         for slot, (kind, k, offset) in zip(self.slots, self.terms):
@@ -133,11 +141,13 @@ class Forward:
             gains[q][1] += coef[slot][1] * scale
         acc = [0, 0]
         for q in range(self.cfg.memory + 1):
-            g = (sat(rnd(gains[q][0], 12), GAIN_BITS), sat(rnd(gains[q][1], 12), GAIN_BITS))
+            g = (clip(rnd(gains[q][0], 12), GAIN_BITS, stats, "forward gain"),
+                 clip(rnd(gains[q][1], 12), GAIN_BITS, stats, "forward gain"))
             p = cmul(self.sample(n - q), g)
             acc[0] += p[0]
             acc[1] += p[1]
-        return (sat(rnd(acc[0], 20), 16), sat(rnd(acc[1], 20), 16))
+        return (clip(rnd(acc[0], 20), 16, stats, "forward output"),
+                clip(rnd(acc[1], 20), 16, stats, "forward output"))
 
 
 def actuator_output(cfg, coef, u):
@@ -161,7 +171,7 @@ def _pa_gain(h, pa_order, memory, rows):
     return re, im
 
 
-def _phasor_terms(y):
+def _phasor_terms(y, stats):
     """Q, rho and R of one y_w sample."""
     a, b = y
     q = (rnd(a * a - b * b, 15), rnd(2 * a * b, 15))
@@ -170,16 +180,17 @@ def _phasor_terms(y):
         return q, (0, 0)
     root, shift = rsqrt(np.array([s]))
     scale = int(root[0]) << int(shift[0])
-    rho = (sat(rnd(a * scale, 16), 18), sat(rnd(b * scale, 16), 18))
+    rho = (clip(rnd(a * scale, 16), 18, stats, "rho"), clip(rnd(b * scale, 16), 18, stats, "rho"))
     prod = cmul(y, rho)
-    return q, (sat(rnd(prod[0], 16), 18), sat(rnd(prod[1], 16), 18))
+    return q, (clip(rnd(prod[0], 16), 18, stats, "R"), clip(rnd(prod[1], 16), 18, stats, "R"))
 
 
-def run_block(cfg, h, steps, weights, u, yc, z):
+def run_block(cfg, h, steps, weights, u, yc, z, stats=None):
     """One learning block from working weights W (160 pairs).
 
     Returns the working and rounded weights at the end, the saturation flag
-    and the sums E_err and E_ref.
+    and the sums E_err and E_ref. stats, when given, counts the clamped
+    components of every intermediate result by name.
     """
     cfg = Config.of(cfg)
     count = len(u)
@@ -207,10 +218,10 @@ def run_block(cfg, h, steps, weights, u, yc, z):
     for i in range(count + pa_memory + UPDATE_DELAY):
         if i < count:
             n = i
-            y = forward.value(rounded(), n)
+            y = forward.value(rounded(), n, stats)
             yw.append(y)
             yw_rows.append(rows_of(y))
-            phasor.append(_phasor_terms(y))
+            phasor.append(_phasor_terms(y, stats))
 
             # corrected error
             diff = [0, 0]
@@ -220,13 +231,14 @@ def run_block(cfg, h, steps, weights, u, yc, z):
                 for sample, rows, sign in ((yw[n - m], yw_rows[n - m], 1),
                                            (yc[n - m], yc_rows[n - m], -1)):
                     g = _pa_gain(h, pa_order, m, rows)
-                    g = (sat(rnd(g[0], 12), GAIN_BITS), sat(rnd(g[1], 12), GAIN_BITS))
+                    g = (clip(rnd(g[0], 12), GAIN_BITS, stats, "model gain"),
+                         clip(rnd(g[1], 12), GAIN_BITS, stats, "model gain"))
                     p = cmul(sample, g)
                     diff[0] += sign * p[0]
                     diff[1] += sign * p[1]
             un = forward.sample(n)
-            e = (sat(rnd(((un[0] - z[n][0]) << 20) - diff[0], 20), ERROR_BITS),
-                 sat(rnd(((un[1] - z[n][1]) << 20) - diff[1], 20), ERROR_BITS))
+            e = (clip(rnd(((un[0] - z[n][0]) << 20) - diff[0], 20), ERROR_BITS, stats, "error"),
+                 clip(rnd(((un[1] - z[n][1]) << 20) - diff[1], 20), ERROR_BITS, stats, "error"))
             err_energy += e[0] * e[0] + e[1] * e[1]
             ref_energy += un[0] * un[0] + un[1] * un[1]
             e_conj = (e[0], -e[1])
@@ -249,12 +261,15 @@ def run_block(cfg, h, steps, weights, u, yc, z):
                     scale = (k + 2) * (rows[k] << (k // 2))
                     b_sum[0] += hk[0] * scale
                     b_sum[1] -= hk[1] * scale
-                s_round = (sat(rnd(s_sum[0], 12), 26), sat(rnd(s_sum[1], 12), 26))
-                b_round = (sat(rnd(b_sum[0], 12), 26), sat(rnd(b_sum[1], 12), 26))
+                s_round = (clip(rnd(s_sum[0], 12), 26, stats, "S"),
+                           clip(rnd(s_sum[1], 12), 26, stats, "S"))
+                b_round = (clip(rnd(b_sum[0], 12), 26, stats, "B"),
+                           clip(rnd(b_sum[1], 12), 26, stats, "B"))
                 a_one = cmul(h[ORDERS * r + 1], r_term)
                 a_two = cmul(q_term, s_round)
                 a_sum = ((a_one[0] << 5) + a_two[0], (a_one[1] << 5) + a_two[1])
-                a_round = (sat(rnd(a_sum[0], 15), 26), sat(rnd(a_sum[1], 15), 26))
+                a_round = (clip(rnd(a_sum[0], 15), 26, stats, "A"),
+                           clip(rnd(a_sum[1], 15), 26, stats, "A"))
                 first = cmul(e_conj, a_round)
                 second = cmul(e, b_round)
                 eps[t][0] += first[0] + second[0]
@@ -262,21 +277,21 @@ def run_block(cfg, h, steps, weights, u, yc, z):
 
         m = i - pa_memory - UPDATE_DELAY
         if 0 <= m < count:
-            if _update(forward, work, eps[m], m, steps):
+            if _update(forward, work, eps[m], m, steps, stats):
                 saturated = True
 
     return {"weights": [tuple(w) for w in work], "rounded": rounded(), "saturated": saturated,
             "err": err_energy % (1 << SUM_BITS), "ref": ref_energy % (1 << SUM_BITS)}
 
 
-def _update(forward, work, eps, m, steps):
+def _update(forward, work, eps, m, steps, stats):
     """Apply eps(m) to every enabled slot; True when a component was clamped."""
-    eps_round = (sat(rnd(eps[0], 11), 28), sat(rnd(eps[1], 11), 28))
+    eps_round = (clip(rnd(eps[0], 11), 28, stats, "eps"), clip(rnd(eps[1], 11), 28, stats, "eps"))
     terms = []
     for q in range(MAX_MEMORY + 1):
         x = forward.sample(m - q)
         p = cmul(eps_round, (x[0], -x[1]))
-        terms.append((sat(rnd(p[0], 15), 26), sat(rnd(p[1], 15), 26)))
+        terms.append((clip(rnd(p[0], 15), 26, stats, "E"), clip(rnd(p[1], 15), 26, stats, "E")))
     clamped = False
     for slot, (kind, k, offset) in zip(forward.slots, forward.terms):
         if kind == MAIN:
@@ -292,5 +307,7 @@ def _update(forward, work, eps, m, steps):
             if value > WORK_MAX or value < WORK_MIN:
                 clamped = True
                 value = min(WORK_MAX, max(WORK_MIN, value))
+                if stats is not None:
+                    stats["weight"] = stats.get("weight", 0) + 1
             work[slot][part] = value
     return clamped

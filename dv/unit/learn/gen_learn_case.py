@@ -17,7 +17,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from tdpd_model import learn as model  # noqa: E402
 
 CASES = ("small", "basic", "cross", "order13", "full", "saturate", "keep", "reset_model",
-         "steps", "refuse", "stop", "stop_writeback", "random")
+         "steps", "refuse", "stop", "stop_writeback", "random", "clamps")
 
 # stop modes of the header
 STOP_NONE, STOP_TUPLES, STOP_BEAT = 0, 1, 2
@@ -102,6 +102,17 @@ class Case:
                  "u": u, "yc": yc, "z": z, "result": result, "stopped": stopped}
         # a set is kept after a close with no saturation and no refused beat
         block["kept"] = int(not stopped and not result["saturated"] and refuse_slot < 0)
+        self.blocks.append(block)
+        return block
+
+    def add_raw_block(self, coef, u, yc, z, learned=0, start_weights=None, stats=None):
+        """A block of given tuples, with the clamped intermediates counted in stats."""
+        if start_weights is None:
+            start_weights = [(c[0] << 20, c[1] << 20) for c in coef]
+        result = model.run_block(self.cfg, self.h, self.steps, start_weights, u, yc, z, stats)
+        block = {"coef": coef, "learned": learned, "reset": RESET_NONE, "refuse": -1,
+                 "u": u, "yc": yc, "z": z, "result": result, "stopped": False,
+                 "kept": int(not result["saturated"])}
         self.blocks.append(block)
         return block
 
@@ -221,6 +232,64 @@ def make_stop(rng, mode):
     return case
 
 
+def clamp18(value):
+    return max(-131072, min(131071, value))
+
+
+def loud_samples(rng, count, level):
+    """Clamped Gaussian samples with full-scale corners and zeros mixed in."""
+    corners = ((-32768, -32768), (32767, -32768), (0, 0), (-32768, 0), (0, 0))
+    samples = []
+    for _ in range(count):
+        if rng.random() < 0.15:
+            samples.append(rng.choice(corners))
+        else:
+            a, b = rand_complex(rng, level)
+            samples.append((clamp16(a), clamp16(b)))
+    return samples
+
+
+# every clamp of an intermediate result that a sample can reach; rho and R
+# cannot clamp, because |y rho| stays below 46342
+CLAMPS = ("forward gain", "forward output", "model gain", "error", "S", "B", "A", "eps", "E")
+
+
+def make_clamps(rng):
+    # Large weights, a large PA model and loud samples drive every rounded
+    # intermediate into its clamp. Small steps keep the weights in range, so
+    # the written-back weights are checked. Disabled slots carry values that
+    # must come back unchanged.
+    cfg = config(9, 3, 2, 4, 5, 7, 3)
+    h = [(clamp18(a), clamp18(b)) for a, b in pa_model(rng, 40000.0)]
+    case = Case(cfg, h, [rng.randint(14, 30) for _ in range(model.SLOTS)])
+    stats = {}
+
+    def coefficients(scale):
+        coef = initial_coef(rng, cfg, scale)
+        for slot in range(model.SLOTS):
+            if not model.slot_enabled(slot, cfg):
+                coef[slot] = rand_complex(rng, 40000.0)
+        return [(clamp18(a), clamp18(b)) for a, b in coef]
+
+    for scale, level, random_yc in ((3000.0, 15000, False), (30000.0, 15000, False),
+                                    (300.0, 15000, True)):
+        coef = coefficients(scale)
+        u = loud_samples(rng, 30, level)
+        yc = loud_samples(rng, 30, level) if random_yc else model.actuator_output(cfg, coef, u)
+        z = loud_samples(rng, 30, level)
+        case.add_raw_block(coef, u, yc, z, stats=stats)
+    last = case.blocks[-1]
+    u = loud_samples(rng, 30, 5000)
+    yc = model.actuator_output(cfg, last["result"]["rounded"], u)
+    case.add_raw_block(last["result"]["rounded"], u, yc, loud_samples(rng, 30, 5000),
+                       learned=1, start_weights=last["result"]["weights"], stats=stats)
+    missing = [name for name in CLAMPS if not stats.get(name)]
+    require(not missing, f"clamps not reached: {missing}")
+    require(not any(block["result"]["saturated"] for block in case.blocks),
+            "a weight saturated, so its write-back goes unchecked")
+    return case
+
+
 def make_random(rng):
     order = rng.randint(1, 13)
     cfg = config(order, rng.randint(0, 7), rng.randint(0, 4), rng.randint(0, 4),
@@ -260,6 +329,8 @@ def make_case(name, seed):
         return case
     if name == "refuse":
         return make_refuse(rng)
+    if name == "clamps":
+        return make_clamps(rng)
     if name == "stop":
         return make_stop(rng, STOP_TUPLES)
     if name == "stop_writeback":

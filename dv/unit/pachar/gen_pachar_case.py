@@ -27,7 +27,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from tdpd_model import pachar as model  # noqa: E402
 
-CASES = ("sweep", "throughput", "stream", "stop", "saturate")
+CASES = ("sweep", "throughput", "stream", "stop", "saturate", "corners")
 
 
 class Writer:
@@ -170,6 +170,32 @@ def case_saturate(writer, rng):
     writer.reset()
     random_steps(writer, rng, 10, 12)
     writer.block(pa_block(rng, 40, 13, 2))
+
+
+def case_corners(writer, rng):
+    # Full-scale samples (|y| of 1 or more) and zeros, an error that clamps
+    # at 17 bits, a working coefficient driven into the negative clamp, a
+    # stopped block that saturates, and blocks of one sample.
+    full = [((-32768, -32768), (32767, 32767)), ((32767, -32768), (-32768, 32767)),
+            ((0, 0), (1200, -800)), ((-32768, 0), (0, -32768)), ((23170, 23170), (-500, 900))]
+    writer.config(3, 1)
+    writer.reset()
+    random_steps(writer, rng, 10, 14)
+    writer.block([full[int(rng.integers(len(full)))] for _ in range(24)], gaps=20, toggle=20)
+
+    writer.config(1, 0)
+    writer.reset()
+    writer.step(0, 3)
+    writer.write_h(0, -131072, 0)
+    writer.block([((32767, 0), (32767, 0))] * 3)
+    writer.write_h(0, -131000, 5)
+    writer.block([((256, 0), (-32768, 0))] * 3)
+
+    writer.block([((256, 0), (-32768, 0))] * 8, stop=2)
+    writer.block([((100, -50), (90, -40))])
+    writer.config(13, 7)
+    writer.block([((-20000, 31000), (-19000, 29000))])
+    writer.block(pa_block(rng, 9, 13, 7, level=0.8))
 
 
 def main():
