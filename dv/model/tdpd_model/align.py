@@ -14,6 +14,7 @@ WINDOW_MIN = 64
 LAG_LANES = 32
 FRAC_ONE = 64
 REFINE_STEPS = 16
+REFINE_LAG = 252
 
 ALIGN_OK = 0
 ALIGN_QUALITY = 1
@@ -242,6 +243,8 @@ def balance(corr, d):
 def refine(corr):
     """d_r from the parabola start d_0 by the balance steps."""
     start = FRAC_ONE * corr.lag + corr.parabola
+    if abs(corr.lag) > REFINE_LAG:
+        return start
     previous = balance(corr, start)
     direction = sign(previous)
     if direction == 0:

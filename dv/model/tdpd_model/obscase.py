@@ -421,29 +421,25 @@ class ObsCase:
         if not align.length_valid(length):
             return result
 
-        # The neighbours of a peak at +-257 and the lengths of a failed pass
-        # are not defined, so they are read only where they are.
+        # Figures that failed checks did not form read zero.
         regs = ALIGN_BASE
-        edge = result.reason == align.ALIGN_EDGE
+        formed = result.reason in (align.ALIGN_OK, align.ALIGN_CURVATURE)
         self.read(regs + ALIGN_REGS["lag"], corr.lag)
-        if not edge:
-            self.read(regs + ALIGN_REGS["parabola"], corr.parabola)
+        self.read(regs + ALIGN_REGS["parabola"], corr.parabola if not result.fail else 0)
+        self.read(regs + ALIGN_REGS["fraction"], corr.fraction if not result.fail else 0)
         self.read(regs + ALIGN_REGS["peak_lo"], corr.peak & 0xFFFFFFFF)
         self.read(regs + ALIGN_REGS["peak_hi"], corr.peak >> 32, 0xFFFF)
         self.read(regs + ALIGN_REGS["side_lo"], corr.side & 0xFFFFFFFF)
         self.read(regs + ALIGN_REGS["side_hi"], corr.side >> 32, 0xFFFF)
         self.read(regs + ALIGN_REGS["quality"], corr.quality, 0xFFFF)
-        if not edge:
-            self.read(regs + ALIGN_REGS["curvature"], corr.curvature, 0xFFFF)
+        self.read(regs + ALIGN_REGS["curvature"], corr.curvature if formed else 0, 0xFFFF)
+        self.read(regs + ALIGN_REGS["phase"], result.phase if not result.fail else 0, 0xFFFFF)
+        self.read(regs + ALIGN_REGS["window"], corr.window, 0x1FFF)
         self.read(regs + ALIGN_REGS["norm_re"], result.norm_re)
         self.read(regs + ALIGN_REGS["norm_im"], result.norm_im)
         if result.fail:
             return result
-        # the refined fraction is formed after successful checks only
-        self.read(regs + ALIGN_REGS["fraction"], corr.fraction)
         self.read(regs + ALIGN_REGS["block"], corr.block, 0x7FFF)
-        self.read(regs + ALIGN_REGS["window"], corr.window, 0x1FFF)
-        self.read(regs + ALIGN_REGS["phase"], result.phase, 0xFFFFF)
         gain = ((result.gain_im & 0xFFFF) << 16) | (result.gain_re & 0xFFFF)
         self.read(regs + ALIGN_REGS["gain"], gain)
         if check_sums:
