@@ -502,6 +502,14 @@ CFR                       Half-band interpolator, over-threshold counts per beat
 Coefficient banks         Active, shadow and last good bank, firmware swap, copy,
                           identity load at a structure change, write refusals
 Float twin                Float64 GMP with the same 18-bit coefficients
+PA characterization       Basis, model output, error, update, 38-bit working and
+                          18-bit exported coefficients, clear of disabled slots at a
+                          start, H and STEP writes, saturation flag and block sums
+                          of the Estimation engines section (``pachar.py``)
+Predistorter learning     Forward value, corrected error, Q, rho and R, S and B
+                          sums, A', beta, regrouped eps with the update four
+                          samples late, clamp of the working weights, write-back
+                          values and block sums (``learn.py``)
 Stimulus                  NR-like OFDM (30 kHz spacing, 3276 subcarriers per
                           100 MHz carrier, QPSK or 64QAM, raised-cosine symbol
                           edges), tones, uniform and corner samples, gaps
@@ -717,6 +725,74 @@ The figures above are from the make target
 with the commit poll expired after 19.6 million cycles, and the post-checks
 of ``loop_learn_wh`` were run on its dump with
 ``dv/model/check_case.py``.
+
+Learning through mode changes
+-----------------------------
+
+The cases of ``dv/tests/cases/learn_modes.py`` run learning while the
+configuration, the input and the observation path change. They use the
+settings of the closed-loop cases with a 4K capture (B = 3,568), a
+correlation window of 1,024 and the Wiener-Hammerstein PA, unless the table
+says otherwise. Steps are 2^-4 for order 0, 2^-3 above and 2^-4 for cross
+terms. Every pass is bounded at 48 cycles per sample, and the streams are
+sized at 24 cycles per sample with a margin of 1.5. They are post-checked by
+``dv/model/tdpd_model/learncheck.py``. The system NMSE bands come from the
+float twin at these settings, which measures the identity set at about
+-14 dB and reaches -37 dB with its first commit.
+
+======================  ==============================================================
+Case                    Checks
+======================  ==============================================================
+``learn_mode_changes``  Order and memory 13/3 to 7/2 to 13/3, two lagging and two
+                        leading cross terms on and off, all applied under traffic
+                        while learning. Each apply must take effect within two cycle
+                        bounds, leave a verified set with the baseline pending and
+                        the PA model not ready, and for a structure change the
+                        identity set with no NMSE known. The system NMSE must then
+                        read in [-16, -8) dB, a set must be accepted and the NMSE
+                        must reach [-64, -32) dB. A stop, halved steps and a start
+                        resume learning from the set on air. Learn to frozen gives
+                        three cycles with no PA pass and no acceptance, frozen to
+                        learn accepts again, and learn to characterize-only runs PA
+                        passes with no acceptance. No freeze or timeout, fewer than
+                        eight rollbacks
+``learn_zero_tone``     Zero input and then a tone of full scale (clipped to
+                        ``CLIP_LEVEL``) for three retry periods each, while learning.
+                        Zero input must freeze with ``FREEZE_ALIGN``, the tone with
+                        ``FREEZE_OVERRANGE`` or ``FREEZE_ALIGN``, each with a verified
+                        set, no PA pass and no acceptance. After each the freeze
+                        clears, the NMSE is back in [-64, -32) dB and a set is
+                        accepted. Fewer than eight rollbacks and no timeout
+``learn_obs_faults``    A dead path and then a path gain of 3, each set when a
+                        committed set awaits verification. Each must roll the set
+                        back (rolled-back event) and then freeze with
+                        ``FREEZE_ALIGN`` or ``FREEZE_OVERRANGE``, with the last good
+                        bank active. After the path returns the freeze clears, a set
+                        is accepted and the NMSE is back in [-64, -32) dB
+``learn_arctan``        Arctangent PA, G = 10, order 13 and memory 0 for the
+                        actuator and the PA model, 16K capture, window 2,048. Five
+                        commits (79,280 updates) from a cold start, then a stop
+                        after the verification and a window of 2^16 lines
+======================  ==============================================================
+
+The post-checks of these cases are listed below.
+
+==================  ========================================================================
+Check               Pass condition
+==================  ========================================================================
+``learn_identity``  The dump holds at least one span per structure change, and one from
+                    the cold start at line 0, in which every output line equals the
+                    actuator input of the model exactly (the identity set in any
+                    structure, 94 cycles after the input), each at least 29,333 lines
+                    long (two thirds of the least time to the first commit). At the
+                    edges of every such span, no group has some lanes of magnitude
+                    4,096 or more equal to the input and others not, which would be a
+                    group formed from two sets
+``learn_twin``      The final window is within -30 dB of G u (\|G\| = 1, phase fitted),
+                    and within 1.5 dB of the float twin with the same structure,
+                    steps, block, clip, RMS, SNR, PA limit, margin, rollback limit and
+                    number of updates
+==================  ========================================================================
 
 Float twin
 ----------

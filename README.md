@@ -92,7 +92,6 @@ Each line gives an issue and its reason.
 - The statistics unit is not built. There are no power meters, spectrum, CCDF histogram or event counters, and nothing raises the output-power trip, whose handling is tested only in the supervisor's unit testbench.
 - The closed-loop case `loop_learn_wh` fails and is listed in `dv/known_issues.txt`. The block rolls back 12 learned sets where the float twin rolls back 5, so only 29 of the 34 commits needed for 2^19 updates fit the case, and its NMSE is 3.6 dB short of the twin, outside the 1.5 dB margin.
 - The fractional delay comes from the parabola through the correlation peak only. The refinement by balanced Farrow correlations is not built, and the 1/64-sample step limits the evaluate NMSE to about -42 dB on 400 MHz signals at fractional delays.
-- The engines' bit-exact reference models (`dv/unit/pachar/pachar_model.py`, `dv/unit/learn/learn_model.py`) were written by the engines' designers from their specification sections, so they are not independent of the RTL's authors.
 - No synthesis, timing or layout target is built yet (`make synth`, `make pnr`). Paths suspected to miss 368.64 MHz are the alignment divider's 69-bit compare, a 26 by 26 multiply in the alignment solver, and several multiply-and-add stages of the learning engine.
 - The actuator meets -70 dBc with the realistic coefficient set of the test. Its designer's analysis gives about -60 to -67 dBc when coefficients of orders 10 and above approach full scale, which no test covers yet.
 - Line and branch coverage is not measured. The formal proofs (`make formal`, results in `doc/formal.rst`) run outside the per-landing checks.
