@@ -186,9 +186,10 @@ def finish_checks(case):
     case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
 
 
-def seal(case, estimate, checks, margin=1.5):
-    """Stream of the estimated length with a margin, compared while the identity set runs."""
-    case.lines = SETTLE_LINES + int(margin * estimate)
+def seal(case, estimate, checks, fixed=0, margin=1.5):
+    """Stream of `fixed` lines and the estimated length with a margin after the settling
+    lines, compared while the identity set runs."""
+    case.lines = SETTLE_LINES + fixed + int(margin * estimate)
     start = SETTLE_LINES
     case.finish(start + 2 * case.settings.length_k * 1024)
     case.max_cycles = case.lines + 40000
@@ -215,8 +216,8 @@ def build_mode_changes(name, seed):
                     "learning, Wiener-Hammerstein PA", settings)
     case.identity_spans = 1
     begin(case)
-    # a structure phase: baseline, characterize until ready, learn, verify
-    phase = 2 * timing.char + 3 * timing.learn + timing.front
+    # a structure phase: baseline with a PA pass, learn, verify and learn on
+    phase = timing.char + 2 * timing.learn + timing.front
     estimate = phase
 
     relearn(case, timing, identity=True)
@@ -244,7 +245,7 @@ def build_mode_changes(name, seed):
     case.read(SUP_STATUS, RUNNING | BEST_KNOWN, RUNNING | BEST_KNOWN)
     await_accept(case, 6 * timing.bound)
     poll_nmse(case, LEARNED_BAND, 4 * timing.bound)
-    estimate += 3 * timing.learn
+    estimate += 2 * timing.learn
 
     case.comment("learn to frozen under traffic")
     apply_mode(case, [(SUP_MODE, MODE_FROZEN)], timing, structure=False)
@@ -261,7 +262,7 @@ def build_mode_changes(name, seed):
     apply_mode(case, [(SUP_MODE, MODE_LEARN)], timing, structure=False)
     await_accept(case, 8 * timing.bound)
     poll_nmse(case, LEARNED_BAND, 4 * timing.bound)
-    estimate += 2 * timing.char + 3 * timing.learn
+    estimate += phase
 
     case.comment("learn to characterize-only under traffic")
     apply_mode(case, [(SUP_MODE, MODE_CHAR)], timing, structure=False)
@@ -306,11 +307,12 @@ def build_arctan(name, seed):
     case.comment("%d commits of %d updates" % (commits, block))
     estimate = 3 * timing.char + (commits + 2) * timing.learn + 2 * timing.front
     case.poll(SUP_COMMITS, commits, 0xFFFFFFFF, int(1.3 * estimate))
-    stop_verified(case, timing.bound)
+    verify = timing.front + 20000
+    stop_verified(case, verify)
     case.read(SUP_COMMITS, commits)
     case.read(SUP_TIMEOUTS, 0)
     case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
-    measure = SETTLE_LINES + int(1.3 * estimate) + 2 * timing.bound
+    measure = SETTLE_LINES + int(1.3 * estimate) + 2 * verify
     case.at(measure)
     case.lines = measure + MEASURE_LINES + 1000
     case.finish(SETTLE_LINES + 2 * block)
@@ -343,8 +345,9 @@ def build_zero_tone(name, seed):
     case = new_case(name, seed, "zero input and a full-scale tone while learning", settings)
     begin(case)
     first = SETTLE_LINES + 6 * timing.learn
-    episode = 3 * (timing.front + settings.retry)
-    recover = 2 * timing.char + 4 * timing.learn
+    # the cycle under way, then the first unusable capture and two retries
+    episode = timing.learn + 3 * (timing.front + settings.retry)
+    recover = timing.char + 3 * timing.learn
     zero = (first, first + episode)
     tone = (zero[1] + recover, zero[1] + recover + episode)
     case.sections = [[zero[0], zero[1], "zero", 0.0, 0],
@@ -357,12 +360,12 @@ def build_zero_tone(name, seed):
             (tone, "full-scale tone", FREEZE_OVERRANGE << REASON_SHIFT, 0x5 << REASON_SHIFT)):
         case.at(lo)
         case.comment("%s from line %d to %d" % (label, lo, hi))
-        case.poll(SUP_STATUS, FROZEN | value, FROZEN | mask, hi - lo - timing.bound)
+        case.poll(SUP_STATUS, FROZEN | value, FROZEN | mask, hi - lo - 10000)
         case.comment("frozen with the verified set on air")
         case.read(SUP_STATUS, RUNNING, RUNNING | VERIFY_PENDING)
         case.read(regmap.BANK_STATUS, BANK_VERIFIED, BANK_VERIFIED | BANK_BUSY)
         case.clear_events(IRQ_STATUS1, EVENT_ACCEPTED | EVENT_PACHAR_DONE)
-        case.at(hi - timing.bound)
+        case.at(hi - 5000)
         case.comment("no engine pass and no accepted set while the input lasted")
         case.read(IRQ_STATUS1, 0, EVENT_ACCEPTED | EVENT_PACHAR_DONE)
         case.read(SUP_STATUS, FROZEN, FROZEN)
@@ -376,8 +379,7 @@ def build_zero_tone(name, seed):
     case.read(SUP_TIMEOUTS, 0)
     case.read(SUP_STATUS, 0, TIMEOUT_MASK)
     case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
-    estimate = tone[1] - SETTLE_LINES + 4 * timing.learn
-    built = seal(case, estimate, ["loop_clean"])
+    built = seal(case, 3 * timing.learn, ["loop_clean"], fixed=tone[1] - SETTLE_LINES)
     case.loop.update({"pa": "wh"})
     case.figures["zero and tone sections"] = [list(zero), list(tone)]
     case.figures["lines"] = case.lines
@@ -394,7 +396,7 @@ def build_obs_faults(name, seed):
                     "verification", settings)
     begin(case)
     await_accept(case, 8 * timing.bound)
-    estimate = 2 * timing.char + 3 * timing.learn
+    estimate = timing.char + 2 * timing.learn + timing.front
 
     for label, broken, restore, reason in (("dead", ("dead", 1), ("dead", 0), FREEZE_ALIGN),
                                            ("overranged", ("gain", 3), ("gain", 1),
@@ -416,7 +418,7 @@ def build_obs_faults(name, seed):
         case.poll(SUP_STATUS, 0, FROZEN | REASON_MASK, settings.retry + 2 * timing.bound)
         await_accept(case, 8 * timing.bound)
         poll_nmse(case, LEARNED_BAND, 4 * timing.bound)
-        estimate += settings.retry + 2 * timing.front + 2 * timing.char + 4 * timing.learn
+        estimate += settings.retry + 2 * timing.front + timing.char + 2 * timing.learn
 
     case.stop()
     case.read(SUP_TIMEOUTS, 0)
