@@ -4,8 +4,6 @@
 
 import os
 
-import numpy as np
-
 from tdpd_model import obs, regmap
 from tdpd_model.actuator import ActConfig
 from tdpd_model.learncheck import section_lines
@@ -124,10 +122,6 @@ def new_case(name, seed, description, settings, mode=MODE_LEARN):
     case.read(regmap.ID, 0x54445044)
     case.read(regmap.LATENCY, 94)
     case.configure(mode)
-    case.comment("cross-term steps")
-    for slot, step in settings.learn_steps:
-        if slot >= 104:
-            case.write(LEARN_STEP + 4 * slot, step)
     case.obspath(path_settings(settings.pa))
     return case
 
