@@ -341,7 +341,9 @@ def build_zero_tone(name, seed):
     first = SETTLE_LINES + 6 * timing.learn
     # the cycle under way, then the first unusable capture and two retries
     episode = timing.learn + 3 * (timing.front + settings.retry)
-    recover = timing.char + 3 * timing.learn
+    # a rollback on a capture that straddles the end of a section makes the
+    # PA model not ready, so allow for characterization again
+    recover = 2 * timing.char + 4 * timing.learn
     zero = (first, first + episode)
     tone = (zero[1] + recover, zero[1] + recover + episode)
     case.sections = [[zero[0], zero[1], "zero", 0.0, 0],
