@@ -794,6 +794,22 @@ Check               Pass condition
                     number of updates
 ==================  ========================================================================
 
+The figures of the last run are given below. The run times are wall-clock
+times of one ``make`` target each, with three cases in parallel on a shared
+machine.
+
+======================  ============  ===========  ==============================================
+Case                    Lines         Run time     Result
+======================  ============  ===========  ==============================================
+``learn_mode_changes``  4,790,643     5.7 min      Passes. Identity spans from lines 0, 542,960,
+                                                   860,614, 1,185,446 and 1,531,716, no mixed
+                                                   group
+``learn_zero_tone``     2,547,457     4.3 min      Passes
+``learn_obs_faults``    1,927,159     3.9 min      Passes
+``learn_arctan``        5,869,238     4.6 min      Passes. -35.11 dB against G u, float twin
+                                                   -34.78 dB after 79,280 updates
+======================  ============  ===========  ==============================================
+
 Float twin
 ----------
 

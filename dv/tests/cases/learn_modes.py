@@ -341,8 +341,8 @@ def build_zero_tone(name, seed):
     first = SETTLE_LINES + 6 * timing.learn
     # the cycle under way, then the first unusable capture and two retries
     episode = timing.learn + 3 * (timing.front + settings.retry)
-    # a rollback on a capture that straddles the end of a section makes the
-    # PA model not ready, so allow for characterization again
+    # A capture that straddles the end of a section can be judged diverged,
+    # and its rollback makes the PA model not ready, so allow for a new one.
     recover = 2 * timing.char + 4 * timing.learn
     zero = (first, first + episode)
     tone = (zero[1] + recover, zero[1] + recover + episode)

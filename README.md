@@ -42,7 +42,7 @@ The table below lists what is built and tested in this release.
 | `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, shared read port, ASAP7 fakeram mapping | `unit_cap`, `unit_cap_macros`, `capture_*` cases |
 | `tdpd_align` | Correlation over plus or minus 257 lags, fractional delay in 1/64 sample, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align`, `align_*` cases |
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes | `unit_pachar_*`, `loop_char_*` |
-| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against the best NMSE, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*` cases |
+| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against the best NMSE, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*` and `learn_*` cases |
 | `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point, command and interrupt registers, unit windows | `unit_regs`, `static_*` cases |
 | `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_wh` |
 | `tdpd_stat` | Not built. Its window answers with an error and it never raises the trip. | none |
@@ -82,6 +82,7 @@ The figures below were measured on this release by the make target named.
 | The same, against the float twin with the same settings | within 1.5 dB | 3.6 dB short (twin -57.4 dB) | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.1 dB | `make test` (`loop_learn_wh`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.5 dB | `make test` (`loop_pa_step`) |
+| System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.1 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR | 7.5 dB and 3 % or below | not measured (peak cancellation not built) | none |
 
 ## Known issues
