@@ -31,12 +31,12 @@ exists for the case at this time.
      - An unusable verify capture froze adaptation with an unverified set on air, which overranged every retry.
      - high
      - An unusable capture while the active set is unverified first rolls back, then freezes.
-     - unit_sup (unusable verify capture), loop_unusable
+     - unit_sup (unusable verify capture), loop_unusable, learn_obs_faults
    * - DR-3
      - After a PA step or a mode change every new set looked diverged against the old NMSE, so learning restarted forever.
      - high
      - The first usable capture after a rollback, a cold start or an apply is a baseline with no verdict. A limit on consecutive rollbacks stops learning with a status.
-     - unit_sup (PA change, rollback limit)
+     - unit_sup (PA change, rollback limit), learn_mode_changes (baseline after every apply)
    * - DR-4
      - An apply between a commit and its verification judged the new set under another mode.
      - medium
@@ -61,7 +61,7 @@ exists for the case at this time.
      - A full-scale tone aligned at a random lag.
      - medium
      - A peak-uniqueness ratio and a minimum parabola curvature fail the alignment.
-     - align_tone, unit_align
+     - align_tone, unit_align, learn_zero_tone
    * - DR-9
      - Per-order table scales weighted the two halves of the learning update differently.
      - high
@@ -118,7 +118,7 @@ covers it.
      - In steady learning every idle point has an unverified swap, so an apply never takes effect.
      - high
      - With an apply pending, the supervisor verifies or rolls back the active set, skips the engine pass and commit, and goes idle. Stop resolves an unverified set by rollback.
-     - unit_sup (apply pending in steady learning)
+     - unit_sup (apply pending in steady learning), learn_mode_changes
    * - SR-2
      - CFR stopped allocating peaks for the whole time an apply was pending, which can be milliseconds.
      - medium
@@ -128,7 +128,7 @@ covers it.
      - An order or memory change transmitted a truncated or stale coefficient set.
      - high
      - An apply that changes the structure loads the identity into the shadow and swaps it in so that it reaches the actuator with the new structure.
-     - mode_change_traffic, static_apply_pending
+     - mode_change_traffic, static_apply_pending, learn_mode_changes
    * - SR-4
      - Slow divergence was accepted step by step and overwrote the good set.
      - high
