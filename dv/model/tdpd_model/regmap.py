@@ -1,89 +1,88 @@
 # =============================================================================
-# regmap.py : APB addresses and fields used by the cases
+# regmap.py : APB addresses and fields, read from the register map
 # =============================================================================
 
-# global window
-ID = 0x00000
-LATENCY = 0x00008
-COMMAND = 0x0000C
-STATUS = 0x00010
-IRQ_STATUS0 = 0x00020
-IRQ_ENABLE0 = 0x00030
+import os
+import sys
 
-CMD_START = 1 << 0
-CMD_STOP = 1 << 1
-CMD_COLD_START = 1 << 2
-CMD_SWAP = 1 << 3
-CMD_CLEAR_TRIP = 1 << 4
-CMD_APPLY = 1 << 5
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "sw"))
 
-STATUS_APPLY_PENDING = 1 << 0
-STATUS_DRAINING = 1 << 1
-STATUS_SAFE = 1 << 2
-STATUS_RUNNING = 1 << 3
-STATUS_ACTIVE_BANK = 1 << 8
-STATUS_LAST_GOOD_BANK = 1 << 9
-STATUS_VERIFIED = 1 << 10
+import gen_regs  # noqa: E402
 
-IRQ_APPLY_DONE = 1 << 0
-IRQ_ACCESS_ERROR = 1 << 1
+# The names are those of sw/tdpd_regs.h without TDPD_, except that a register
+# name gives the absolute APB address, window base included, and that each
+# event EVENT_x also has IRQ_x, its bit in its IRQ_STATUS word.
+MAP = gen_regs.load()
 
-# shadow configuration; the active copy is at +0x200
-ACTIVE_OFFSET = 0x200
-ACT_ORDER = 0x100
-ACT_MEMORY = 0x104
-ACT_LAG = 0x108
-ACT_LEAD = 0x10C
-ACT_CROSS_ORDER = 0x110
-ACT_GAIN_FLOOR = 0x114
-ACT_GAIN_STEP = 0x118
-CFR_A_ENABLE = 0x120
-CFR_A_THRESHOLD = 0x124
-CFR_A_GENERATORS = 0x128
-CFR_B_ENABLE = 0x12C
-CFR_B_THRESHOLD = 0x130
-CFR_B_GENERATORS = 0x134
-CLIP_ENABLE = 0x138
-CLIP_LEVEL = 0x13C
+_ARRAYS = {}
+_EVENTS = {}
 
-# CFR window
-CFR_BASE = 0x20000
-CFR_CLIP_COUNT = CFR_BASE + 0x0000
-CFR_A_OVER_COUNT = CFR_BASE + 0x0004
-CFR_B_OVER_COUNT = CFR_BASE + 0x0008
 
-# coefficient bank window
-BANK_BASE = 0x30000
-BANK_STRIDE = 0x1000
-BANK_CONTROL = BANK_BASE + 0x8000
-BANK_STATUS = BANK_BASE + 0x8004
-BANK_FLAGS = BANK_BASE + 0x8008
+def _names():
+    names = dict(MAP.symbols)
+    for reg in MAP.registers:
+        base = MAP.windows[reg.window]
+        if reg.count == 1:
+            names[reg.symbol] = base + reg.offset
+        else:
+            _ARRAYS[reg.symbol] = reg
+            for index in range(reg.count if reg.count <= gen_regs.SMALL_ARRAY else 0):
+                names["%s%d" % (reg.symbol, index)] = MAP.address(reg, index)
+    for symbol, window, event, _, _ in MAP.events:
+        _EVENTS[symbol] = (window, event)
+        irq_name = "IRQ_" + symbol[len("EVENT_"):]
+        assert irq_name not in names, irq_name
+        names[irq_name] = irq_bit(window, event)
+    return names
 
-BANK_COPY = 1 << 0
-BANK_STATUS_ACTIVE = 1 << 0
-BANK_STATUS_LAST_GOOD = 1 << 1
-BANK_STATUS_VERIFIED = 1 << 2
-BANK_STATUS_BUSY = 1 << 4
-FLAG_ACTIVE = 1 << 0
-FLAG_PROTECTED = 1 << 1
-FLAG_RUNNING = 1 << 2
-BANK_EVENT_REFUSED = 1 << 24
-BANK_EVENT_CHANGED = 1 << 25
 
-# supervisor window
-SUP_STATUS = 0x70000
+def irq_status(window):
+    """Address of the IRQ_STATUS word of a window index."""
+    return MAP.windows["GLOBAL"] + _ARRAYS["IRQ_STATUS"].offset + 4 * (window // 4)
 
-# actuator window
-ACT_BASE = 0x10000
-ACT_STATUS = ACT_BASE + 0x000
-ACT_GAIN = ACT_BASE + 0x004
-ACT_SAT_COUNT = ACT_BASE + 0x008
-ACT_CONTROL = ACT_BASE + 0x00C
-ACT_CLEAR_SAT = 1 << 0
-ACT_AT_UNITY = 1 << 0
-ACT_OUT_BANK = 1 << 3
-ACT_EVENT_SATURATED = 1 << 8
+
+def irq_bit(window, event):
+    return 1 << (8 * (window % 4) + event)
+
+
+def event_irq(symbol):
+    """(IRQ_STATUS address, bit) of an event symbol such as EVENT_BANK_REFUSED."""
+    window, event = _EVENTS[symbol]
+    return irq_status(window), irq_bit(window, event)
+
+
+def address(symbol, index=0):
+    """Absolute address of entry index of a register array."""
+    return MAP.address(_ARRAYS[symbol], index)
 
 
 def slot_address(bank, slot, imaginary=False):
-    return BANK_BASE + BANK_STRIDE * bank + 8 * slot + (4 if imaginary else 0)
+    return address("BANK%d_%s" % (bank, "IM" if imaginary else "RE"), slot)
+
+
+NAMES = _names()
+
+# names of the earlier hand-written map
+_ALIASES = {
+    "CMD_START":           "COMMAND_START",
+    "CMD_STOP":            "COMMAND_STOP",
+    "CMD_COLD_START":      "COMMAND_COLD_START",
+    "CMD_SWAP":            "COMMAND_SWAP",
+    "CMD_CLEAR_TRIP":      "COMMAND_CLEAR_TRIP",
+    "CMD_APPLY":           "COMMAND_APPLY",
+    "ACT_BASE":            "WIN_ACT",
+    "CFR_BASE":            "WIN_CFR",
+    "BANK_BASE":           "WIN_COEF",
+    "BANK_COPY":           "BANK_CONTROL_COPY",
+    "FLAG_ACTIVE":         "BANK_FLAG_ACTIVE",
+    "FLAG_PROTECTED":      "BANK_FLAG_PROTECTED",
+    "FLAG_RUNNING":        "BANK_FLAG_RUNNING",
+    "BANK_EVENT_REFUSED":  "IRQ_BANK_REFUSED",
+    "BANK_EVENT_CHANGED":  "IRQ_BANK_CHANGED",
+    "ACT_CLEAR_SAT":       "ACT_CONTROL_CLEAR_SAT",
+    "ACT_AT_UNITY":        "ACT_STATUS_AT_UNITY",
+    "ACT_OUT_BANK":        "ACT_STATUS_OUT_BANK",
+    "ACT_EVENT_SATURATED": "IRQ_ACT_SATURATED",
+}
+NAMES.update({alias: NAMES[name] for alias, name in _ALIASES.items()})
+globals().update(NAMES)

@@ -27,7 +27,9 @@ sets modes and reads status over APB4.
 
 The specification is `doc/interface.rst`. The design review findings and
 their coverage are in `doc/design_review.rst`, and the verification plan and
-case format are in `doc/verification.rst`. Software uses `sw/tdpd_regs.h`.
+case format are in `doc/verification.rst`. Software uses `sw/tdpd_regs.h`,
+which `sw/gen_regs.py` writes from the register map `sw/tdpd_regs.csv`. The
+transaction-level model reads the same map.
 The tools of the flow and their versions are listed in `tools/README.rst`.
 
 ## Features
