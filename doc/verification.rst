@@ -138,8 +138,9 @@ driver unless the observation path is enabled.
 Added commands
 --------------
 
-The commands below extend the command file. They serve the static cases and
-are not needed by the generated ones.
+The commands below extend the command file. They serve the static cases,
+and ``log`` serves the cases whose expected values depend on the exact cycle
+of a read.
 
 =============================  ======================================================
 Command                        Action
@@ -153,6 +154,12 @@ Command                        Action
                                low from edge k + C + 1 to edge k + C + N.
 ``obspath KEY VALUE``          Set a key of the observation path (see Observation
                                path).
+``log ADDR``                   APB read that must complete without ``pslverr``. The
+                               line ``SETUP DONE ADDR DATA`` is appended to
+                               ``reads.txt`` of the case folder, where SETUP and DONE
+                               are the edges that sampled the setup phase and
+                               ``pready``, counted as the transmit line sampled at
+                               that edge.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:

@@ -132,6 +132,7 @@ module tdpd_tb;
   int                max_cycles = DefaultCycles;
   int                stop_cycle = 32'h7FFF_FFFF;
   bit                finished = 1'b0;
+  int                read_log = 0;
 
   // ---------------------------------------------------------------------------
   // Per-cycle drivers, scoreboard and watchdog
@@ -173,6 +174,7 @@ module tdpd_tb;
     if (finished) return;
     finished = 1'b1;
     board.close();
+    if (read_log != 0) $fclose(read_log);
     $display(
         "case %s: %0d cycles, %0d output lines compared, %0d APB transfers, %0d beats in, %0d out",
         case_name, cycle, board.compared, u_apb_chk.transfers, u_port_chk.beats_in,
@@ -310,6 +312,28 @@ module tdpd_tb;
            ));
   endtask
 
+  // Edges are written as transmit lines, the line sampled at that edge, so a
+  // post-check can place the read against the stream.
+  task automatic do_log(input logic [31:0] addr);
+    int setup_edge = cycle + 1;
+    int line_base = tx_stream.started ? tx_stream.edge_of(0) : 0;
+    apb_transfer(1'b0, addr, 32'h0, 4'h0);
+    if (master.aborted) return;
+    if (master.slverr !== 1'b0) begin
+      fail($sformatf("%s: pslverr is %b", where_text(), master.slverr));
+      return;
+    end
+    if (read_log == 0) begin
+      read_log = $fopen(join_path(case_dir, "reads.txt"), "w");
+      if (read_log == 0) begin
+        fail_loud($sformatf("%s: cannot open reads.txt", where_text()));
+        finish_case();
+      end
+    end
+    $fdisplay(read_log, "%0d %0d %05h %08h", setup_edge - line_base, cycle - line_base,
+              addr[ApbAddrWidth-1:0], master.rdata);
+  endtask
+
   task automatic do_poll(input logic [31:0] addr, input logic [31:0] data, input logic [31:0] mask,
                          input int limit);
     int start = cycle;
@@ -410,6 +434,9 @@ module tdpd_tb;
     end else if (word == "read") begin
       good = parse_args(words, "hhh", hex, dec, name);
       if (good) do_read(hex[0], hex[1], hex[2], 1'b0);
+    end else if (word == "log") begin
+      good = parse_args(words, "h", hex, dec, name);
+      if (good) do_log(hex[0]);
     end else if (word == "read_err") begin
       good = parse_args(words, "h", hex, dec, name);
       if (good) do_read(hex[0], 32'h0, 32'h0, 1'b1);
