@@ -155,11 +155,13 @@ Command                        Action
 ``obspath KEY VALUE``          Set a key of the observation path (see Observation
                                path).
 ``log ADDR``                   APB read that must complete without ``pslverr``. The
-                               line ``SETUP DONE ADDR DATA`` is appended to
-                               ``reads.txt`` of the case folder, where SETUP and DONE
-                               are the edges that sampled the setup phase and
-                               ``pready``, counted as the transmit line sampled at
-                               that edge.
+                               line ``SETUP DONE ADDR DATA RELEASE LINE0`` is
+                               appended to ``reads.txt`` of the case folder. SETUP
+                               and DONE are the edges that sampled the setup phase
+                               and ``pready``, RELEASE is the first edge after the
+                               last reset that sampled ``rst_n`` high, and LINE0 is
+                               the edge that sampled transmit line 0 (-1 before the
+                               ``tx`` command).
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:

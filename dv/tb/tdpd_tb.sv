@@ -133,6 +133,7 @@ module tdpd_tb;
   int                stop_cycle = 32'h7FFF_FFFF;
   bit                finished = 1'b0;
   int                read_log = 0;
+  int                last_reset_edge = 0;
 
   // ---------------------------------------------------------------------------
   // Per-cycle drivers, scoreboard and watchdog
@@ -154,6 +155,8 @@ module tdpd_tb;
     if (tx_stream.started && cycle < stop_cycle)
       board.sample(cycle - tx_stream.edge_of(0) - int'(OutLatency), m_axis_tx_tvalid,
                    m_axis_tx_tdata);
+
+    if (!rst_n) last_reset_edge <= cycle;
 
     if (cycle >= max_cycles && !finished) begin
       fail_loud($sformatf(
@@ -312,11 +315,10 @@ module tdpd_tb;
            ));
   endtask
 
-  // Edges are written as transmit lines, the line sampled at that edge, so a
-  // post-check can place the read against the stream.
+  // The edge of reset release and the edge that samples transmit line 0 go
+  // with every read, so that a post-check can place it against both.
   task automatic do_log(input logic [31:0] addr);
     int setup_edge = cycle + 1;
-    int line_base = tx_stream.started ? tx_stream.edge_of(0) : 0;
     apb_transfer(1'b0, addr, 32'h0, 4'h0);
     if (master.aborted) return;
     if (master.slverr !== 1'b0) begin
@@ -330,8 +332,8 @@ module tdpd_tb;
         finish_case();
       end
     end
-    $fdisplay(read_log, "%0d %0d %05h %08h", setup_edge - line_base, cycle - line_base,
-              addr[ApbAddrWidth-1:0], master.rdata);
+    $fdisplay(read_log, "%0d %0d %05h %08h %0d %0d", setup_edge, cycle, addr[ApbAddrWidth-1:0],
+              master.rdata, last_reset_edge + 1, tx_stream.started ? tx_stream.edge_of(0) : -1);
   endtask
 
   task automatic do_poll(input logic [31:0] addr, input logic [31:0] data, input logic [31:0] mask,
