@@ -139,8 +139,8 @@ Added commands
 --------------
 
 The commands below extend the command file. They serve the static cases,
-and ``log`` serves the cases whose expected values depend on the exact cycle
-of a read.
+and ``log`` and ``logw`` serve the cases whose expected values depend on the
+exact cycle of a transfer.
 
 =============================  ======================================================
 Command                        Action
@@ -155,13 +155,14 @@ Command                        Action
 ``obspath KEY VALUE``          Set a key of the observation path (see Observation
                                path).
 ``log ADDR``                   APB read that must complete without ``pslverr``. The
-                               line ``SETUP DONE ADDR DATA RELEASE LINE0`` is
+                               line ``r SETUP DONE ADDR DATA RELEASE LINE0`` is
                                appended to ``reads.txt`` of the case folder. SETUP
                                and DONE are the edges that sampled the setup phase
                                and ``pready``, RELEASE is the first edge after the
                                last reset that sampled ``rst_n`` high, and LINE0 is
                                the edge that sampled transmit line 0 (-1 before the
                                ``tx`` command).
+``logw ADDR DATA``             The same for a write, logged with ``w``.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:

@@ -316,10 +316,10 @@ module tdpd_tb;
   endtask
 
   // The edge of reset release and the edge that samples transmit line 0 go
-  // with every read, so that a post-check can place it against both.
-  task automatic do_log(input logic [31:0] addr);
+  // with every logged transfer, so that a post-check can place it against both.
+  task automatic do_log(input bit write, input logic [31:0] addr, input logic [31:0] data);
     int setup_edge = cycle + 1;
-    apb_transfer(1'b0, addr, 32'h0, 4'h0);
+    apb_transfer(write, addr, data, 4'hF);
     if (master.aborted) return;
     if (master.slverr !== 1'b0) begin
       fail($sformatf("%s: pslverr is %b", where_text(), master.slverr));
@@ -332,8 +332,9 @@ module tdpd_tb;
         finish_case();
       end
     end
-    $fdisplay(read_log, "%0d %0d %05h %08h %0d %0d", setup_edge, cycle, addr[ApbAddrWidth-1:0],
-              master.rdata, last_reset_edge + 1, tx_stream.started ? tx_stream.edge_of(0) : -1);
+    $fdisplay(read_log, "%s %0d %0d %05h %08h %0d %0d", write ? "w" : "r", setup_edge, cycle,
+              addr[ApbAddrWidth-1:0], write ? data : master.rdata, last_reset_edge + 1,
+              tx_stream.started ? tx_stream.edge_of(0) : -1);
   endtask
 
   task automatic do_poll(input logic [31:0] addr, input logic [31:0] data, input logic [31:0] mask,
@@ -438,7 +439,10 @@ module tdpd_tb;
       if (good) do_read(hex[0], hex[1], hex[2], 1'b0);
     end else if (word == "log") begin
       good = parse_args(words, "h", hex, dec, name);
-      if (good) do_log(hex[0]);
+      if (good) do_log(1'b0, hex[0], 32'h0);
+    end else if (word == "logw") begin
+      good = parse_args(words, "hh", hex, dec, name);
+      if (good) do_log(1'b1, hex[0], hex[1]);
     end else if (word == "read_err") begin
       good = parse_args(words, "h", hex, dec, name);
       if (good) do_read(hex[0], 32'h0, 32'h0, 1'b1);
