@@ -117,7 +117,7 @@ def register_names(reg):
         if reg.count <= SMALL_ARRAY:
             names += [("%s%d" % (reg.symbol, index), reg.offset + reg.stride * index)
                       for index in range(reg.count)]
-        names.append((reg.symbol + "_COUNT", reg.count))
+        names.append((reg.symbol + "_ENTRIES", reg.count))
     if reg.reset is not None:
         names.append((reg.symbol + "_RESET", reg.reset))
     if not reg.fields and (reg.hi, reg.lo) != (31, 0):
@@ -340,7 +340,7 @@ def title(text):
 
 
 def c_value(name, value, reg=None):
-    if name.endswith(("_SHIFT", "_COUNT", "_MIN", "_MAX")):
+    if name.endswith(("_SHIFT", "_ENTRIES", "_MIN", "_MAX")):
         return "%du" % value
     if name.endswith("_RESET") and not reg.reset_hex:
         return "%du" % value
@@ -357,12 +357,10 @@ def register_lines(regmap, reg):
     for name, value in register_names(reg):
         if name == reg.symbol:
             lines.append(define(name, hex_value(value), reg.description))
-        elif name.endswith(("_RESET", "_MASK", "_COUNT", "_MIN", "_MAX")):
+        elif name.endswith(("_RESET", "_MASK", "_ENTRIES", "_MIN", "_MAX")):
             lines.append(define(name, c_value(name, value, reg)))
         else:
             lines.append(define(name, hex_value(value)))
-    if reg.fields and reg.symbol + "_MASK" in regmap.symbols:
-        raise MapError("%s has fields and a mask" % reg.name)
     for item in reg.fields:
         for name, value in field_names(item):
             text = "(1u << %d)" % item.lo if name == item.symbol else c_value(name, value)

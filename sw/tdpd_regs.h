@@ -73,7 +73,7 @@
 #define TDPD_IRQ_STATUS1                    0x024u
 #define TDPD_IRQ_STATUS2                    0x028u
 #define TDPD_IRQ_STATUS3                    0x02Cu
-#define TDPD_IRQ_STATUS_COUNT               4u
+#define TDPD_IRQ_STATUS_ENTRIES             4u
 #define TDPD_IRQ_STATUS_RESET               0u
 
 #define TDPD_IRQ_ENABLE(n)                  (0x030u + 4u * (n)) /* Enables of IRQ_STATUS n */
@@ -81,7 +81,7 @@
 #define TDPD_IRQ_ENABLE1                    0x034u
 #define TDPD_IRQ_ENABLE2                    0x038u
 #define TDPD_IRQ_ENABLE3                    0x03Cu
-#define TDPD_IRQ_ENABLE_COUNT               4u
+#define TDPD_IRQ_ENABLE_ENTRIES             4u
 #define TDPD_IRQ_ENABLE_RESET               0u
 
 #define TDPD_IRQ_PENDING                    0x040u        /* Windows with an enabled event pending */
@@ -281,11 +281,14 @@
 #define TDPD_STAT_TRIP_LEVEL                0x1C4u        /* Output power trip level */
 #define TDPD_STAT_TRIP_LEVEL_RESET          0xFFFFFFFFu
 
-#define TDPD_STAT_FFT_TAP                   0x1C8u        /* Spectrum tap point */
+#define TDPD_STAT_FFT_TAP                   0x1C8u        /* Spectrum tap, 2 and 3 select the output */
 #define TDPD_STAT_FFT_TAP_RESET             0u
 #define TDPD_STAT_FFT_TAP_MASK              0x003u
+#define TDPD_STAT_TAP_INPUT                 0u            /* Transmit input */
+#define TDPD_STAT_TAP_CFR                   1u            /* CFR output, the actuator input */
+#define TDPD_STAT_TAP_OUTPUT                2u            /* Transmit output */
 
-#define TDPD_STAT_HIST_TAP                  0x1CCu        /* Histogram tap point */
+#define TDPD_STAT_HIST_TAP                  0x1CCu        /* Histogram tap, coded as STAT_FFT_TAP */
 #define TDPD_STAT_HIST_TAP_RESET            0u
 #define TDPD_STAT_HIST_TAP_MASK             0x003u
 
@@ -295,14 +298,17 @@
 #define TDPD_STAT_CARRIERS_MIN              0u
 #define TDPD_STAT_CARRIERS_MAX              4u
 
-#define TDPD_STAT_CARRIER_BIN(n)            (0x1D4u + 4u * (n)) /* Centre bin of carrier n */
+#define TDPD_STAT_CARRIER_BIN(n)            (0x1D4u + 4u * (n)) /* Bin range of carrier n */
 #define TDPD_STAT_CARRIER_BIN0              0x1D4u
 #define TDPD_STAT_CARRIER_BIN1              0x1D8u
 #define TDPD_STAT_CARRIER_BIN2              0x1DCu
 #define TDPD_STAT_CARRIER_BIN3              0x1E0u
-#define TDPD_STAT_CARRIER_BIN_COUNT         4u
+#define TDPD_STAT_CARRIER_BIN_ENTRIES       4u
 #define TDPD_STAT_CARRIER_BIN_RESET         0u
-#define TDPD_STAT_CARRIER_BIN_MASK          0xFFFFu
+#define TDPD_STAT_CARRIER_BIN_FIRST_SHIFT   0u
+#define TDPD_STAT_CARRIER_BIN_FIRST_MASK    0x0FFu
+#define TDPD_STAT_CARRIER_BIN_LAST_SHIFT    8u
+#define TDPD_STAT_CARRIER_BIN_LAST_MASK     0xFF00u
 
 #define TDPD_CFR_ENABLE_MASK                TDPD_CFR_A_ENABLE_MASK
 #define TDPD_CFR_THRESHOLD_MASK             TDPD_CFR_A_THRESHOLD_MASK
@@ -310,6 +316,7 @@
 #define TDPD_ALIGN_NORM_MASK                TDPD_ALIGN_NORM_RE_MASK
 #define TDPD_SUP_NMSE_MASK                  TDPD_SUP_PA_NMSE_LIMIT_MASK
 #define TDPD_STAT_TAP_MASK                  TDPD_STAT_FFT_TAP_MASK
+#define TDPD_STAT_CARRIER_BIN_MASK          0xFFFFu       /* Both bin fields of STAT_CARRIER_BIN */
 
 /* ----------------------------------------------------------------------------
  * Actuator window (offsets from TDPD_WIN_ACT)
@@ -354,10 +361,10 @@
 #define TDPD_CFR_B_OVER_COUNT_RESET         0u
 
 #define TDPD_CFR_A_PULSE(n)                 (0x1000u + 4u * (n)) /* Stage A pulse table, reserved */
-#define TDPD_CFR_A_PULSE_COUNT              256u
+#define TDPD_CFR_A_PULSE_ENTRIES            256u
 
 #define TDPD_CFR_B_PULSE(n)                 (0x2000u + 4u * (n)) /* Stage B pulse table, reserved */
-#define TDPD_CFR_B_PULSE_COUNT              256u
+#define TDPD_CFR_B_PULSE_ENTRIES            256u
 
 /* events of window 2, in IRQ_STATUS0 */
 #define TDPD_EVENT_CFR_CLIPPED              0u            /* At least one sample was clipped */
@@ -374,19 +381,19 @@
 #define TDPD_COEF_MASK                      0x3FFFFu      /* One 18-bit coefficient component */
 
 #define TDPD_BANK0_RE(n)                    (0x000u + 8u * (n)) /* Real part of slot s of bank 0, signed */
-#define TDPD_BANK0_RE_COUNT                 160u
+#define TDPD_BANK0_RE_ENTRIES               160u
 #define TDPD_BANK0_RE_MASK                  0x0003FFFFu
 
 #define TDPD_BANK0_IM(n)                    (0x004u + 8u * (n)) /* Imaginary part of slot s of bank 0, signed */
-#define TDPD_BANK0_IM_COUNT                 160u
+#define TDPD_BANK0_IM_ENTRIES               160u
 #define TDPD_BANK0_IM_MASK                  0x0003FFFFu
 
 #define TDPD_BANK1_RE(n)                    (0x1000u + 8u * (n)) /* Real part of slot s of bank 1, signed */
-#define TDPD_BANK1_RE_COUNT                 160u
+#define TDPD_BANK1_RE_ENTRIES               160u
 #define TDPD_BANK1_RE_MASK                  0x0003FFFFu
 
 #define TDPD_BANK1_IM(n)                    (0x1004u + 8u * (n)) /* Imaginary part of slot s of bank 1, signed */
-#define TDPD_BANK1_IM_COUNT                 160u
+#define TDPD_BANK1_IM_ENTRIES               160u
 #define TDPD_BANK1_IM_MASK                  0x0003FFFFu
 
 #define TDPD_BANK_RE(bank, slot)            (TDPD_BANK_STRIDE * (bank) + 8u * (slot)) /* Real part of a slot */
@@ -458,17 +465,17 @@
 #define TDPD_PACHAR_REF_HI_MASK             0xFFFFu
 
 #define TDPD_PACHAR_H_RE(n)                 (0x1000u + 8u * (n)) /* Real part of h of slot s, signed */
-#define TDPD_PACHAR_H_RE_COUNT              104u
+#define TDPD_PACHAR_H_RE_ENTRIES            104u
 #define TDPD_PACHAR_H_RE_RESET              0u
 #define TDPD_PACHAR_H_RE_MASK               0x0003FFFFu
 
 #define TDPD_PACHAR_H_IM(n)                 (0x1004u + 8u * (n)) /* Imaginary part of h of slot s, signed */
-#define TDPD_PACHAR_H_IM_COUNT              104u
+#define TDPD_PACHAR_H_IM_ENTRIES            104u
 #define TDPD_PACHAR_H_IM_RESET              0u
 #define TDPD_PACHAR_H_IM_MASK               0x0003FFFFu
 
 #define TDPD_PACHAR_STEP(n)                 (0x2000u + 4u * (n)) /* Step exponent k of slot s */
-#define TDPD_PACHAR_STEP_COUNT              104u
+#define TDPD_PACHAR_STEP_ENTRIES            104u
 #define TDPD_PACHAR_STEP_RESET              12u
 #define TDPD_PACHAR_STEP_MASK               0x03Fu
 #define TDPD_PACHAR_STEP_MIN                3u
@@ -515,7 +522,7 @@
 #define TDPD_LEARN_REF_HI_MASK              0xFFFFu
 
 #define TDPD_LEARN_STEP(n)                  (0x2000u + 4u * (n)) /* Step exponent kappa of slot j */
-#define TDPD_LEARN_STEP_COUNT               160u
+#define TDPD_LEARN_STEP_ENTRIES             160u
 #define TDPD_LEARN_STEP_RESET               12u
 #define TDPD_LEARN_STEP_MASK                0x03Fu
 #define TDPD_LEARN_STEP_MIN                 1u
@@ -714,26 +721,122 @@
 #define TDPD_EVENT_SUP_START_REFUSED        TDPD_EVENT_SUP_REFUSED
 
 /* ----------------------------------------------------------------------------
+ * Statistics window (offsets from TDPD_WIN_STAT)
+ * ----------------------------------------------------------------------------
+ */
+
+#define TDPD_STAT_STATUS                    0x000u        /* Trip flag and engine states */
+#define TDPD_STAT_STATUS_RESET              0x018u
+#define TDPD_STAT_STATUS_TRIP               (1u << 0)
+#define TDPD_STAT_STATUS_SPEC_RUNNING       (1u << 1)
+#define TDPD_STAT_STATUS_SPEC_VALID         (1u << 2)
+#define TDPD_STAT_STATUS_HIST_STATE_SHIFT   3u
+#define TDPD_STAT_STATUS_HIST_STATE_MASK    0x018u
+#define TDPD_STAT_HIST_STOPPED              0u            /* Stopped */
+#define TDPD_STAT_HIST_WAITING              1u            /* Waiting for the reference */
+#define TDPD_STAT_HIST_COUNTING             2u            /* Counting */
+#define TDPD_STAT_HIST_CLEARING             3u            /* Clearing */
+
+#define TDPD_STAT_CONTROL                   0x004u        /* Spectrum and histogram commands */
+#define TDPD_STAT_CONTROL_RESET             0u
+#define TDPD_STAT_CONTROL_SPEC_START        (1u << 0)
+#define TDPD_STAT_CONTROL_SPEC_STOP         (1u << 1)
+#define TDPD_STAT_CONTROL_HIST_START        (1u << 2)
+#define TDPD_STAT_CONTROL_HIST_STOP         (1u << 3)
+#define TDPD_STAT_CONTROL_HIST_CLEAR        (1u << 4)
+
+#define TDPD_STAT_COUNTER_CLEAR             0x008u        /* Bit i clears STAT_COUNT i */
+#define TDPD_STAT_COUNTER_CLEAR_RESET       0u
+#define TDPD_STAT_COUNTER_CLEAR_MASK        0x0FFu
+
+#define TDPD_STAT_FFT_AVERAGES              0x00Cu        /* A, snapshots per run 2^A */
+#define TDPD_STAT_FFT_AVERAGES_RESET        4u
+#define TDPD_STAT_FFT_AVERAGES_MASK         0x00Fu
+#define TDPD_STAT_FFT_AVERAGES_MIN          0u
+#define TDPD_STAT_FFT_AVERAGES_MAX          8u
+
+#define TDPD_STAT_POWER                     0x010u        /* Mean output power of the last window */
+#define TDPD_STAT_POWER_RESET               0u
+
+#define TDPD_STAT_HIST_REFERENCE            0x014u        /* Histogram reference R */
+#define TDPD_STAT_HIST_REFERENCE_RESET      0u
+
+#define TDPD_STAT_HIST_TOTAL                0x018u        /* Samples counted by the histogram */
+#define TDPD_STAT_HIST_TOTAL_RESET          0u
+
+#define TDPD_STAT_SPECTRUM_COUNT            0x01Cu        /* Runs published */
+#define TDPD_STAT_SPECTRUM_COUNT_RESET      0u
+
+#define TDPD_STAT_RESULT_HIGH               0x020u        /* Bits 39:32 of the last result read */
+#define TDPD_STAT_RESULT_HIGH_RESET         0u
+#define TDPD_STAT_RESULT_HIGH_MASK          0x0FFu
+
+#define TDPD_STAT_CARRIER_POWER(n)          (0x040u + 4u * (n)) /* Carrier n power, bits 31:0 */
+#define TDPD_STAT_CARRIER_POWER0            0x040u
+#define TDPD_STAT_CARRIER_POWER1            0x044u
+#define TDPD_STAT_CARRIER_POWER2            0x048u
+#define TDPD_STAT_CARRIER_POWER3            0x04Cu
+#define TDPD_STAT_CARRIER_POWER_ENTRIES     4u
+#define TDPD_STAT_CARRIER_POWER_RESET       0u
+
+#define TDPD_STAT_OOB_POWER                 0x050u        /* Out-of-band power, bits 31:0 */
+#define TDPD_STAT_OOB_POWER_RESET           0u
+
+#define TDPD_STAT_COUNT(n)                  (0x080u + 4u * (n)) /* Counter n */
+#define TDPD_STAT_COUNT0                    0x080u
+#define TDPD_STAT_COUNT1                    0x084u
+#define TDPD_STAT_COUNT2                    0x088u
+#define TDPD_STAT_COUNT3                    0x08Cu
+#define TDPD_STAT_COUNT4                    0x090u
+#define TDPD_STAT_COUNT5                    0x094u
+#define TDPD_STAT_COUNT6                    0x098u
+#define TDPD_STAT_COUNT7                    0x09Cu
+#define TDPD_STAT_COUNT_ENTRIES             8u
+#define TDPD_STAT_COUNT_RESET               0u
+#define TDPD_STAT_COUNT_ACT_SATURATED       0u            /* Cycles with a saturated actuator output sample */
+#define TDPD_STAT_COUNT_CFR_CLIPPED         1u            /* Cycles with a clipped sample */
+#define TDPD_STAT_COUNT_CFR_DROPPED         2u            /* Cycles with a dropped peak */
+#define TDPD_STAT_COUNT_ENG_SATURATED       3u            /* Engine passes that saturated */
+#define TDPD_STAT_COUNT_COMMITS             4u            /* Learned sets committed */
+#define TDPD_STAT_COUNT_ROLLBACKS           5u            /* Rollbacks issued by the supervisor */
+#define TDPD_STAT_COUNT_FREEZES             6u            /* Supervisor freezes */
+#define TDPD_STAT_COUNT_TRIPS               7u            /* Sets of the trip flag */
+
+#define TDPD_STAT_SPECTRUM(n)               (0x400u + 4u * (n)) /* Bin result S(k) */
+#define TDPD_STAT_SPECTRUM_ENTRIES          256u
+#define TDPD_STAT_SPECTRUM_RESET            0u
+
+#define TDPD_STAT_HIST(n)                   (0x800u + 4u * (n)) /* Histogram bin b */
+#define TDPD_STAT_HIST_ENTRIES              256u
+#define TDPD_STAT_HIST_RESET                0u
+
+/* events of window 8, in IRQ_STATUS2 */
+#define TDPD_EVENT_STAT_TRIP                0u            /* The trip flag set */
+#define TDPD_EVENT_STAT_SPECTRUM            1u            /* A run's results were published */
+#define TDPD_EVENT_STAT_HIST_COUNTING       2u            /* The histogram reference was loaded */
+#define TDPD_EVENT_STAT_COUNTER_FULL        3u            /* A counter reached 2^32 - 1 */
+
+/* ----------------------------------------------------------------------------
  * Capture buffer windows (offsets from TDPD_WIN_CAP_U, _CAP_Y and _CAP_OBS)
  * ----------------------------------------------------------------------------
  */
 
 #define TDPD_CAP_U_SAMPLE(n)                (0x000u + 4u * (n)) /* Sample n of u */
-#define TDPD_CAP_U_SAMPLE_COUNT             16384u
+#define TDPD_CAP_U_SAMPLE_ENTRIES           16384u
 #define TDPD_CAP_U_SAMPLE_I_SHIFT           0u
 #define TDPD_CAP_U_SAMPLE_I_MASK            0xFFFFu
 #define TDPD_CAP_U_SAMPLE_Q_SHIFT           16u
 #define TDPD_CAP_U_SAMPLE_Q_MASK            0xFFFF0000u
 
 #define TDPD_CAP_Y_SAMPLE(n)                (0x000u + 4u * (n)) /* Sample n of y */
-#define TDPD_CAP_Y_SAMPLE_COUNT             16384u
+#define TDPD_CAP_Y_SAMPLE_ENTRIES           16384u
 #define TDPD_CAP_Y_SAMPLE_I_SHIFT           0u
 #define TDPD_CAP_Y_SAMPLE_I_MASK            0xFFFFu
 #define TDPD_CAP_Y_SAMPLE_Q_SHIFT           16u
 #define TDPD_CAP_Y_SAMPLE_Q_MASK            0xFFFF0000u
 
 #define TDPD_CAP_OBS_SAMPLE(n)              (0x000u + 4u * (n)) /* Sample n of the observation */
-#define TDPD_CAP_OBS_SAMPLE_COUNT           16384u
+#define TDPD_CAP_OBS_SAMPLE_ENTRIES         16384u
 #define TDPD_CAP_OBS_SAMPLE_I_SHIFT         0u
 #define TDPD_CAP_OBS_SAMPLE_I_MASK          0xFFFFu
 #define TDPD_CAP_OBS_SAMPLE_Q_SHIFT         16u

@@ -1,0 +1,442 @@
+# =============================================================================
+# statcheck.py : statistics reads of a case replayed against the model
+# =============================================================================
+
+import os
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import regmap, stat, transmit
+from .stream import LANES, read_stream
+
+CHECKS = {"stat_reads"}
+
+CFR_DELAY = 72
+OUT_DELAY = transmit.LATENCY
+SAT_EDGES = (19, 21)
+CLIP_EDGE = 70
+CLEAR_TRIP_EDGES = (0, 8)
+# Reads of the supervisor counters taken within this many cycles of a
+# statistics counter read are compared with it.
+PAIR_CYCLES = 64
+
+
+@dataclass
+class Transfer:
+    write: bool
+    setup: int
+    done: int
+    addr: int
+    data: int
+    release: int
+    line0: int
+
+    @property
+    def take(self):
+        """Edge at which the unit takes the transfer, counted from reset release."""
+        return self.setup + 1 + (self.setup == self.release) - self.release
+
+
+def read_transfers(path):
+    transfers = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 7 or fields[0] not in "rw":
+                raise ValueError("bad line in %s: %r" % (path, line))
+            transfers.append(Transfer(fields[0] == "w", int(fields[1]), int(fields[2]), int(fields[3], 16),
+                                      int(fields[4], 16), int(fields[5]), int(fields[6])))
+    return transfers
+
+
+# -----------------------------------------------------------------------------
+# Taps by edge
+# -----------------------------------------------------------------------------
+@dataclass
+class Taps:
+    """Groups of the three taps at every testbench edge from 0 on."""
+    valid: list
+    data: list
+    power: list
+    saturation_edges: list
+    clip_edges: list
+
+
+def build_taps(regime, arrays, dump, line0, resets):
+    """Tap groups per testbench edge.
+
+    The output tap is the dump itself. The input tap holds the beats that were
+    taken, which are the stream's beats outside reset, and the CFR tap is the
+    model's actuator input of those beats.
+    """
+    tx_valid = np.asarray(arrays["valid"], bool)
+    tx_data = np.asarray(arrays["data"])
+    lines = len(tx_valid)
+    d_valid, d_data, _ = dump
+    length = line0 + max(lines, len(d_valid)) + OUT_DELAY + 8
+    line_edges = np.arange(line0, line0 + lines)
+
+    taken = tx_valid.copy()
+    for low, release in resets:
+        taken &= ~((line_edges >= low) & (line_edges <= release))
+    x = transmit.gap_zeroed(taken, tx_data)
+    result = transmit.run(taken, tx_data, regime)
+
+    valid = [np.zeros(length, bool) for _ in range(3)]
+    data = [np.zeros((length, LANES), np.complex128) for _ in range(3)]
+    valid[stat.TAP_INPUT][line0:line0 + lines] = taken
+    data[stat.TAP_INPUT][line0:line0 + lines] = x
+    valid[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = taken
+    data[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = \
+        np.where(taken[:, None], result.actuator_in, 0)
+    count = min(len(d_valid), length - line0 - OUT_DELAY)
+    valid[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = d_valid[:count]
+    data[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = \
+        np.where(d_valid[:count, None], d_data[:count], 0)
+    power = [stat.group_power(v, d) for v, d in zip(valid, data)]
+
+    saturated = np.flatnonzero(np.any(result.saturated, axis=1) & taken)
+    clipped = np.flatnonzero(np.any(result.clipped, axis=1) & taken)
+    return Taps(valid, data, power,
+                saturation_edges=[line0 + CFR_DELAY + int(line) for line in saturated],
+                clip_edges=[line0 + CLIP_EDGE + int(line) for line in clipped])
+
+
+# -----------------------------------------------------------------------------
+# Replay of one reset segment
+# -----------------------------------------------------------------------------
+class Segment:
+    """Statistics unit from one reset release on, edges counted from that release."""
+
+    def __init__(self, taps, release, cfg, transfers, horizon):
+        self.taps = taps
+        self.release = release
+        self.cfg = cfg
+        self.transfers = sorted(transfers, key=lambda t: t.take)
+        self.horizon = horizon
+        self.power = [p[release:release + horizon] for p in taps.power]
+        self.windows = stat.meter(self.power[stat.TAP_OUTPUT], cfg.window_log2)
+        hist_tap = stat.tap_code(cfg.hist_tap)
+        self.hist_windows = stat.meter(self.power[hist_tap], cfg.window_log2)
+        self._trip()
+        self._spectrum()
+        self._histogram()
+        self._counters()
+
+    def group(self, tap, edge):
+        return self.taps.valid[tap][self.release + edge], self.taps.data[tap][self.release + edge]
+
+    def writes(self, address):
+        return [t for t in self.transfers if t.write and t.addr == address]
+
+    # trip ---------------------------------------------------------------------
+    def _trip(self):
+        clears = [t for t in self.transfers if t.write and t.addr == regmap.COMMAND
+                  and t.data & regmap.COMMAND_CLEAR_TRIP]
+        self.trip_variants = []
+        for delay in CLEAR_TRIP_EDGES:
+            edges = [t.done - self.release + delay for t in clears]
+            self.trip_variants.append((stat.trip_sets(self.windows, self.cfg.trip_level, edges), edges))
+
+    def trip(self, edge):
+        values = {stat.trip_flag(sets, clears, edge) for sets, clears in self.trip_variants}
+        return values.pop() if len(values) == 1 else None
+
+    def trips_counted(self, clear, edge):
+        values = {sum(1 for s in sets if clear <= s <= edge) for sets, _ in self.trip_variants}
+        return values.pop() if len(values) == 1 else None
+
+    # spectrum -----------------------------------------------------------------
+    def _spectrum(self):
+        averages = stat.MAX_AVERAGES // 2
+        commands = []
+        for t in self.transfers:
+            if t.write and t.addr == regmap.STAT_CONTROL:
+                commands.append((t.take, t.data))
+            elif t.write and t.addr == regmap.STAT_FFT_AVERAGES:
+                commands.append((t.take, None, t.data))
+        self.runs = []
+        self.spec_running = []
+        self.undecided_spectrum = []
+        running_since = None
+        averages_at = [(0, stat.MAX_AVERAGES // 2)]
+        for command in commands:
+            if command[1] is None:
+                averages_at.append((command[0], command[2]))
+        intervals = []
+        for edge, data in [c for c in commands if c[1] is not None]:
+            if data & regmap.STAT_CONTROL_SPEC_STOP and running_since is not None:
+                intervals.append((running_since, edge))
+                running_since = None
+            if data & regmap.STAT_CONTROL_SPEC_START and running_since is None:
+                running_since = edge
+        if running_since is not None:
+            intervals.append((running_since, self.horizon))
+        self.spec_intervals = intervals
+        for start, stop in intervals:
+            first = (start // stat.SNAPSHOT_PERIOD + 1) * stat.SNAPSHOT_PERIOD
+            j0 = first
+            while True:
+                averages = self._averages(averages_at, j0)
+                snapshots = [j0 + stat.SNAPSHOT_PERIOD * i for i in range(1 << averages)]
+                last = snapshots[-1]
+                publish = last + stat.PUBLISH_DELAY
+                if last + stat.SNAPSHOT_GROUPS + stat.TRANSFORM_DONE > self.horizon:
+                    break
+                if stop < publish:
+                    # a stop as the last snapshot starts, or between its
+                    # transform and the publish, has no stated outcome
+                    if stop == last or stop >= last + stat.TRANSFORM_DONE:
+                        self.undecided_spectrum.append((stop, publish))
+                    break
+                self.runs.append(self._run(snapshots, averages, publish))
+                j0 = last + stat.SNAPSHOT_PERIOD
+
+    @staticmethod
+    def _averages(averages_at, edge):
+        return [value for at, value in averages_at if at <= edge][-1]
+
+    def _run(self, snapshots, averages, publish):
+        tap = stat.tap_code(self.cfg.fft_tap)
+        re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
+        im = np.zeros_like(re)
+        for index, j0 in enumerate(snapshots):
+            valid, data = self.group(tap, slice(j0, j0 + stat.SNAPSHOT_GROUPS))
+            samples = np.where(valid[:, None], data, 0).ravel()
+            re[index] = samples.real.astype(np.int64)
+            im[index] = samples.imag.astype(np.int64)
+        result = stat.run_result(stat.bin_power(re, im), averages)
+        carriers, oob = stat.carrier_powers(result, self.cfg.ranges())
+        return {"last": snapshots[-1], "publish": publish, "bins": result, "carriers": carriers,
+                "oob": oob, "averages": averages}
+
+    def published(self, edge, waits=False):
+        """Runs published by edge; a bin read in the replacement interval waits for the new run."""
+        done = [run for run in self.runs if run["publish"] <= edge]
+        if waits:
+            done += [run for run in self.runs
+                     if run["last"] + stat.TRANSFORM_DONE <= edge < run["publish"]]
+        return done
+
+    def spectrum_undecided(self, edge):
+        return any(lo <= edge <= hi for lo, hi in self.undecided_spectrum)
+
+    def running(self, edge):
+        return int(any(start <= edge < stop for start, stop in self.spec_intervals))
+
+    # histogram ----------------------------------------------------------------
+    def _histogram(self):
+        """State changes and counted edge ranges from the commands."""
+        self.hist_events = [(0, stat.CLEARING), (stat.HIST_CLEAR_CYCLES - 1, stat.STOPPED)]
+        self.hist_reference = [(0, 0)]
+        self.hist_ranges = []
+        self.hist_clears = [0]
+        state = stat.CLEARING
+        clear_end = stat.HIST_CLEAR_CYCLES - 1
+        held_start = False
+        pending = []
+        for t in self.transfers:
+            if t.write and t.addr == regmap.STAT_CONTROL:
+                pending.append((t.take, t.data))
+        pending.append((self.horizon, 0))
+        counting_from = None
+
+        def begin(edge):
+            later = self.hist_windows.close[self.hist_windows.close > edge]
+            if not len(later):
+                return None
+            close = int(later[0])
+            mean = int(self.hist_windows.mean[self.hist_windows.close == close][0])
+            reference = mean if mean else 1
+            self.hist_events.append((edge, stat.WAITING))
+            self.hist_events.append((close, stat.COUNTING))
+            self.hist_reference.append((close + stat.REFERENCE_DELAY, reference))
+            return close, reference
+
+        active = None
+        for edge, data in pending:
+            if state == stat.CLEARING and edge >= clear_end:
+                state = stat.STOPPED
+                if held_start:
+                    held_start = False
+                    active = begin(clear_end)
+                    state = stat.WAITING
+            if active is not None and state == stat.WAITING and edge > active[0]:
+                state = stat.COUNTING
+                counting_from = active
+            if data & regmap.STAT_CONTROL_HIST_CLEAR:
+                if state == stat.COUNTING:
+                    self.hist_ranges.append((counting_from[0] + 1, edge, counting_from[1]))
+                state = stat.CLEARING
+                clear_end = edge + stat.HIST_CLEAR_CYCLES
+                self.hist_clears.append(edge)
+                self.hist_events.append((edge, stat.CLEARING))
+                self.hist_events.append((clear_end, stat.STOPPED))
+                active = None
+                held_start = False
+            if data & regmap.STAT_CONTROL_HIST_STOP and state in (stat.WAITING, stat.COUNTING):
+                if state == stat.COUNTING:
+                    self.hist_ranges.append((counting_from[0] + 1, edge, counting_from[1]))
+                state = stat.STOPPED
+                active = None
+                self.hist_events.append((edge, stat.STOPPED))
+            if data & regmap.STAT_CONTROL_HIST_START:
+                if state == stat.STOPPED:
+                    active = begin(edge)
+                    state = stat.WAITING
+                elif state == stat.CLEARING:
+                    held_start = True
+        if state == stat.COUNTING:
+            self.hist_ranges.append((counting_from[0] + 1, self.horizon, counting_from[1]))
+        self.hist_events.sort(key=lambda e: e[0])
+
+    def hist_state(self, edge):
+        state = stat.CLEARING
+        for at, value in self.hist_events:
+            if at <= edge:
+                state = value
+        return state
+
+    def hist_counts(self, edge):
+        """Bins and total of the groups counted up to edge."""
+        clear = max(c for c in self.hist_clears if c <= edge)
+        tap = stat.tap_code(self.cfg.hist_tap)
+        bins = np.zeros(stat.HIST_BINS, np.int64)
+        for first, last, reference in self.hist_ranges:
+            first = max(first, clear + 1)
+            last = min(last, edge)
+            if first > last:
+                continue
+            valid, data = self.group(tap, slice(first, last + 1))
+            power = stat.sample_power(data[valid])
+            bins += stat.hist_counts(power, reference)
+        bins = np.minimum(bins, stat.COUNT_MAX)
+        return bins, int(min(bins.sum(), stat.COUNT_MAX))
+
+    def reference(self, edge):
+        return [value for at, value in self.hist_reference if at <= edge][-1]
+
+    # counters -----------------------------------------------------------------
+    def _counters(self):
+        self.counter_clears = {i: [0] for i in range(stat.COUNTERS)}
+        for t in self.writes(regmap.STAT_COUNTER_CLEAR):
+            for i in range(stat.COUNTERS):
+                if t.data >> i & 1:
+                    self.counter_clears[i].append(t.take)
+
+    def counter(self, index, edge):
+        clear = max(c for c in self.counter_clears[index] if c <= edge)
+        if index == stat.COUNT_TRIPS:
+            return self.trips_counted(clear, edge)
+        if index == stat.COUNT_ACT_SATURATED:
+            return self._count_events(self.taps.saturation_edges, SAT_EDGES, clear, edge)
+        if index == stat.COUNT_CFR_CLIPPED:
+            return self._count_events(self.taps.clip_edges, (0, 0), clear, edge)
+        return None
+
+    def _count_events(self, edges, spread, clear, edge):
+        low = np.asarray(edges, np.int64) - self.release + spread[0]
+        high = np.asarray(edges, np.int64) - self.release + spread[1]
+        sure = int(np.sum((low >= clear) & (high <= edge)))
+        maybe = int(np.sum((high >= clear) & (low <= edge)))
+        return min(sure, stat.COUNT_MAX) if sure == maybe else None
+
+
+# -----------------------------------------------------------------------------
+# Expected value of one read
+# -----------------------------------------------------------------------------
+def expected(segment, transfer, high_bits):
+    """Expected read data, or None when the spec leaves it open at that edge."""
+    edge = transfer.take - 1
+    addr = transfer.addr
+    runs = segment.published(edge)
+    last_run = runs[-1] if runs else None
+    if addr == regmap.STAT_STATUS:
+        trip = segment.trip(edge)
+        if trip is None or segment.spectrum_undecided(edge):
+            return None
+        return (trip | segment.running(edge) << 1 | int(bool(runs)) << 2
+                | segment.hist_state(edge) << regmap.STAT_STATUS_HIST_STATE_SHIFT)
+    if addr == regmap.STAT_POWER:
+        return stat.power_register(segment.windows, edge)
+    if addr == regmap.STAT_HIST_REFERENCE:
+        return segment.reference(edge)
+    if addr == regmap.STAT_FFT_AVERAGES:
+        writes = [t for t in segment.writes(addr) if t.take <= edge]
+        return writes[-1].data & 0xF if writes else stat.MAX_AVERAGES // 2
+    if addr == regmap.STAT_SPECTRUM_COUNT:
+        return None if segment.spectrum_undecided(edge) else len(runs) & 0xFFFFFFFF
+    if addr in [regmap.STAT_CARRIER_POWER0 + 4 * c for c in range(4)] or addr == regmap.STAT_OOB_POWER:
+        if segment.spectrum_undecided(edge):
+            return None
+        if last_run is None:
+            value = 0
+        elif addr == regmap.STAT_OOB_POWER:
+            value = last_run["oob"]
+        else:
+            value = last_run["carriers"][(addr - regmap.STAT_CARRIER_POWER0) // 4]
+        high_bits[0] = value >> 32
+        return value & 0xFFFFFFFF
+    if addr == regmap.STAT_RESULT_HIGH:
+        return high_bits[0]
+    if addr == regmap.STAT_HIST_TOTAL:
+        state = segment.hist_state(edge)
+        if state == stat.COUNTING:
+            return None
+        return segment.hist_counts(edge)[1]
+    if regmap.address("STAT_SPECTRUM", 0) <= addr <= regmap.address("STAT_SPECTRUM", stat.FFT_POINTS - 1):
+        if segment.spectrum_undecided(edge):
+            return None
+        runs = segment.published(edge, waits=True)
+        return int(runs[-1]["bins"][(addr - regmap.address("STAT_SPECTRUM", 0)) // 4]) if runs else 0
+    if regmap.address("STAT_HIST", 0) <= addr <= regmap.address("STAT_HIST", stat.HIST_BINS - 1):
+        bins, _ = segment.hist_counts(edge)
+        return int(bins[(addr - regmap.address("STAT_HIST", 0)) // 4])
+    if regmap.address("STAT_COUNT", 0) <= addr <= regmap.address("STAT_COUNT", stat.COUNTERS - 1):
+        return segment.counter((addr - regmap.address("STAT_COUNT", 0)) // 4, edge)
+    return None
+
+
+def replay(meta, arrays, regimes, outdir):
+    """(checked, undecided, failures, summary) of the logged statistics reads."""
+    transfers = read_transfers(os.path.join(outdir, "reads.txt"))
+    dump = read_stream(os.path.join(outdir, "dump.txt"))
+    line0 = max(t.line0 for t in transfers)
+    releases = sorted({t.release for t in transfers})
+    resets = [(release - length, release) for release, length in zip(releases[1:], meta.get("stat_resets", []))]
+    taps = build_taps(regimes[0], arrays, dump, line0, resets)
+    horizon_end = len(taps.power[0])
+    configs = [stat.StatConfig(**dict(c, carrier_bins=tuple(c["carrier_bins"]))) for c in meta["stat_config"]]
+
+    checked = 0
+    undecided = 0
+    failures = []
+    summary = {}
+    for index, release in enumerate(releases):
+        mine = [t for t in transfers if t.release == release]
+        segment = Segment(taps, release, configs[min(index, len(configs) - 1)], mine, horizon_end - release)
+        high_bits = [0]
+        for t in mine:
+            if t.write or not regmap.WIN_STAT <= t.addr < regmap.WIN_STAT + 0x10000:
+                continue
+            want = expected(segment, t, high_bits)
+            if want is None:
+                undecided += 1
+                continue
+            checked += 1
+            if want != t.data:
+                failures.append("read %05x at edge %d: %08x, expected %08x" % (t.addr, t.take, t.data, want))
+        summary["runs %d" % index] = len(segment.runs)
+        summary["trip sets %d" % index] = len(segment.trip_variants[0][0])
+    return checked, undecided, failures, summary
+
+
+def run(name, meta, arrays, regimes, outdir):
+    checked, undecided, failures, summary = replay(meta, arrays, regimes, outdir)
+    if failures:
+        return False, "%d of %d reads differ, first: %s" % (len(failures), checked, failures[0])
+    if checked == 0:
+        return False, "no read was decided"
+    return True, "%d reads equal the model, %d left open by the timing, %s" % (
+        checked, undecided, ", ".join("%s %s" % item for item in summary.items()))
