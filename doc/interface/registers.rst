@@ -206,13 +206,13 @@ Offset  Name                         Width  Reset        Meaning and range
 0x1B4   ``SUP_ROLLBACK_LIMIT``       8      4            Consecutive rollbacks before learning stops
 0x1C0   ``STAT_POWER_WINDOW_LOG2``   4      10           Power meter window, log2 of samples
 0x1C4   ``STAT_TRIP_LEVEL``          32     0xFFFFFFFF   Output power trip level
-0x1C8   ``STAT_FFT_TAP``             2      0            Spectrum tap point
-0x1CC   ``STAT_HIST_TAP``            2      0            Histogram tap point
+0x1C8   ``STAT_FFT_TAP``             2      0            Spectrum tap, 0 to 3
+0x1CC   ``STAT_HIST_TAP``            2      0            Histogram tap, 0 to 3
 0x1D0   ``STAT_CARRIERS``            3      0            Number of carriers, 0 to 4
-0x1D4   ``STAT_CARRIER_BIN0``        16     0            Centre bin of carrier 0
-0x1D8   ``STAT_CARRIER_BIN1``        16     0            Centre bin of carrier 1
-0x1DC   ``STAT_CARRIER_BIN2``        16     0            Centre bin of carrier 2
-0x1E0   ``STAT_CARRIER_BIN3``        16     0            Centre bin of carrier 3
+0x1D4   ``STAT_CARRIER_BIN0``        16     0            Carrier 0 bins, first 7:0, last 15:8
+0x1D8   ``STAT_CARRIER_BIN1``        16     0            Carrier 1 bins, first 7:0, last 15:8
+0x1DC   ``STAT_CARRIER_BIN2``        16     0            Carrier 2 bins, first 7:0, last 15:8
+0x1E0   ``STAT_CARRIER_BIN3``        16     0            Carrier 3 bins, first 7:0, last 15:8
 ======  ===========================  =====  ===========  ============================================
 
 Word offsets inside 0x100 to 0x1E0 that the table does not list are unmapped.
@@ -281,3 +281,11 @@ bit in ``SUP_STATUS`` and pulses event 0 of the window, which sets bit 24 of
 been rolled back, and the clear trip command ends an output-power trip.
 Every word of the window that the Supervisor section does not list completes
 with ``pslverr`` high.
+
+Statistics window
+-----------------
+
+The statistics window at 0x80000 holds the power meter, trip, spectrum,
+histogram and counter registers that the Statistics section defines. Its
+events 0 to 3 set bits 0 to 3 of ``IRQ_STATUS2``. Every word of the window
+that the Statistics section does not list completes with ``pslverr`` high.

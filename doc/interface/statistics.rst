@@ -1,6 +1,398 @@
 Statistics
 ==========
 
-The statistics unit is not built in this release. Its window (APB base
-0x80000) answers every access with ``pslverr``, and it never raises the
-output-power trip.
+Function
+--------
+
+The statistics unit watches the transmit path without changing it. It
+contains a continuous output power meter that raises the output-power trip,
+a spectrum engine that transforms snapshots of a selectable tap with a
+256-point windowed FFT and averages their power spectra into carrier and
+out-of-band powers, a histogram of sample power relative to the mean power
+for the complementary cumulative distribution (CCDF), and eight event
+counters. Software reads the results in the statistics window at APB base
+0x80000.
+
+Time is counted in rising edges of ``clk`` as in the Capture section. Edge 0
+is the first rising edge at which ``rst_n`` is sampled high, and the group of
+a stream sampled at edge j holds four samples, lane l being sample 4j + l.
+The unit samples the three taps below at every edge.
+
+===  ================  ===============================================================
+Tap  Name              Group sampled at edge j
+===  ================  ===============================================================
+0    Transmit input    The beat on ``s_axis_tx`` taken at edge j (valid when
+                       ``s_axis_tx_tvalid`` and ``s_axis_tx_tready`` are both high)
+1    CFR output        The actuator input u of edge j (the transmit input beat of
+                       edge j - 72 after CFR)
+2    Transmit output   ``m_axis_tx`` as sampled downstream at edge j
+===  ================  ===============================================================
+
+A group whose valid is low is taken as four zero samples wherever a tap is
+read. For a sample with components I and Q (signed 16-bit integers) the
+sample power is p = I^2 + Q^2, an exact unsigned integer below 2^31 + 1.
+
+Configuration
+-------------
+
+The unit uses the configuration fields below from the active configuration
+(Registers section), at the edges that the following sections give. The
+number of averaged snapshots A is a register of the statistics window and is
+not part of an apply.
+
+============================  ======  ==============================================================
+Field                         Symbol  Use
+============================  ======  ==============================================================
+``STAT_POWER_WINDOW_LOG2``    k       Meter window of 2^k samples. Values below 2 are taken as 2
+``STAT_TRIP_LEVEL``           T       Trip level, compared with the meter's mean power
+``STAT_FFT_TAP``              --      Spectrum tap. 0 and 1 select that tap, 2 and 3 select tap 2
+``STAT_HIST_TAP``             --      Histogram tap, coded as ``STAT_FFT_TAP``
+``STAT_CARRIERS``             C       Number of carriers, 0 to 4
+``STAT_CARRIER_BINc``         --      Bin range of carrier c: first bin f_c in bits 7:0, last bin
+                                      l_c in bits 15:8
+============================  ======  ==============================================================
+
+Output power meter
+------------------
+
+The meter forms the mean sample power of the transmit output (tap 2) over
+consecutive windows of N = 2^(k - 2) groups, that is 2^k samples, with
+every edge contributing its group, valid or not. A window closes at every
+edge j at which j mod N equals N - 1, with N taken from the value of k in
+the active configuration at edge j. The window holds the groups of every
+edge since the previous closing edge (or since edge 0), up to and including
+edge j. Its sum Σ p is exact, and the mean power is
+
+  P = floor(Σ p / 2^k)
+
+with k of edge j. An apply that changes k in mid-window therefore closes a
+window that can be longer or shorter than 2^k samples. P is loaded into
+``STAT_POWER`` at edge j + 3. The meter runs from edge 0 and cannot be
+stopped.
+
+A second meter of the same design, with the same k and the same closing
+edges, measures the histogram tap. Its mean is only used as the histogram
+reference.
+
+Output-power trip
+-----------------
+
+The unit holds a trip flag, which drives ``trip`` toward the supervisor and
+reads as ``STAT_STATUS.TRIP``. At edge j + 4 after a window closing at edge j,
+the flag sets when P is greater than T, with T from the active configuration
+at edge j + 4. With the reset value of T (0xFFFFFFFF) the trip never sets,
+because P never exceeds 2^31.
+
+The flag clears at the edge that samples the supervisor's ``trip.clear``
+pulse, which the supervisor raises for a clear trip command
+(``COMMAND.CLEAR_TRIP``) that finds a trip active. A clear at the same edge as a set clears the flag, and the next
+window that closes above T sets it again. The flag therefore stays set while
+the output gain ramps down and its power falls, and it rises again after a
+clear when the power is still too high.
+
+Each set of the flag raises the ``TRIP`` event of this window and adds one to
+``STAT_COUNT7``. The supervisor takes a rising edge of the flag as the start
+of a trip, as the Supervisor section describes: it ramps the output gain to
+``ACT_GAIN_FLOOR`` (Actuator section, Output gain), stops adaptation and
+freezes with ``FREEZE_TRIP``, marks ``SUP_STATUS.TRIPPED`` and raises its own
+``TRIP`` event. The clear trip command ramps the gain back to unity, and
+adaptation resumes once the gain is at unity.
+
+Spectrum
+--------
+
+The spectrum engine runs from the edge at which a start command
+(``STAT_CONTROL.SPEC_START``) is taken until the edge at which a stop command
+(``STAT_CONTROL.SPEC_STOP``) is taken. A snapshot starts at every edge j0 with
+j0 mod 2048 equal to 0 at which the engine runs and no stop is taken, the
+start edge itself excluded, so snapshots are taken every 2,048 cycles. A snapshot holds the 256 samples x(n), n = 0 to 255, of the groups
+sampled at edges j0 to j0 + 63 at the tap selected by ``STAT_FFT_TAP`` at edge
+j0, sample n being lane n mod 4 of the group of edge j0 + n div 4.
+
+A run is 2^A consecutive snapshots. A is ``STAT_FFT_AVERAGES`` at the start
+edge of the run's first snapshot. When the last snapshot of a run has been
+transformed, its results are published, and the next run starts with the
+next snapshot. A start command while the engine runs has no effect. When
+one write carries both commands, the stop acts first, so the write starts a
+new run. A stop
+command ends the run at the edge at which it is taken: no further snapshot
+starts, a snapshot in progress is discarded, and the published results keep
+the values of the last complete run. A snapshot is in progress from its start
+edge j0 to edge j0 + 1,500, so a run whose last snapshot has passed that edge
+is still published. The next start begins a new run.
+
+Window
+~~~~~~
+
+Each sample is multiplied by a 4-term Blackman-Harris window, for I and Q
+separately:
+
+  v(n) = floor((x(n) W(n) + 2^13) / 2^14)
+
+with the unsigned 16-bit window table
+
+  W(n) = min(65535, floor(65536 w(n) + 1/2)),
+  w(n) = 0.35875 - 0.48829 cos(2πn/256) + 0.14128 cos(4πn/256) - 0.01168 cos(6πn/256)
+
+evaluated in double precision. v(n) is a signed 18-bit integer. The table is
+generated by ``rtl/stat/gen_stat_tables.py``, which checks that no entry lies
+within 10^-6 of a rounding tie.
+
+Transform
+~~~~~~~~~
+
+The transform is a radix-2 decimation-in-frequency FFT of eight stages with a
+division by two in every stage, so it computes X(k) = Σ v(n) e^(-2πi nk/256)
+/ 256 with the rounding defined here. Let A_0(i) = v(i). Stage s, s = 0 to 7,
+has the span h = 2^(7 - s) and maps A_s to A_(s+1). For every i from 0 to 255
+whose bit of weight h is zero, with a = A_s(i), b = A_s(i + h) and the twiddle
+index t = (i mod h) 2^s:
+
+  A_(s+1)(i) = floor((a + b + 1) / 2)
+
+  d = a - b
+
+  A_(s+1)(i + h) = floor((d w_t + 2^16) / 2^17)
+
+where w_t = c_t - i s_t is the twiddle with c_t = floor(65536 cos(2πt/256) +
+1/2) and s_t = floor(65536 sin(2πt/256) + 1/2) for t = 0 to 127. The complex
+product is formed exactly, its real part d_re c_t + d_im s_t and its imaginary
+part d_im c_t - d_re s_t, and every division rounds each component
+separately (half up). X(k) = A_8(r(k)), where r(k) reverses the eight bits of
+k. Every A_s component lies within plus or minus 2^18, so no stage
+saturates. Bin k stands for the frequency k 1474.56 MHz / 256 for k below 128
+and (k - 256) 1474.56 MHz / 256 from 128 up, bin 0 being DC.
+
+Power spectrum and results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bin power of a snapshot is P(k) = X_re(k)^2 + X_im(k)^2, exact. Over the
+2^A snapshots of a run the engine sums P(k) per bin exactly into S_sum(k),
+and publishes the bin result
+
+  S(k) = min(floor(S_sum(k) / 2^A), 2^32 - 1).
+
+A bin belongs to carrier c (c below C) when (k - f_c) mod 256 is at most
+(l_c - f_c) mod 256, so a range may wrap through bin 255 to bin 0, and a range
+with l_c equal to f_c - 1 (mod 256) holds every bin. The carrier power is the
+sum of S(k) over the bins of carrier c, and the out-of-band power is the sum
+of S(k) over the bins that belong to no carrier c below C. Overlapping ranges
+count a bin in each carrier that holds it. With C equal to 0 every bin is out
+of band. Each sum is exact and below 2^40. C and the ranges are taken from the
+active configuration at the start edge of the run's last snapshot. Carriers
+from C up read as zero.
+
+Timing
+~~~~~~
+
+The engine is a pipeline. It writes each group of a snapshot into the
+snapshot buffer as it arrives, runs the first stage from that buffer with the
+window at one butterfly per cycle, runs stages 1 to 6 between two
+ping-pong buffers at one butterfly per cycle, and runs stage 7 together with
+the power accumulation at one butterfly every three cycles. A snapshot that
+starts at edge j0 is transformed and accumulated by edge j0 + 1,500, so the
+engine is always idle when the next snapshot starts. For the last snapshot of
+a run, the bin results, carrier powers, out-of-band power and
+``STAT_SPECTRUM_COUNT`` are published together at edge j0 + 1,700 exactly,
+and the ``SPECTRUM`` event is raised.
+
+Histogram
+---------
+
+The histogram counts the samples of valid groups at the tap selected by
+``STAT_HIST_TAP`` into 256 bins by their power relative to a reference R. The
+tap is taken from the active configuration at the edge that samples the
+group.
+
+Level and bin
+~~~~~~~~~~~~~
+
+For an unsigned integer u greater than zero, let e be the bit index of its
+most significant one, and m the 15 bits below that one, m = floor(u 2^(15 -
+e)) mod 2^15 (bits shifted in from below are zero). The level of u is
+
+  L(u) = 32 e + F(m),
+
+where F(m) is the number of i from 1 to 31 for which m is at least K_i =
+ceil(2^15 (2^(i/32) - 1)). L(u) approximates 32 log2(u), so one level step is
+1/32 octave, or 0.094 dB of power. The table K_i is generated by
+``rtl/stat/gen_stat_tables.py``.
+
+A sample of power p falls into bin 0 when p is zero. Otherwise let
+d = L(p) - L(R). The sample falls into bin 0 when d is negative, into bin
+d + 1 when d is 0 to 253, and into bin 255 when d is 254 or more. Bin b
+(1 to 255) therefore counts samples whose power is at least about
+R 2^((b - 1)/32), and the CCDF at b - 1 level steps above the reference is
+the sum of bins b to 255 over ``STAT_HIST_TOTAL``.
+
+Every bin and ``STAT_HIST_TOTAL`` (the number of samples counted) is a
+32-bit counter that stops at 2^32 - 1. The samples of a counted group sampled
+at edge g are added to their bins and to ``STAT_HIST_TOTAL`` at edge g + 8.
+
+Commands and reference
+~~~~~~~~~~~~~~~~~~~~~~
+
+The histogram is in one of the states below, read in ``STAT_STATUS``.
+
+========  ===========================================================================
+State     Behaviour
+========  ===========================================================================
+Stopped   Nothing is counted. Bins can be read
+Waiting   Waiting for the reference. Nothing is counted
+Counting  Every sample of a valid group is counted
+Clearing  Every bin and the total are set to zero, for 256 cycles
+========  ===========================================================================
+
+A start command (``HIST_START``) taken at edge t in the stopped state enters
+the waiting state. The reference is the mean power of the histogram tap meter
+over the first window that closes at an edge j greater than t: R is that mean,
+or 1 when it is zero. The state becomes counting at edge j, R is loaded into
+``STAT_HIST_REFERENCE`` at edge j + 3, and the groups sampled at edges j + 1
+and later are counted. A stop command (``HIST_STOP``) taken at edge s enters the stopped
+state, and the groups sampled up to and including edge s are counted. Bins
+and the total keep their counts across stop and start, so several runs can be
+added up, each with its own reference.
+
+A clear command (``HIST_CLEAR``) taken at edge c enters the clearing state
+and discards every count, including those of groups sampled up to edge c.
+``STAT_HIST_TOTAL`` reads zero from edge c on, and the state becomes stopped,
+with every bin at zero, at edge c + 256. A start command taken while
+clearing is held and takes effect at edge c + 256. A start command in the
+waiting or counting state and a stop command in the stopped or clearing state
+have no effect. When one write carries several commands, the clear acts
+first, then the stop, then the start.
+
+After reset the histogram clears itself. It is in the clearing state from
+reset on and becomes stopped at edge 255.
+
+Counters
+--------
+
+The eight counters below count the cycles in which their source is high.
+Each is 32 bits wide and stops at 2^32 - 1. A counter samples its source at
+every edge. Writing one to its bit of ``STAT_COUNTER_CLEAR`` sets it, at the
+edge at which the write is taken, to the source value of that same edge (0 or
+1), so no event is lost.
+
+=====  ===================  ==========================================================
+Index  Name                 Source
+=====  ===================  ==========================================================
+0      ``ACT_SATURATED``    Actuator event ``SATURATED``: a cycle with at least one
+                            saturated output sample
+1      ``CFR_CLIPPED``      CFR event 0: a cycle with at least one clipped sample
+2      ``CFR_DROPPED``      CFR event 3: a cycle in which a peak was dropped
+3      ``ENG_SATURATED``    Supervisor event ``SATURATED``: an engine pass saturated
+4      ``COMMITS``          A learned set was committed (bank commit)
+5      ``ROLLBACKS``        The supervisor issued a rollback
+6      ``FREEZES``          Supervisor event ``FROZEN``
+7      ``TRIPS``            The trip flag of this unit set
+=====  ===================  ==========================================================
+
+The sources are the event lines that also set the windows' bits of
+``IRQ_STATUS``, and the bank commands of the supervisor, so each counter
+counts exactly the events that those sections define. The counters of the
+actuator and the CFR count samples, and these count cycles.
+
+Events
+------
+
+The window has the four events below. Each is high for the one cycle that
+follows the edge at which its cause took place, and sets its bit in byte 0 of
+``IRQ_STATUS2``. Events 4 to 7 are zero.
+
+=====  ==================  ===============================================================
+Event  Name                Cause
+=====  ==================  ===============================================================
+0      ``TRIP``            The trip flag set
+1      ``SPECTRUM``        A run's results were published
+2      ``HIST_COUNTING``   The histogram reference was loaded (edge j + 3)
+3      ``COUNTER_FULL``    A counter of ``STAT_COUNT0`` to ``STAT_COUNT7`` went from 2^32 - 2
+                           to 2^32 - 1
+=====  ==================  ===============================================================
+
+Registers
+---------
+
+The window is at 0x80000. Its registers are listed in the table below by
+offset in the window. Every other word completes with ``pslverr`` high, reads
+returning zero and writes having no effect. A write to a read-only register
+completes with ``pslverr`` high and has no effect. A read of a write-only
+register returns zero. Writable fields sit in byte 0, and a write acts only
+when ``pstrb[0]`` is set.
+
+=============  ===========================  ======  ======  ==================================================
+Offset         Name                         Access  Reset   Function
+=============  ===========================  ======  ======  ==================================================
+0x000          ``STAT_STATUS``              RO      0x18    Trip flag and engine states
+0x004          ``STAT_CONTROL``             WO      0       Spectrum and histogram commands
+0x008          ``STAT_COUNTER_CLEAR``       WO      0       Bit i clears ``STAT_COUNTi``
+0x00C          ``STAT_FFT_AVERAGES``        RW      4       A, snapshots per run 2^A, 0 to 8
+0x010          ``STAT_POWER``               RO      0       Mean output power P of the last window
+0x014          ``STAT_HIST_REFERENCE``      RO      0       Histogram reference R
+0x018          ``STAT_HIST_TOTAL``          RO      0       Samples counted by the histogram
+0x01C          ``STAT_SPECTRUM_COUNT``      RO      0       Runs published, wraps at 2^32
+0x020          ``STAT_RESULT_HIGH``         RO      0       Bits 39:32 of the last result read
+0x040 + 4c     ``STAT_CARRIER_POWERc``      RO      0       Carrier c power, bits 31:0, c = 0 to 3
+0x050          ``STAT_OOB_POWER``           RO      0       Out-of-band power, bits 31:0
+0x080 + 4i     ``STAT_COUNTi``              RO      0       Counter i, i = 0 to 7
+0x400 + 4k     ``STAT_SPECTRUM``            RO      0       Bin result S(k), k = 0 to 255
+0x800 + 4b     ``STAT_HIST``                RO      0       Histogram bin b, b = 0 to 255
+=============  ===========================  ======  ======  ==================================================
+
+``STAT_FFT_AVERAGES`` refuses a value above 8 with ``pslverr``. The fields of
+``STAT_STATUS`` are listed below.
+
+=====  ===================  ============================================================
+Bits   Name                 Function
+=====  ===================  ============================================================
+0      ``TRIP``             The trip flag
+1      ``SPEC_RUNNING``     The spectrum engine runs
+2      ``SPEC_VALID``       A run has been published since reset
+4:3    ``HIST_STATE``       0 stopped, 1 waiting, 2 counting, 3 clearing (3 after reset)
+=====  ===================  ============================================================
+
+The fields of ``STAT_CONTROL`` are listed below. Several may be set in one
+write.
+
+=====  ================  ============================================
+Bit    Name              Function
+=====  ================  ============================================
+0      ``SPEC_START``    Start the spectrum engine
+1      ``SPEC_STOP``     Stop the spectrum engine
+2      ``HIST_START``    Start the histogram
+3      ``HIST_STOP``     Stop the histogram
+4      ``HIST_CLEAR``    Clear the histogram
+=====  ================  ============================================
+
+Access timing and collisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit takes a transfer at the edge that ends the first cycle of its access
+phase (one edge later for a transfer whose setup phase falls in the first
+cycle after reset, as the Registers section gives). A write or command acts
+at that edge, and a register read returns the value held just before it. A
+read and an update of one register at the same edge therefore return the
+old value. Register reads complete with two wait states.
+
+The carrier and out-of-band powers are 40 bits wide. A read of
+``STAT_CARRIER_POWERc`` or ``STAT_OOB_POWER`` returns bits 31:0 and loads
+bits 39:32 of the same value into ``STAT_RESULT_HIGH`` at the same edge, so
+the two reads form one value even when a publish falls between them.
+
+A read of ``STAT_SPECTRUM`` takes the bin result of the last published run,
+and zero before the first. From the start edge of a run's last snapshot plus
+1,500 until the publish edge the bins are being replaced, and a read taken in
+that interval waits and returns the new result. A read of ``STAT_HIST`` in the
+stopped state returns the bin count including every counted group, and waits
+up to eight cycles after a stop for the last ones. A read of
+``STAT_HIST`` in any other state completes with ``pslverr`` high and returns
+zero. Bin reads may add up to 300 wait states.
+
+Reset
+-----
+
+Reset clears the meters, the trip flag, the counters, the results and every
+register of the window to the values of the register table. The spectrum
+engine is stopped, and no run is published, so bins read zero. The histogram
+clears itself over the first 256 cycles after reset, as given above. A read
+or write in the first cycle after reset is taken like any other.
