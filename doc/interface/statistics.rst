@@ -85,8 +85,9 @@ because P never exceeds 2^31.
 
 The flag clears at the edge that samples the supervisor's ``trip.clear``
 pulse, which the supervisor raises for a clear trip command
-(``COMMAND.CLEAR_TRIP``) that finds a trip active. A clear at the same edge as a set clears the flag, and the next
-window that closes above T sets it again. The flag therefore stays set while
+(``COMMAND.CLEAR_TRIP``) that finds a trip active. A clear at the same edge
+as a set clears the flag, and the next window that closes above T sets it
+again. The flag therefore stays set while
 the output gain ramps down and its power falls, and it rises again after a
 clear when the power is still too high.
 
@@ -105,17 +106,17 @@ The spectrum engine runs from the edge at which a start command
 (``STAT_CONTROL.SPEC_START``) is taken until the edge at which a stop command
 (``STAT_CONTROL.SPEC_STOP``) is taken. A snapshot starts at every edge j0 with
 j0 mod 2048 equal to 0 at which the engine runs and no stop is taken, the
-start edge itself excluded, so snapshots are taken every 2,048 cycles. A snapshot holds the 256 samples x(n), n = 0 to 255, of the groups
-sampled at edges j0 to j0 + 63 at the tap selected by ``STAT_FFT_TAP`` at edge
-j0, sample n being lane n mod 4 of the group of edge j0 + n div 4.
+start edge itself excluded, so snapshots are taken every 2,048 cycles. A
+snapshot holds the 256 samples x(n), n = 0 to 255, of the groups sampled at
+edges j0 to j0 + 63 at the tap selected by ``STAT_FFT_TAP`` at edge j0,
+sample n being lane n mod 4 of the group of edge j0 + n div 4.
 
 A run is 2^A consecutive snapshots. A is ``STAT_FFT_AVERAGES`` at the start
 edge of the run's first snapshot. When the last snapshot of a run has been
 transformed, its results are published, and the next run starts with the
 next snapshot. A start command while the engine runs has no effect. When
 one write carries both commands, the stop acts first, so the write starts a
-new run. A stop
-command ends the run at the edge at which it is taken: no further snapshot
+new run. A stop command ends the run at the edge at which it is taken: no further snapshot
 starts, a snapshot in progress is discarded, and the published results keep
 the values of the last complete run. A snapshot is in progress from its start
 edge j0 to edge j0 + 1,500, so a run whose last snapshot has passed that edge
@@ -248,8 +249,8 @@ the waiting state. The reference is the mean power of the histogram tap meter
 over the first window that closes at an edge j greater than t: R is that mean,
 or 1 when it is zero. The state becomes counting at edge j, R is loaded into
 ``STAT_HIST_REFERENCE`` at edge j + 3, and the groups sampled at edges j + 1
-and later are counted. A stop command (``HIST_STOP``) taken at edge s enters the stopped
-state, and the groups sampled up to and including edge s are counted. Bins
+and later are counted. A stop command (``HIST_STOP``) taken at edge s enters
+the stopped state, and the groups sampled up to and including edge s are counted. Bins
 and the total keep their counts across stop and start, so several runs can be
 added up, each with its own reference.
 
