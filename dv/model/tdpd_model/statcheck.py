@@ -7,10 +7,10 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import regmap, stat, transmit
+from . import actuator, regmap, stat, transmit
 from .stream import LANES, read_stream
 
-CHECKS = {"stat_reads"}
+CHECKS = {"stat_reads", "stat_ccdf", "stat_trip"}
 
 CFR_DELAY = 72
 OUT_DELAY = transmit.LATENCY
@@ -63,7 +63,7 @@ class Taps:
     clip_edges: list
 
 
-def build_taps(regime, arrays, dump, line0, resets):
+def build_taps(regime, arrays, dump, line0, resets, last_edge):
     """Tap groups per testbench edge.
 
     The output tap is the dump itself. The input tap holds the beats that were
@@ -74,7 +74,7 @@ def build_taps(regime, arrays, dump, line0, resets):
     tx_data = np.asarray(arrays["data"])
     lines = len(tx_valid)
     d_valid, d_data, _ = dump
-    length = line0 + max(lines, len(d_valid)) + OUT_DELAY + 8
+    length = max(line0 + max(lines, len(d_valid)) + OUT_DELAY + 8, last_edge)
     line_edges = np.arange(line0, line0 + lines)
 
     taken = tx_valid.copy()
@@ -124,8 +124,10 @@ class Segment:
         self._histogram()
         self._counters()
 
-    def group(self, tap, edge):
-        return self.taps.valid[tap][self.release + edge], self.taps.data[tap][self.release + edge]
+    def group(self, tap, edges):
+        """Valid flags and samples of the groups of a slice of edges."""
+        edges = slice(self.release + edges.start, self.release + edges.stop)
+        return self.taps.valid[tap][edges], self.taps.data[tap][edges]
 
     def writes(self, address):
         return [t for t in self.transfers if t.write and t.addr == address]
@@ -398,24 +400,31 @@ def expected(segment, transfer, high_bits):
     return None
 
 
-def replay(meta, arrays, regimes, outdir):
-    """(checked, undecided, failures, summary) of the logged statistics reads."""
+def segments(meta, arrays, regimes, outdir):
+    """Taps and one replayed segment per reset release, with the transfers of each."""
     transfers = read_transfers(os.path.join(outdir, "reads.txt"))
     dump = read_stream(os.path.join(outdir, "dump.txt"))
     line0 = max(t.line0 for t in transfers)
     releases = sorted({t.release for t in transfers})
     resets = [(release - length, release) for release, length in zip(releases[1:], meta.get("stat_resets", []))]
-    taps = build_taps(regimes[0], arrays, dump, line0, resets)
-    horizon_end = len(taps.power[0])
+    last = max(t.done for t in transfers) + 16
+    taps = build_taps(regimes[0], arrays, dump, line0, resets, last)
     configs = [stat.StatConfig(**dict(c, carrier_bins=tuple(c["carrier_bins"]))) for c in meta["stat_config"]]
+    built = []
+    for index, release in enumerate(releases):
+        mine = [t for t in transfers if t.release == release]
+        cfg = configs[min(index, len(configs) - 1)]
+        built.append((Segment(taps, release, cfg, mine, len(taps.power[0]) - release), mine))
+    return taps, built, line0
 
+
+def replay(built):
+    """(checked, undecided, failures, summary) of the logged statistics reads."""
     checked = 0
     undecided = 0
     failures = []
     summary = {}
-    for index, release in enumerate(releases):
-        mine = [t for t in transfers if t.release == release]
-        segment = Segment(taps, release, configs[min(index, len(configs) - 1)], mine, horizon_end - release)
+    for index, (segment, mine) in enumerate(built):
         high_bits = [0]
         for t in mine:
             if t.write or not regmap.WIN_STAT <= t.addr < regmap.WIN_STAT + 0x10000:
@@ -428,12 +437,154 @@ def replay(meta, arrays, regimes, outdir):
             if want != t.data:
                 failures.append("read %05x at edge %d: %08x, expected %08x" % (t.addr, t.take, t.data, want))
         summary["runs %d" % index] = len(segment.runs)
-        summary["trip sets %d" % index] = len(segment.trip_variants[0][0])
+        summary["trips %d" % index] = len(segment.trip_variants[0][0])
     return checked, undecided, failures, summary
 
 
+# -----------------------------------------------------------------------------
+# CCDF of the histogram against the measured PAPR
+# -----------------------------------------------------------------------------
+CCDF_PROBABILITY = 1e-4
+CCDF_TOLERANCE_DB = 0.2
+
+
+def ccdf(taps, built):
+    """PAPR at 1e-4 from the first run's bins as read, against NumPy on the counted samples."""
+    segment, mine = built[0]
+    if not segment.hist_ranges:
+        return False, "no histogram run"
+    first, last, reference = segment.hist_ranges[0]
+    stop = last + 1
+    bins = np.zeros(stat.HIST_BINS, np.int64)
+    seen = set()
+    base = regmap.address("STAT_HIST", 0)
+    for t in mine:
+        if not t.write and base <= t.addr < base + 4 * stat.HIST_BINS and t.take > stop and len(seen) < 256:
+            index = (t.addr - base) // 4
+            if index not in seen:
+                bins[index] = t.data
+                seen.add(index)
+    if len(seen) < stat.HIST_BINS:
+        return False, "only %d bins of the first run were read" % len(seen)
+
+    tap = stat.tap_code(segment.cfg.hist_tap)
+    valid, data = segment.group(tap, slice(first, last + 1))
+    power = stat.sample_power(data[valid]).ravel().astype(np.float64)
+    if bins.sum() != power.size:
+        return False, "bins hold %d samples, %d were counted" % (bins.sum(), power.size)
+
+    # the 1e-4 point lies inside the last level step whose tail is above 1e-4
+    tail = np.cumsum(bins[::-1])[::-1] / bins.sum()
+    step = int(np.flatnonzero(tail > CCDF_PROBABILITY)[-1])
+    offset_db = 10 * np.log10(reference / power.mean())
+    hist_papr = stat.level_db(step - 0.5) + offset_db
+    numpy_papr = 10 * np.log10(np.quantile(power, 1 - CCDF_PROBABILITY) / power.mean())
+    message = ("PAPR at 1e-4 from the bins %.2f dB, from NumPy %.2f dB, R %.2f dB from the mean of %d samples"
+               % (hist_papr, numpy_papr, offset_db, power.size))
+    return abs(hist_papr - numpy_papr) <= CCDF_TOLERANCE_DB, message
+
+
+# -----------------------------------------------------------------------------
+# Output gain around each trip
+# -----------------------------------------------------------------------------
+GAIN_EDGE = OUT_DELAY - 3
+
+
+def gain_matches(actuator_out, out_valid, out_data, candidates):
+    """Per candidate gain and line: the dump line is that gain applied to the model's Y.
+
+    Lines that are not valid or whose Y is zero say nothing and match every gain.
+    """
+    silent = ~out_valid | np.all(actuator_out == 0, axis=1)
+    matches = np.zeros((len(candidates), len(out_valid)), bool)
+    for index, gain in enumerate(candidates):
+        scaled = actuator.apply_gain(actuator_out, gain)
+        matches[index] = np.all(scaled == out_data, axis=1) | silent
+    return matches
+
+
+def gain_law(length, start, events, floor, step):
+    """Gain after every edge from the ramp commands (edge, down) of the Actuator section."""
+    gain = np.full(length, actuator.UNITY_GAIN, np.int64)
+    g = actuator.UNITY_GAIN
+    down = False
+    commands = {}
+    for edge, is_down in events:
+        commands[edge] = commands.get(edge, False) or is_down
+    target_floor = min(floor, actuator.UNITY_GAIN)
+    for edge in range(start, length):
+        if edge in commands:
+            down = commands[edge]
+        target = target_floor if down else actuator.UNITY_GAIN
+        if g > target:
+            g = max(target, g - step)
+        elif g < target:
+            g = min(target, g + step)
+        gain[edge] = g
+    return gain
+
+
+def trip_ramps(meta, regimes, outdir, taps, built, line0):
+    """Ramp down after every trip and up after every clear, each exact and within the case limit."""
+    plan = meta["stat_trip"]
+    floor, step, limit = plan["floor"], plan["step"], plan["limit"]
+    segment, mine = built[0]
+    sets, _ = segment.trip_variants[0]
+    clears = [t.done for t in mine if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_CLEAR_TRIP]
+    if not sets:
+        return False, "the model saw no trip"
+    if len(sets) != plan["trips"]:
+        return False, "the model saw %d trips, the case plans %d" % (len(sets), plan["trips"])
+
+    dump = read_stream(os.path.join(outdir, "dump.txt"))
+    out_valid, out_data, _ = dump
+    arrays = np.load(os.path.join(outdir, "model.npz"))
+    result = transmit.run(arrays["valid"], arrays["data"], regimes[0])
+    lines = min(len(out_valid), len(result.actuator_out))
+    steps = range((actuator.UNITY_GAIN - floor) // step + 2)
+    candidates = sorted({max(floor, actuator.UNITY_GAIN - step * i) for i in steps}
+                        | {min(actuator.UNITY_GAIN, floor + step * i) for i in steps})
+    matches = gain_matches(result.actuator_out[:lines], out_valid[:lines], out_data[:lines], candidates)
+    column = {g: i for i, g in enumerate(candidates)}
+    edges_of_lines = line0 + np.arange(lines) + GAIN_EDGE
+    length = int(edges_of_lines[-1]) + 1
+
+    nominal = sorted([(segment.release + e, True) for e in sets] + [(d, False) for d in clears])
+    chosen = []
+    latencies = []
+    for index, (edge, is_down) in enumerate(nominal):
+        following = nominal[index + 1][0] if index + 1 < len(nominal) else length
+        lines_in = (edges_of_lines >= edge) & (edges_of_lines < following + limit)
+        found = None
+        for latency in range(limit + 1):
+            law = gain_law(length, line0, chosen + [(edge + latency, is_down)], floor, step)
+            wanted = law[edges_of_lines[lines_in]]
+            if np.all(matches[[column.get(int(g), 0) for g in wanted], np.flatnonzero(lines_in)]
+                      & np.isin(wanted, candidates)):
+                found = latency
+                break
+        if found is None:
+            return False, "no ramp %s within %d cycles of edge %d matches the dump" % (
+                "down" if is_down else "up", limit, edge)
+        chosen.append((edge + found, is_down))
+        latencies.append(found)
+
+    law = gain_law(length, line0, chosen, floor, step)
+    wanted = law[edges_of_lines]
+    if not np.all(matches[[column[int(g)] for g in wanted], np.arange(lines)]):
+        return False, "the gain of some lines differs from the ramps"
+    ramp = -(-(actuator.UNITY_GAIN - floor) // step)
+    return True, "%d trips, ramp commands %s cycles after the trip or clear, %d cycles to the floor" % (
+        len(sets), latencies, ramp)
+
+
 def run(name, meta, arrays, regimes, outdir):
-    checked, undecided, failures, summary = replay(meta, arrays, regimes, outdir)
+    taps, built, line0 = segments(meta, arrays, regimes, outdir)
+    if name == "stat_ccdf":
+        return ccdf(taps, built)
+    if name == "stat_trip":
+        return trip_ramps(meta, regimes, outdir, taps, built, line0)
+    checked, undecided, failures, summary = replay(built)
     if failures:
         return False, "%d of %d reads differ, first: %s" % (len(failures), checked, failures[0])
     if checked == 0:

@@ -1,0 +1,411 @@
+# =============================================================================
+# stat_cases.py : statistics unit at the top level
+# =============================================================================
+
+import json
+import os
+
+import numpy as np
+
+from tdpd_model import actuator, measure, ofdm, regmap, stat, stimulus, transmit
+from tdpd_model.actuator import ActConfig
+from tdpd_model.case import Case, Window
+from tdpd_model.cfr import CfrConfig
+from tdpd_model.stat import StatConfig, carrier_field
+
+from .common import Entry, install
+
+BIN_HZ = ofdm.SAMPLE_RATE / stat.FFT_POINTS
+CARRIER_HZ = 3276 * 30e3
+CONTROL = regmap.STAT_CONTROL
+
+
+# -----------------------------------------------------------------------------
+# Case with statistics reads
+# -----------------------------------------------------------------------------
+class StatCase(Case):
+    """A case whose statistics reads are logged and replayed against the model."""
+
+    def __init__(self, name, seed, description):
+        super().__init__(name, seed, description)
+        self.stat_configs = []
+        self.stat_resets = []
+        self.stat_trip = None
+        self.checks = ["expect", "stat_reads"]
+        self.read(regmap.ID, regmap.ID_RESET)
+        self.read(regmap.LATENCY, regmap.LATENCY_RESET)
+
+    def log(self, addr):
+        self.commands.append("log %05x" % addr)
+
+    def logw(self, addr, data):
+        self.commands.append("logw %05x %08x" % (addr, data & 0xFFFFFFFF))
+
+    def set_stat(self, cfg, averages=None):
+        """Shadow statistics fields, applied with the next apply."""
+        for name, value in cfg.register_values():
+            self.write(regmap.NAMES[name], value)
+        self.stat_configs.append(cfg)
+        if averages is not None:
+            self.logw(regmap.STAT_FFT_AVERAGES, averages)
+
+    def reset(self, cycles):
+        self.commands.append("reset %d" % cycles)
+        self.stat_resets.append(cycles)
+
+    def read_results(self, carriers=4):
+        """Every register of the window apart from the bins."""
+        self.log(regmap.STAT_STATUS)
+        self.log(regmap.STAT_POWER)
+        self.log(regmap.STAT_SPECTRUM_COUNT)
+        for c in range(carriers):
+            self.log(regmap.NAMES["STAT_CARRIER_POWER%d" % c])
+            self.log(regmap.STAT_RESULT_HIGH)
+        self.log(regmap.STAT_OOB_POWER)
+        self.log(regmap.STAT_RESULT_HIGH)
+
+    def read_counters(self):
+        for index in range(stat.COUNTERS):
+            self.log(regmap.address("STAT_COUNT", index))
+
+    def read_bins(self, name, count=stat.FFT_POINTS):
+        for index in range(count):
+            self.log(regmap.address(name, index))
+
+    def write_folder(self, outdir):
+        super().write_folder(outdir)
+        path = os.path.join(outdir, "case.json")
+        with open(path) as handle:
+            meta = json.load(handle)
+        meta["stat_config"] = [dict(vars(c), carrier_bins=list(c.carrier_bins)) for c in self.stat_configs]
+        meta["stat_resets"] = self.stat_resets
+        meta["stat_trip"] = self.stat_trip
+        with open(path, "w") as handle:
+            json.dump(meta, handle, indent=1)
+
+
+def carrier_range(centre_hz, width_hz=CARRIER_HZ):
+    """STAT_CARRIER_BIN value of the bins that lie inside a carrier."""
+    first = int(np.ceil((centre_hz - width_hz / 2) / BIN_HZ))
+    last = int(np.floor((centre_hz + width_hz / 2) / BIN_HZ))
+    return carrier_field(first % stat.FFT_POINTS, last % stat.FFT_POINTS)
+
+
+def float_ratio_db(samples, centres):
+    """Out-of-band to in-carrier power from a float Welch spectrum, as an independent figure."""
+    freq, psd = measure.welch(samples / 32768.0)
+    inside = np.zeros(freq.size, bool)
+    for centre in centres:
+        inside |= np.abs(freq - centre) <= CARRIER_HZ / 2
+    return measure.db(psd[~inside].sum() / psd[inside].sum())
+
+
+# -----------------------------------------------------------------------------
+# Carrier and out-of-band powers
+# -----------------------------------------------------------------------------
+CARRIER_PLANS = {
+    1: ((0.0,), stat.TAP_OUTPUT, "output, identity set"),
+    2: ((-100e6, 100e6), stat.TAP_INPUT, "transmit input"),
+    3: ((-150e6, 0.0, 150e6), stat.TAP_CFR, "CFR output, hard clip on"),
+    4: ((-150e6, -50e6, 50e6, 150e6), stat.TAP_OUTPUT, "output, nonlinear set"),
+}
+CARRIER_LINES = 26000
+CARRIER_AVERAGES = 2
+
+
+def carrier_case(count):
+    centres, tap, where = CARRIER_PLANS[count]
+
+    def builder(name, seed):
+        case = StatCase(name, seed, "%d carrier(s) at the %s" % (count, where))
+        rng = case.rng
+        modulations = ("64qam", "qpsk", "256qam", "16qam")
+        carriers = tuple((centre, 3276, modulations[i]) for i, centre in enumerate(centres))
+        data = stimulus.ofdm_lines(rng, CARRIER_LINES, -13.0 - 2.0 * count, carriers)
+        valid = stimulus.gap_pattern(rng, CARRIER_LINES, gap_probability=0.0005, longest=8)
+        data = stimulus.with_garbage(rng, valid, data)
+
+        if count == 4:
+            # a compressive set, so that the output has spectral regrowth
+            coef = actuator.identity_set()
+            coef[actuator.main_slot(2, 0)] = [-6000, 2500]
+            coef[actuator.main_slot(4, 0)] = [-3000, -1000]
+            install(case, ActConfig(5, 0, 0, 0, 1), coef)
+        if count == 3:
+            case.set_cfr(CfrConfig(clip_enable=True, clip_level=12000))
+        bins = [carrier_range(centre) for centre in centres] + [0] * (4 - count)
+        cfg = StatConfig(fft_tap=tap, carriers=count, carrier_bins=tuple(bins))
+        case.comment("statistics configuration")
+        case.set_stat(cfg, averages=CARRIER_AVERAGES)
+        case.apply()
+        case.write(regmap.IRQ_STATUS2, 0xFFFFFFFF)
+        case.start_stream(valid, data)
+
+        run = stat.SNAPSHOT_PERIOD << CARRIER_AVERAGES
+        case.at(600)
+        case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
+        case.read_results(count)
+        for line in range(1200, CARRIER_LINES - 500, 1700):
+            case.at(line)
+            case.read_results(count)
+        # one run's bins, read while the next run is being built
+        case.at(600 + 2 * run + stat.PUBLISH_DELAY + 300)
+        case.read_bins("STAT_SPECTRUM")
+        case.read_results(count)
+        case.end_stream()
+        case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_STOP)
+        case.read_results(count)
+        case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_SPECTRUM, regmap.IRQ_STAT_SPECTRUM)
+
+        signal = transmit.run(valid, data, case.regime())
+        samples = {stat.TAP_INPUT: transmit.gap_zeroed(valid, data), stat.TAP_CFR: signal.actuator_in,
+                   stat.TAP_OUTPUT: signal.data}[tap]
+        case.figures["float out-of-band to carrier"] = "%.1f dB" % float_ratio_db(samples[valid], centres)
+        return case
+    return builder
+
+
+# -----------------------------------------------------------------------------
+# Full-scale DC, clamped bin and 40-bit sums
+# -----------------------------------------------------------------------------
+def spectrum_clamp(name, seed):
+    """Full-scale DC at the input saturates bin 0, so the sums pass 2^32."""
+    case = StatCase(name, seed, "bin result clamped at 2^32 - 1, 40-bit carrier sums")
+    rng = case.rng
+    lines = 12000
+    data = np.full((lines, 4), complex(32767, 32767))
+    data[lines // 2:] = ofdm.tone(4 * (lines - lines // 2), 3 * BIN_HZ, amplitude=1.0).reshape(-1, 4)
+    valid = np.ones(lines, bool)
+    cfg = StatConfig(fft_tap=stat.TAP_INPUT, carriers=2,
+                     carrier_bins=(carrier_field(255, 1), carrier_field(0, 255), 0, 0))
+    case.set_stat(cfg, averages=0)
+    case.apply()
+    case.start_stream(valid, stimulus.with_garbage(rng, valid, data))
+    case.at(300)
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
+    for line in (3000, 5400):
+        case.at(line)
+        case.read_results(2)
+        case.read_bins("STAT_SPECTRUM", 4)
+        case.log(regmap.address("STAT_SPECTRUM", 255))
+    case.at(9000)
+    case.read_results(2)
+    case.read_bins("STAT_SPECTRUM", 8)
+    # stop and start in one write begins a new run; a start while running does nothing
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START | regmap.STAT_CONTROL_SPEC_STOP)
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
+    case.log(regmap.STAT_STATUS)
+    case.end_stream()
+    case.read_results(2)
+    case.write_err(regmap.STAT_FFT_AVERAGES, 9)
+    case.log(regmap.STAT_FFT_AVERAGES)
+    case.write_err(regmap.STAT_POWER, 1)
+    case.read_err(regmap.WIN_STAT + 0x024)
+    case.read_err(regmap.WIN_STAT + 0xC00)
+    return case
+
+
+# -----------------------------------------------------------------------------
+# CCDF from the histogram against the measured PAPR
+# -----------------------------------------------------------------------------
+CCDF_LINES = 64000
+CCDF_PROBABILITY = 1e-4
+CCDF_WINDOW_LOG2 = 15
+CCDF_FIRST_RUN = (500, 40000)
+CCDF_SECOND_RUN = (44000, CCDF_LINES - 200)
+
+
+def ccdf_case(name, seed):
+    case = StatCase(name, seed, "CCDF of the histogram against the PAPR of the same output")
+    rng = case.rng
+    data = stimulus.ofdm_lines(rng, CCDF_LINES, -14.0)
+    valid = stimulus.gap_pattern(rng, CCDF_LINES, gap_probability=0.0005, longest=16)
+    data = stimulus.with_garbage(rng, valid, data)
+    cfg = StatConfig(window_log2=CCDF_WINDOW_LOG2, hist_tap=stat.TAP_OUTPUT)
+    case.set_stat(cfg)
+    case.apply()
+    case.start_stream(valid, data)
+    state = regmap.STAT_STATUS_HIST_STATE_MASK
+    window = 1 << (CCDF_WINDOW_LOG2 - 2)
+
+    case.comment("first run, every bin read")
+    case.at(CCDF_FIRST_RUN[0])
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    case.log(regmap.STAT_STATUS)
+    case.read_err(regmap.address("STAT_HIST", 10))
+    case.poll(regmap.STAT_STATUS, stat.COUNTING << 3, state, 2 * window + 200)
+    case.log(regmap.STAT_HIST_REFERENCE)
+    case.log(regmap.STAT_STATUS)
+    case.read_err(regmap.address("STAT_HIST", 200))
+    case.at(CCDF_FIRST_RUN[1])
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+    case.log(regmap.STAT_STATUS)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.log(regmap.STAT_HIST_REFERENCE)
+    case.read_bins("STAT_HIST")
+
+    case.comment("second run adds to the first with its own reference")
+    case.at(CCDF_SECOND_RUN[0])
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    case.at(CCDF_SECOND_RUN[1])
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP | regmap.STAT_CONTROL_HIST_START)
+    case.log(regmap.STAT_STATUS)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.log(regmap.STAT_HIST_REFERENCE)
+    case.read_bins("STAT_HIST", 64)
+    case.end_stream()
+    case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_HIST_COUNTING, regmap.IRQ_STAT_HIST_COUNTING)
+
+    case.comment("clear, start held until the clear ends, stop")
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_CLEAR)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.log(regmap.STAT_STATUS)
+    case.read_err(regmap.address("STAT_HIST", 1))
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    case.poll(regmap.STAT_STATUS, stat.WAITING << 3, state, 400)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+    case.log(regmap.STAT_STATUS)
+    case.read_bins("STAT_HIST", 4)
+    case.log(regmap.STAT_HIST_TOTAL)
+
+    case.checks.append("stat_ccdf")
+    output = transmit.run(valid, data, case.regime()).data[valid]
+    case.figures["model PAPR at 1e-4"] = "%.2f dB" % measure.papr_db(output, CCDF_PROBABILITY)
+    return case
+
+
+# -----------------------------------------------------------------------------
+# Output-power trip
+# -----------------------------------------------------------------------------
+TRIP_WINDOW_LOG2 = 8
+TRIP_LEVEL = 60000000
+TRIP_STEP = 0x100
+TRIP_FLOOR = 0x4000
+TRIP_NORMAL_DBFS = -18.0
+TRIP_HIGH_DBFS = -8.0
+# Cycles from the trip set to the first gain step, a limit of these cases
+# because the specification gives none.
+TRIP_RAMP_LIMIT = 16
+RAMP_CYCLES = (actuator.UNITY_GAIN - TRIP_FLOOR) // TRIP_STEP
+# the output carries a power step at most two windows and its latency later
+TRIP_REACH = transmit.LATENCY + 2 * (1 << (TRIP_WINDOW_LOG2 - 2)) + stat.TRIP_DELAY
+
+
+def stepped_ofdm(rng, lines, levels):
+    """One OFDM carrier whose RMS in dBFS changes at the given (line, level) pairs."""
+    unit = ofdm.nr_ofdm(lines * 4, rng).reshape(lines, 4)
+    scale = np.zeros(lines)
+    for line, level in levels:
+        scale[line:] = 10 ** (level / 20) * ofdm.FULL_SCALE
+    samples = unit * scale[:, None]
+    re = np.clip(np.round(samples.real), -32768, 32767)
+    im = np.clip(np.round(samples.imag), -32768, 32767)
+    return re + 1j * im
+
+
+def blind(case, lo, hi, gain, note):
+    """Lines lo to hi are not compared, and the output gain from hi on is gain."""
+    case.windows.append(Window(line=lo, lo=lo, hi=hi, note=note))
+    regime = case.regime()
+    case.regimes.append(transmit.Regime(coef=regime.coef, act=regime.act, cfr=regime.cfr, gain=gain))
+
+
+def trip_setup(case, trips):
+    cfg = StatConfig(window_log2=TRIP_WINDOW_LOG2, trip_level=TRIP_LEVEL, hist_tap=stat.TAP_OUTPUT)
+    case.set_stat(cfg)
+    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
+    case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
+    case.apply()
+    case.write(regmap.IRQ_STATUS0, 0xFFFFFFFF)
+    case.write(regmap.IRQ_STATUS1, 0xFFFFFFFF)
+    case.write(regmap.IRQ_STATUS2, 0xFFFFFFFF)
+    case.write(regmap.IRQ_ENABLE2, regmap.IRQ_STAT_TRIP)
+    case.checks.append("stat_trip")
+    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": TRIP_RAMP_LIMIT, "trips": trips}
+
+
+def expect_trip(case, line):
+    """After a power step at line: trip flag, events, irq, and the gain at the floor in time."""
+    case.at(line + transmit.LATENCY)
+    case.poll(regmap.STAT_STATUS, regmap.STAT_STATUS_TRIP, regmap.STAT_STATUS_TRIP, TRIP_REACH + 20)
+    case.poll(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_FLOOR, regmap.ACT_STATUS_AT_FLOOR,
+              RAMP_CYCLES + TRIP_RAMP_LIMIT + 40)
+    case.log(regmap.STAT_STATUS)
+    case.read(regmap.ACT_GAIN, TRIP_FLOOR)
+    case.read(regmap.SUP_STATUS, regmap.SUP_STATUS_TRIPPED, regmap.SUP_STATUS_TRIPPED)
+    case.irq(1)
+    case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_TRIP, 0xFF)
+    case.read(regmap.IRQ_STATUS1, regmap.IRQ_SUP_TRIP, regmap.IRQ_SUP_TRIP)
+    case.read(regmap.IRQ_STATUS0, regmap.IRQ_ACT_AT_FLOOR, regmap.IRQ_ACT_AT_FLOOR)
+    case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_TRIP)
+    case.wait(2)
+    case.irq(0)
+    case.log(regmap.address("STAT_COUNT", stat.COUNT_TRIPS))
+
+
+def clear_trip(case, line):
+    case.at(line)
+    case.logw(regmap.COMMAND, regmap.COMMAND_CLEAR_TRIP)
+
+
+def expect_recovered(case):
+    case.poll(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_UNITY, regmap.ACT_STATUS_AT_UNITY,
+              RAMP_CYCLES + TRIP_RAMP_LIMIT + 40)
+    case.read(regmap.SUP_STATUS, 0, regmap.SUP_STATUS_TRIPPED)
+    case.log(regmap.STAT_STATUS)
+    case.read(regmap.IRQ_STATUS0, regmap.IRQ_ACT_AT_UNITY, regmap.IRQ_ACT_AT_UNITY)
+
+
+def trip_stopped(name, seed):
+    """Trips with adaptation stopped: ramp, status and irq, clear, a clear under high power."""
+    case = StatCase(name, seed, "output-power trips with adaptation stopped")
+    rng = case.rng
+    lines = 15000
+    high = [(3000, 6000), (9000, 12000)]
+    levels = [(0, TRIP_NORMAL_DBFS)]
+    for first, last in high:
+        levels += [(first, TRIP_HIGH_DBFS), (last, TRIP_NORMAL_DBFS)]
+    data = stepped_ofdm(rng, lines, levels)
+    valid = np.ones(lines, bool)
+    trip_setup(case, trips=3)
+    case.start_stream(valid, data)
+    for line in range(400, lines - 300, 900):
+        case.at(line)
+        case.log(regmap.STAT_POWER)
+        case.log(regmap.STAT_STATUS)
+
+    # first trip, cleared at normal power
+    blind(case, high[0][0], high[0][0] + 700, TRIP_FLOOR, "trip")
+    expect_trip(case, high[0][0])
+    blind(case, 7000 - 100, 7000 + 400, actuator.UNITY_GAIN, "clear")
+    clear_trip(case, 7000)
+    expect_recovered(case)
+
+    # second trip, cleared while the power is still high, so it trips again
+    blind(case, high[1][0], high[1][0] + 700, TRIP_FLOOR, "trip")
+    expect_trip(case, high[1][0])
+    blind(case, 10500 - 100, 13000 + 400, actuator.UNITY_GAIN, "clear, trip again, clear")
+    clear_trip(case, 10500)
+    case.wait(RAMP_CYCLES + 200)
+    case.poll(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_FLOOR, regmap.ACT_STATUS_AT_FLOOR, 600)
+    case.log(regmap.STAT_STATUS)
+    case.read(regmap.SUP_STATUS, regmap.SUP_STATUS_TRIPPED, regmap.SUP_STATUS_TRIPPED)
+    clear_trip(case, 13000)
+    expect_recovered(case)
+    case.end_stream()
+    case.read_counters()
+    case.log(regmap.STAT_STATUS)
+    case.read(regmap.SUP_STATUS, 0, regmap.SUP_STATUS_RUNNING)
+    return case
+
+
+CASES = {
+    "stat_carriers_1": Entry(carrier_case(1), 8101, "spectrum, one carrier at the output"),
+    "stat_carriers_2": Entry(carrier_case(2), 8102, "spectrum, two carriers at the input"),
+    "stat_carriers_3": Entry(carrier_case(3), 8103, "spectrum, three carriers after the clip"),
+    "stat_carriers_4": Entry(carrier_case(4), 8104, "spectrum, four carriers with regrowth"),
+    "stat_spectrum_clamp": Entry(spectrum_clamp, 8105, "clamped bin and 40-bit sums"),
+    "stat_ccdf": Entry(ccdf_case, 8106, "histogram CCDF against the measured PAPR"),
+    "stat_trip_stopped": Entry(trip_stopped, 8107, "trips with adaptation stopped"),
+}
