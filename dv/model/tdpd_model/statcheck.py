@@ -8,6 +8,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import actuator, regmap, stat, transmit
+from .case import Window as case_window
 from .stream import LANES, read_stream
 
 CHECKS = {"stat_reads", "stat_ccdf", "stat_trip"}
@@ -63,12 +64,24 @@ class Taps:
     clip_edges: list
 
 
-def build_taps(regime, arrays, dump, line0, resets, last_edge):
+def owners(lines, windows, context):
+    """Regime index of every line, and the lines near a switch whose regime is open."""
+    owner = np.zeros(lines, np.int64)
+    open_lines = np.zeros(lines, bool)
+    for index, window in enumerate(windows):
+        owner[window.hi:] = index + 1
+        open_lines[max(0, window.lo - context[0]):window.hi + context[1]] = True
+    return owner, open_lines
+
+
+def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge):
     """Tap groups per testbench edge.
 
     The output tap is the dump itself. The input tap holds the beats that were
     taken, which are the stream's beats outside reset, and the CFR tap is the
-    model's actuator input of those beats.
+    model's actuator input of those beats under the regime of each line.
+    Saturation and clip events of lines whose regime is open are possible
+    events only.
     """
     tx_valid = np.asarray(arrays["valid"], bool)
     tx_data = np.asarray(arrays["data"])
@@ -81,26 +94,38 @@ def build_taps(regime, arrays, dump, line0, resets, last_edge):
     for low, release in resets:
         taken &= ~((line_edges >= low) & (line_edges <= release))
     x = transmit.gap_zeroed(taken, tx_data)
-    result = transmit.run(taken, tx_data, regime)
+    owner, open_lines = owners(lines, windows, context)
+    u = np.zeros((lines, LANES), np.complex128)
+    saturated = np.zeros(lines, bool)
+    clipped = np.zeros(lines, bool)
+    for index, regime in enumerate(regimes):
+        mine = owner == index
+        result = transmit.run(taken, tx_data, regime)
+        u[mine] = result.actuator_in[mine]
+        saturated[mine] = np.any(result.saturated, axis=1)[mine]
+        clipped[mine] = np.any(result.clipped, axis=1)[mine]
+        saturated |= open_lines & np.any(result.saturated, axis=1)
+        clipped |= open_lines & np.any(result.clipped, axis=1)
 
     valid = [np.zeros(length, bool) for _ in range(3)]
     data = [np.zeros((length, LANES), np.complex128) for _ in range(3)]
     valid[stat.TAP_INPUT][line0:line0 + lines] = taken
     data[stat.TAP_INPUT][line0:line0 + lines] = x
     valid[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = taken
-    data[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = \
-        np.where(taken[:, None], result.actuator_in, 0)
+    data[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = np.where(taken[:, None], u, 0)
     count = min(len(d_valid), length - line0 - OUT_DELAY)
     valid[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = d_valid[:count]
     data[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = \
         np.where(d_valid[:count, None], d_data[:count], 0)
     power = [stat.group_power(v, d) for v, d in zip(valid, data)]
 
-    saturated = np.flatnonzero(np.any(result.saturated, axis=1) & taken)
-    clipped = np.flatnonzero(np.any(result.clipped, axis=1) & taken)
+    def events(flags, first, last):
+        lines_with = np.flatnonzero(flags & taken)
+        return [(line0 + int(n) + first, line0 + int(n) + last, not open_lines[n]) for n in lines_with]
+
     return Taps(valid, data, power,
-                saturation_edges=[line0 + CFR_DELAY + int(line) for line in saturated],
-                clip_edges=[line0 + CLIP_EDGE + int(line) for line in clipped])
+                saturation_edges=events(saturated, CFR_DELAY + SAT_EDGES[0], CFR_DELAY + SAT_EDGES[1]),
+                clip_edges=events(clipped, CLIP_EDGE, CLIP_EDGE))
 
 
 # -----------------------------------------------------------------------------
@@ -109,7 +134,8 @@ def build_taps(regime, arrays, dump, line0, resets, last_edge):
 class Segment:
     """Statistics unit from one reset release on, edges counted from that release."""
 
-    def __init__(self, taps, release, cfg, transfers, horizon):
+    def __init__(self, taps, release, cfg, transfers, horizon, supervised=False):
+        self.supervised = supervised
         self.taps = taps
         self.release = release
         self.cfg = cfg
@@ -332,17 +358,25 @@ class Segment:
         if index == stat.COUNT_TRIPS:
             return self.trips_counted(clear, edge)
         if index == stat.COUNT_ACT_SATURATED:
-            return self._count_events(self.taps.saturation_edges, SAT_EDGES, clear, edge)
+            return self._count_events(self.taps.saturation_edges, clear, edge)
         if index == stat.COUNT_CFR_CLIPPED:
-            return self._count_events(self.taps.clip_edges, (0, 0), clear, edge)
+            return self._count_events(self.taps.clip_edges, clear, edge)
+        # No CFR stage is enabled, so no peak is dropped, and the supervisor's
+        # events need a running supervisor.
+        if index == stat.COUNT_CFR_DROPPED or not self.supervised:
+            return 0
         return None
 
-    def _count_events(self, edges, spread, clear, edge):
-        low = np.asarray(edges, np.int64) - self.release + spread[0]
-        high = np.asarray(edges, np.int64) - self.release + spread[1]
-        sure = int(np.sum((low >= clear) & (high <= edge)))
-        maybe = int(np.sum((high >= clear) & (low <= edge)))
-        return min(sure, stat.COUNT_MAX) if sure == maybe else None
+    def _count_events(self, events, clear, edge):
+        """The count when every placement of the events inside their edge ranges gives one count."""
+        if not events:
+            return 0
+        low, high, sure = (np.array(column) for column in zip(*events))
+        low = low - self.release
+        high = high - self.release
+        least = int(np.sum(sure & (low >= clear) & (high <= edge)))
+        most = int(np.sum((high >= clear) & (low <= edge)))
+        return min(least, stat.COUNT_MAX) if least == most else None
 
 
 # -----------------------------------------------------------------------------
@@ -408,14 +442,39 @@ def segments(meta, arrays, regimes, outdir):
     releases = sorted({t.release for t in transfers})
     resets = [(release - length, release) for release, length in zip(releases[1:], meta.get("stat_resets", []))]
     last = max(t.done for t in transfers) + 16
-    taps = build_taps(regimes[0], arrays, dump, line0, resets, last)
+    windows = [case_window(**w) for w in meta["windows"]]
+    taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last)
     configs = [stat.StatConfig(**dict(c, carrier_bins=tuple(c["carrier_bins"]))) for c in meta["stat_config"]]
     built = []
     for index, release in enumerate(releases):
         mine = [t for t in transfers if t.release == release]
         cfg = configs[min(index, len(configs) - 1)]
-        built.append((Segment(taps, release, cfg, mine, len(taps.power[0]) - release), mine))
+        segment = Segment(taps, release, cfg, mine, len(taps.power[0]) - release, meta.get("stat_supervised", False))
+        built.append((segment, mine))
     return taps, built, line0
+
+
+SUPERVISOR_PAIRS = {stat.COUNT_COMMITS: "SUP_COMMITS", stat.COUNT_ROLLBACKS: "SUP_ROLLBACKS",
+                    stat.COUNT_FREEZES: "SUP_FREEZES"}
+
+
+def supervisor_pairs(transfers):
+    """A statistics counter of supervisor events against the supervisor's own count read next to it.
+
+    This is a consistency check of two registers that count one event source,
+    not a model prediction, and it holds only while no clear intervenes.
+    """
+    failures = []
+    for index, name in SUPERVISOR_PAIRS.items():
+        address = regmap.address("STAT_COUNT", index)
+        for t in transfers:
+            if t.write or t.addr != address:
+                continue
+            partner = [p for p in transfers if not p.write and p.addr == regmap.NAMES[name]
+                       and 0 < p.setup - t.setup <= PAIR_CYCLES]
+            if partner and partner[0].data != t.data:
+                failures.append("STAT_COUNT%d reads %d, %s next to it %d" % (index, t.data, name, partner[0].data))
+    return failures
 
 
 def replay(built):
@@ -436,6 +495,7 @@ def replay(built):
             checked += 1
             if want != t.data:
                 failures.append("read %05x at edge %d: %08x, expected %08x" % (t.addr, t.take, t.data, want))
+        failures += supervisor_pairs(mine)
         summary["runs %d" % index] = len(segment.runs)
         summary["trips %d" % index] = len(segment.trip_variants[0][0])
     return checked, undecided, failures, summary

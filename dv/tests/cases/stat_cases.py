@@ -9,6 +9,7 @@ import numpy as np
 
 from tdpd_model import actuator, measure, ofdm, regmap, stat, stimulus, transmit
 from tdpd_model.actuator import ActConfig
+from tdpd_model.banks import Banks
 from tdpd_model.case import Case, Window
 from tdpd_model.cfr import CfrConfig
 from tdpd_model.stat import StatConfig, carrier_field
@@ -400,6 +401,94 @@ def trip_stopped(name, seed):
     return case
 
 
+# -----------------------------------------------------------------------------
+# Counters: clear under traffic, reset in mid-traffic, first access after it
+# -----------------------------------------------------------------------------
+SATURATING_SET = ((0, (62000, 3000)),)
+COUNTER_CLIP = CfrConfig(clip_enable=True, clip_level=20000)
+COUNTER_TRIP_LEVEL = 600000000
+
+
+def after_reset(case, line, cycles):
+    """Model state after a reset at line: every register and bank at its reset value."""
+    case.banks = Banks()
+    case.shadow_act = case.active_act = ActConfig()
+    case.shadow_cfr = case.active_cfr = CfrConfig()
+    case.stat_configs.append(StatConfig())
+    blind(case, line - transmit.LATENCY - 8, line + cycles + 8, actuator.UNITY_GAIN, "reset")
+
+
+def counters_reset(name, seed):
+    case = StatCase(name, seed, "counters cleared under traffic, resets in mid-traffic")
+    rng = case.rng
+    lines = 16000
+    burst = (3000, 3200)
+    data = stepped_ofdm(rng, lines, [(0, -10.0), (burst[0], -6.0), (burst[1], -10.0)])
+    valid = stimulus.gap_pattern(rng, lines, gap_probability=0.001, longest=24)
+    data = stimulus.with_garbage(rng, valid, data)
+
+    coef = actuator.identity_set()
+    for slot, value in SATURATING_SET:
+        coef[slot] = value
+    install(case, ActConfig(), coef)
+    case.set_cfr(COUNTER_CLIP)
+    case.set_stat(StatConfig(window_log2=8, trip_level=COUNTER_TRIP_LEVEL, hist_tap=stat.TAP_OUTPUT), averages=0)
+    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
+    case.apply()
+    case.checks.append("stat_trip")
+    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": TRIP_RAMP_LIMIT, "trips": 1}
+    case.write(regmap.IRQ_STATUS2, 0xFFFFFFFF)
+    case.start_stream(valid, data)
+    # the burst trips once, and the gain stays at the floor until the reset
+    blind(case, burst[0], burst[0] + 700, TRIP_FLOOR, "trip")
+    case.at(300)
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START | regmap.STAT_CONTROL_HIST_START)
+    case.read_counters()
+    for line in range(700, 8000, 700):
+        case.at(line)
+        case.read_counters()
+        case.log(regmap.STAT_STATUS)
+        case.log(regmap.STAT_POWER)
+        if line in (2100, 4900):
+            case.logw(regmap.STAT_COUNTER_CLEAR, 0x03 if line == 2100 else 0x81)
+            case.read_counters()
+    case.at(8100)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.read_bins("STAT_HIST", 40)
+    case.read_results(0)
+
+    case.comment("reset in mid-traffic, reads in the first cycle after it")
+    case.at(8600)
+    case.reset(3)
+    after_reset(case, 8600, 3)
+    case.log(regmap.STAT_STATUS)
+    case.read_counters()
+    case.log(regmap.STAT_POWER)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.read_results(0)
+    case.read(regmap.IRQ_STATUS2, 0)
+    case.poll(regmap.STAT_STATUS, stat.STOPPED << 3, regmap.STAT_STATUS_HIST_STATE_MASK, 300)
+    case.read_bins("STAT_HIST", 4)
+
+    case.comment("a command in the first cycle after a reset")
+    case.at(9400)
+    case.reset(1)
+    after_reset(case, 9400, 1)
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
+    case.log(regmap.STAT_STATUS)
+    case.apply_at(11000, cfr=COUNTER_CLIP)
+    for line in range(11700, lines - 300, 700):
+        case.at(line)
+        case.read_counters()
+        case.read_results(0)
+        case.log(regmap.STAT_STATUS)
+    case.end_stream()
+    case.read_counters()
+    case.read_results(0)
+    return case
+
+
 CASES = {
     "stat_carriers_1": Entry(carrier_case(1), 8101, "spectrum, one carrier at the output"),
     "stat_carriers_2": Entry(carrier_case(2), 8102, "spectrum, two carriers at the input"),
@@ -408,4 +497,5 @@ CASES = {
     "stat_spectrum_clamp": Entry(spectrum_clamp, 8105, "clamped bin and 40-bit sums"),
     "stat_ccdf": Entry(ccdf_case, 8106, "histogram CCDF against the measured PAPR"),
     "stat_trip_stopped": Entry(trip_stopped, 8107, "trips with adaptation stopped"),
+    "stat_counters_reset": Entry(counters_reset, 8108, "counters, clears and resets under traffic"),
 }
