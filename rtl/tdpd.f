@@ -1,5 +1,7 @@
 rtl/pkg/tdpd_pkg.sv
 rtl/cfr/tdpd_cfr_pkg.sv
+rtl/stat/tdpd_stat_pkg.sv
+rtl/stat/tdpd_stat_tables.sv
 rtl/if/tdpd_stream_if.sv
 rtl/if/tdpd_win_if.sv
 rtl/if/tdpd_cfg_if.sv
@@ -15,6 +17,7 @@ rtl/if/tdpd_aligned_if.sv
 rtl/if/tdpd_engctl_if.sv
 rtl/if/tdpd_hmodel_if.sv
 rtl/if/tdpd_trip_if.sv
+rtl/if/tdpd_stat_ev_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/cfr/tdpd_cfr_halfband.sv
@@ -75,6 +78,14 @@ rtl/sup/tdpd_sup_win.sv
 rtl/sup/tdpd_sup_state.sv
 rtl/sup/tdpd_sup_pass.sv
 rtl/sup/tdpd_sup.sv
+rtl/stat/tdpd_stat_meter.sv
+rtl/stat/tdpd_stat_bfly.sv
+rtl/stat/tdpd_stat_fft.sv
+rtl/stat/tdpd_stat_spec.sv
+rtl/stat/tdpd_stat_level.sv
+rtl/stat/tdpd_stat_hist.sv
+rtl/stat/tdpd_stat_counters.sv
+rtl/stat/tdpd_stat_win.sv
 rtl/stat/tdpd_stat.sv
 rtl/regs/tdpd_regs_cfg.sv
 rtl/regs/tdpd_regs.sv

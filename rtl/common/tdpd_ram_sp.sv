@@ -56,6 +56,11 @@ module tdpd_ram_sp #(
     assign tile_addr  = 6'(addr);
     assign rdata      = wide_rdata[Width-1:0];
 
+    if (BusWidth > Width) begin : g_spare
+      logic unused;
+      assign unused = ^wide_rdata[BusWidth-1:Width];
+    end
+
     for (genvar column = 0; column < Columns; column++) begin : g_column
       fakeram7_64x256 u_macro (
           .clk    (clk),
@@ -66,6 +71,56 @@ module tdpd_ram_sp #(
           .rd_out (wide_rdata[column*TileWidth+:TileWidth])
       );
     end
+
+  end else if (Depth <= 128) begin : g_macro_128x64
+    // arrays of up to 128 words on 128 x 64 macros
+    localparam int unsigned TileWidth = 64;
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned BusWidth = Columns * TileWidth;
+
+    logic [BusWidth-1:0] wide_wdata;
+    logic [BusWidth-1:0] wide_rdata;
+    logic [         6:0] tile_addr;
+
+    assign wide_wdata = BusWidth'(wdata);
+    assign tile_addr  = 7'(addr);
+    assign rdata      = wide_rdata[Width-1:0];
+
+    if (BusWidth > Width) begin : g_spare
+      logic unused;
+      assign unused = ^wide_rdata[BusWidth-1:Width];
+    end
+
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      fakeram7_128x64 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(tile_addr),
+          .wd_in  (wide_wdata[column*TileWidth+:TileWidth]),
+          .rd_out (wide_rdata[column*TileWidth+:TileWidth])
+      );
+    end
+
+  end else if (Depth <= 256 && Width <= 32) begin : g_macro_256x32
+    // narrow arrays of up to 256 words on 256 x 32 macros
+    logic [31:0] wide_rdata;
+
+    assign rdata = wide_rdata[Width-1:0];
+
+    if (Width < 32) begin : g_spare
+      logic unused;
+      assign unused = ^wide_rdata[31:Width];
+    end
+
+    fakeram7_256x32 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(8'(addr)),
+        .wd_in  (32'(wdata)),
+        .rd_out (wide_rdata)
+    );
 
   end else begin : g_macro_256x128
     // deep arrays on 256 x 128 macros

@@ -59,6 +59,7 @@ module tdpd_top
   tdpd_engctl_if   learn_ctl ();
   tdpd_hmodel_if   hmodel ();
   tdpd_trip_if     trip_link ();
+  tdpd_stat_ev_if  stat_events ();
 
   tdpd_win_if      win_act ();
   tdpd_win_if      win_cfr ();
@@ -189,13 +190,24 @@ module tdpd_top
   // ---------------------------------------------------------------------------
   // Statistics and registers
   // ---------------------------------------------------------------------------
+  // counted events, taken from the windows' event lines and the bank commands
+  assign stat_events.act_saturated = win_act.events[tdpd_stat_pkg::ActEvSaturated];
+  assign stat_events.cfr_clipped   = win_cfr.events[tdpd_stat_pkg::CfrEvClipped];
+  assign stat_events.cfr_dropped   = win_cfr.events[tdpd_stat_pkg::CfrEvDropped];
+  assign stat_events.eng_saturated = win_sup.events[tdpd_stat_pkg::SupEvSaturated];
+  assign stat_events.commit        = bankctl.commit;
+  assign stat_events.rollback      = bankctl.rollback;
+  assign stat_events.frozen        = win_sup.events[tdpd_stat_pkg::SupEvFrozen];
+
   tdpd_stat u_stat (
       .clk     (clk),
       .rst_n   (rst_n),
+      .tx_ready(s_axis_tx_tready),
       .cfg     (cfg_link.unit),
       .tx_tap  (tx_in.mon),
       .act_tap (act_in.mon),
       .out_tap (tx_out.mon),
+      .events  (stat_events.stat),
       .trip    (trip_link.stat),
       .win     (win_stat.dev)
   );

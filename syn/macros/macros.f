@@ -1,2 +1,4 @@
 syn/macros/fakeram_256x128.sv
 syn/macros/fakeram7_64x256.sv
+syn/macros/fakeram7_128x64.sv
+syn/macros/fakeram7_256x32.sv
