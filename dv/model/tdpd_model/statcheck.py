@@ -614,7 +614,7 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
     latencies = []
     for index, (edge, is_down) in enumerate(nominal):
         following = nominal[index + 1][0] if index + 1 < len(nominal) else length
-        lines_in = (edges_of_lines >= edge) & (edges_of_lines < following + limit)
+        lines_in = (edges_of_lines >= edge) & (edges_of_lines < following)
         found = None
         for latency in range(limit + 1):
             law = gain_law(length, line0, chosen + [(edge + latency, is_down)], floor, step)

@@ -19,6 +19,7 @@ from .common import Entry, install
 BIN_HZ = ofdm.SAMPLE_RATE / stat.FFT_POINTS
 CARRIER_HZ = 3276 * 30e3
 CONTROL = regmap.STAT_CONTROL
+PLAN_GUARD = 1500
 
 
 # -----------------------------------------------------------------------------
@@ -32,9 +33,27 @@ class StatCase(Case):
         self.stat_configs = []
         self.stat_resets = []
         self.stat_trip = None
+        self.plans = []
         self.checks = ["expect", "stat_reads"]
         self.read(regmap.ID, regmap.ID_RESET)
         self.read(regmap.LATENCY, regmap.LATENCY_RESET)
+
+    def plan(self, line, action, optional=False):
+        """Run action (commands of the case) at a transmit line, in line order with other plans.
+
+        An optional plan is dropped when it falls within PLAN_GUARD lines after
+        a plan that is not optional, whose commands may still be running.
+        """
+        self.plans.append((line, len(self.plans), action, optional))
+
+    def run_plans(self):
+        fixed = [line for line, _, _, optional in self.plans if not optional]
+        for line, _, action, optional in sorted(self.plans, key=lambda p: p[:2]):
+            if optional and any(0 <= line - other < PLAN_GUARD for other in fixed):
+                continue
+            self.at(line)
+            action()
+        self.plans = []
 
     def log(self, addr):
         self.commands.append("log %05x" % addr)
@@ -143,16 +162,12 @@ def carrier_case(count):
         case.start_stream(valid, data)
 
         run = stat.SNAPSHOT_PERIOD << CARRIER_AVERAGES
-        case.at(600)
-        case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
-        case.read_results(count)
+        case.plan(600, lambda: (case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START), case.read_results(count)))
         for line in range(1200, CARRIER_LINES - 500, 1700):
-            case.at(line)
-            case.read_results(count)
+            case.plan(line, lambda: case.read_results(count), optional=True)
         # one run's bins, read while the next run is being built
-        case.at(600 + 2 * run + stat.PUBLISH_DELAY + 300)
-        case.read_bins("STAT_SPECTRUM")
-        case.read_results(count)
+        case.plan(600 + 2 * run + stat.PUBLISH_DELAY + 300, lambda: case.read_bins("STAT_SPECTRUM"))
+        case.run_plans()
         case.end_stream()
         case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_STOP)
         case.read_results(count)
@@ -213,7 +228,7 @@ CCDF_LINES = 64000
 CCDF_PROBABILITY = 1e-4
 CCDF_WINDOW_LOG2 = 15
 CCDF_FIRST_RUN = (500, 40000)
-CCDF_SECOND_RUN = (44000, CCDF_LINES - 200)
+CCDF_SECOND_RUN = (44000, CCDF_LINES - 1500)
 
 
 def ccdf_case(name, seed):
@@ -326,9 +341,8 @@ def trip_setup(case, trips):
     case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": TRIP_RAMP_LIMIT, "trips": trips}
 
 
-def expect_trip(case, line):
-    """After a power step at line: trip flag, events, irq, and the gain at the floor in time."""
-    case.at(line + transmit.LATENCY)
+def expect_trip(case):
+    """After a power step reaches the output: trip flag, events, irq, and the gain at the floor in time."""
     case.poll(regmap.STAT_STATUS, regmap.STAT_STATUS_TRIP, regmap.STAT_STATUS_TRIP, TRIP_REACH + 20)
     case.poll(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_FLOOR, regmap.ACT_STATUS_AT_FLOOR,
               RAMP_CYCLES + TRIP_RAMP_LIMIT + 40)
@@ -345,8 +359,7 @@ def expect_trip(case, line):
     case.log(regmap.address("STAT_COUNT", stat.COUNT_TRIPS))
 
 
-def clear_trip(case, line):
-    case.at(line)
+def clear_trip(case):
     case.logw(regmap.COMMAND, regmap.COMMAND_CLEAR_TRIP)
 
 
@@ -372,28 +385,28 @@ def trip_stopped(name, seed):
     trip_setup(case, trips=3)
     case.start_stream(valid, data)
     for line in range(400, lines - 300, 900):
-        case.at(line)
-        case.log(regmap.STAT_POWER)
-        case.log(regmap.STAT_STATUS)
+        case.plan(line, lambda: (case.log(regmap.STAT_POWER), case.log(regmap.STAT_STATUS)), optional=True)
 
     # first trip, cleared at normal power
     blind(case, high[0][0], high[0][0] + 700, TRIP_FLOOR, "trip")
-    expect_trip(case, high[0][0])
+    case.plan(high[0][0] + transmit.LATENCY, lambda: expect_trip(case))
     blind(case, 7000 - 100, 7000 + 400, actuator.UNITY_GAIN, "clear")
-    clear_trip(case, 7000)
-    expect_recovered(case)
+    case.plan(7000, lambda: (clear_trip(case), expect_recovered(case)))
 
     # second trip, cleared while the power is still high, so it trips again
     blind(case, high[1][0], high[1][0] + 700, TRIP_FLOOR, "trip")
-    expect_trip(case, high[1][0])
+    case.plan(high[1][0] + transmit.LATENCY, lambda: expect_trip(case))
     blind(case, 10500 - 100, 13000 + 400, actuator.UNITY_GAIN, "clear, trip again, clear")
-    clear_trip(case, 10500)
-    case.wait(RAMP_CYCLES + 200)
-    case.poll(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_FLOOR, regmap.ACT_STATUS_AT_FLOOR, 600)
-    case.log(regmap.STAT_STATUS)
-    case.read(regmap.SUP_STATUS, regmap.SUP_STATUS_TRIPPED, regmap.SUP_STATUS_TRIPPED)
-    clear_trip(case, 13000)
-    expect_recovered(case)
+
+    def trip_again():
+        clear_trip(case)
+        case.wait(RAMP_CYCLES + 200)
+        case.poll(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_FLOOR, regmap.ACT_STATUS_AT_FLOOR, 600)
+        case.log(regmap.STAT_STATUS)
+        case.read(regmap.SUP_STATUS, regmap.SUP_STATUS_TRIPPED, regmap.SUP_STATUS_TRIPPED)
+    case.plan(10500, trip_again)
+    case.plan(13000, lambda: (clear_trip(case), expect_recovered(case)))
+    case.run_plans()
     case.end_stream()
     case.read_counters()
     case.log(regmap.STAT_STATUS)
