@@ -273,6 +273,7 @@ class Segment:
         def begin(edge):
             later = self.hist_windows.close[self.hist_windows.close > edge]
             if not len(later):
+                self.hist_events.append((edge, stat.WAITING))
                 return None
             close = int(later[0])
             mean = int(self.hist_windows.mean[self.hist_windows.close == close][0])
@@ -608,6 +609,12 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
     column = {g: i for i, g in enumerate(candidates)}
     edges_of_lines = line0 + np.arange(lines) + GAIN_EDGE
     length = int(edges_of_lines[-1]) + 1
+    if len(built) > 1:
+        # a reset ends the ramps of the first segment
+        reset_low = built[1][0].release - meta["stat_resets"][0]
+        lines = int(np.sum(edges_of_lines < reset_low - OUT_DELAY))
+        edges_of_lines = edges_of_lines[:lines]
+        matches = matches[:, :lines]
 
     nominal = sorted([(segment.release + e, True) for e in sets] + [(d, False) for d in clears])
     chosen = []

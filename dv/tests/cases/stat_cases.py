@@ -7,7 +7,7 @@ import os
 
 import numpy as np
 
-from tdpd_model import actuator, measure, ofdm, regmap, stat, stimulus, transmit
+from tdpd_model import actuator, measure, obs, ofdm, regmap, stat, stimulus, transmit
 from tdpd_model.actuator import ActConfig
 from tdpd_model.banks import Banks
 from tdpd_model.case import Case, Window
@@ -33,6 +33,7 @@ class StatCase(Case):
         self.stat_configs = []
         self.stat_resets = []
         self.stat_trip = None
+        self.stat_supervised = False
         self.plans = []
         self.checks = ["expect", "stat_reads"]
         self.read(regmap.ID, regmap.ID_RESET)
@@ -100,6 +101,7 @@ class StatCase(Case):
         meta["stat_config"] = [dict(vars(c), carrier_bins=list(c.carrier_bins)) for c in self.stat_configs]
         meta["stat_resets"] = self.stat_resets
         meta["stat_trip"] = self.stat_trip
+        meta["stat_supervised"] = self.stat_supervised
         with open(path, "w") as handle:
             json.dump(meta, handle, indent=1)
 
@@ -502,6 +504,103 @@ def counters_reset(name, seed):
     return case
 
 
+# -----------------------------------------------------------------------------
+# Trips while the supervisor runs
+# -----------------------------------------------------------------------------
+# The path delay of 172 samples plus the 88 of the block matches the coarse
+# loop delay of 260, so the residual lag is zero.
+PATH = obs.ObsSettings(delay_cycles=43, delay_samples=0)
+LOOP_DELAY = 260
+ALIGN_WINDOW = 512
+
+
+def db_word(value_db):
+    return int(round(value_db * 256)) & 0xFFFF
+
+
+def supervisor_setup(case, mode, length_k, pa, act=None, retry=1000, pa_limit_db=20.0, power_low=0):
+    """Loop settings for short capture cycles through the testbench observation path."""
+    case.comment("loop settings")
+    if act is not None:
+        case.set_act(act)
+    case.write(regmap.CAP_LENGTH_K, length_k)
+    case.write(regmap.CAP_POWER_WINDOW_LOG2, 2)
+    case.write(regmap.CAP_POWER_LOW, power_low)
+    case.write(regmap.CAP_LOOP_DELAY, LOOP_DELAY)
+    case.write(regmap.ALIGN_WINDOW, ALIGN_WINDOW)
+    case.write(regmap.ENG_PA_ORDER, pa[0])
+    case.write(regmap.ENG_PA_MEMORY, pa[1])
+    case.write(regmap.SUP_MODE, mode)
+    case.write(regmap.SUP_PA_NMSE_LIMIT, db_word(pa_limit_db))
+    case.write(regmap.SUP_RETRY_INTERVAL, retry)
+    case.commands.extend(PATH.commands())
+    case.stat_supervised = True
+
+
+def supervisor_counts(case):
+    """Counters of supervisor events, each next to the supervisor's own count."""
+    for index, name in ((stat.COUNT_COMMITS, "SUP_COMMITS"), (stat.COUNT_ROLLBACKS, "SUP_ROLLBACKS"),
+                        (stat.COUNT_FREEZES, "SUP_FREEZES")):
+        case.log(regmap.address("STAT_COUNT", index))
+        case.log(regmap.NAMES[name])
+
+
+def state_field(state):
+    return state << regmap.SUP_STATUS_STATE_SHIFT
+
+
+def trip_capture(name, seed):
+    """Frozen-mode cycles: a trip while a capture runs stops it and freezes, a clear recovers."""
+    case = StatCase(name, seed, "trip during a capture of a frozen-mode cycle")
+    rng = case.rng
+    lines = 26000
+    start, step, back, clear = 500, 520, 2500, 3000
+    data = stepped_ofdm(rng, lines, [(0, TRIP_NORMAL_DBFS), (step, TRIP_HIGH_DBFS), (back, TRIP_NORMAL_DBFS)])
+    valid = np.ones(lines, bool)
+    supervisor_setup(case, regmap.MODE_FROZEN, 4, (5, 2))
+    trip_setup(case, trips=1)
+    case.write(regmap.IRQ_STATUS3, 0xFFFFFFFF)
+    case.start_stream(valid, data)
+
+    case.at(start)
+    case.logw(regmap.COMMAND, regmap.COMMAND_START)
+    case.poll(regmap.CAP_STATUS, regmap.CAP_STATUS_BUSY, regmap.CAP_STATUS_BUSY, 40)
+    blind(case, step, step + 700, TRIP_FLOOR, "trip")
+    case.at(step + transmit.LATENCY)
+    expect_trip(case)
+    frozen = (regmap.SUP_STATUS_RUNNING | regmap.SUP_STATUS_FROZEN | regmap.SUP_STATUS_TRIPPED
+              | regmap.FREEZE_TRIP << regmap.SUP_STATUS_FREEZE_REASON_SHIFT)
+    case.poll(regmap.SUP_STATUS, frozen | state_field(regmap.SUP_STATE_IDLE),
+              frozen | regmap.SUP_STATUS_FREEZE_REASON_MASK | regmap.SUP_STATUS_STATE_MASK, 600)
+    case.read(regmap.CAP_STATUS, regmap.CAP_STATUS_DONE | regmap.CAP_REASON_STOPPED << regmap.CAP_STATUS_REASON_SHIFT,
+              regmap.CAP_STATUS_BUSY | regmap.CAP_STATUS_DONE | regmap.CAP_STATUS_REASON_MASK)
+    case.read(regmap.IRQ_STATUS3, regmap.IRQ_CAP_ABORT, regmap.IRQ_CAP_ABORT | regmap.IRQ_CAP_DONE)
+    case.read(regmap.IRQ_STATUS1, regmap.IRQ_SUP_FROZEN, regmap.IRQ_SUP_FROZEN)
+    case.read(regmap.SUP_FREEZES, 1)
+    case.log(regmap.STAT_STATUS)
+
+    case.comment("no capture while the trip is active")
+    case.wait(1500)
+    case.read(regmap.CAP_STATUS, 0, regmap.CAP_STATUS_BUSY)
+    case.read(regmap.SUP_CYCLES, 1)
+
+    blind(case, clear - 100, clear + 400, actuator.UNITY_GAIN, "clear")
+    case.at(clear)
+    clear_trip(case)
+    expect_recovered(case)
+    case.comment("the next capture after the retry interval is usable and clears the freeze")
+    case.poll(regmap.SUP_STATUS, regmap.SUP_STATUS_RUNNING,
+              regmap.SUP_STATUS_RUNNING | regmap.SUP_STATUS_FROZEN | regmap.SUP_STATUS_FREEZE_REASON_MASK, 20000)
+    case.log(regmap.STAT_STATUS)
+    case.logw(regmap.COMMAND, regmap.COMMAND_STOP)
+    case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_STOPPED), regmap.SUP_STATUS_STATE_MASK, 2000)
+    case.read(regmap.SUP_COMMITS, 0)
+    supervisor_counts(case)
+    case.log(regmap.address("STAT_COUNT", stat.COUNT_TRIPS))
+    case.end_stream()
+    return case
+
+
 CASES = {
     "stat_carriers_1": Entry(carrier_case(1), 8101, "spectrum, one carrier at the output"),
     "stat_carriers_2": Entry(carrier_case(2), 8102, "spectrum, two carriers at the input"),
@@ -511,4 +610,5 @@ CASES = {
     "stat_ccdf": Entry(ccdf_case, 8106, "histogram CCDF against the measured PAPR"),
     "stat_trip_stopped": Entry(trip_stopped, 8107, "trips with adaptation stopped"),
     "stat_counters_reset": Entry(counters_reset, 8108, "counters, clears and resets under traffic"),
+    "stat_trip_capture": Entry(trip_capture, 8109, "trip during a capture of a frozen-mode cycle"),
 }
