@@ -553,7 +553,7 @@ def trip_capture(name, seed):
     """Frozen-mode cycles: a trip while a capture runs stops it and freezes, a clear recovers."""
     case = StatCase(name, seed, "trip during a capture of a frozen-mode cycle")
     rng = case.rng
-    lines = 26000
+    lines = 20000
     start, step, back, clear = 500, 520, 2500, 3000
     data = stepped_ofdm(rng, lines, [(0, TRIP_NORMAL_DBFS), (step, TRIP_HIGH_DBFS), (back, TRIP_NORMAL_DBFS)])
     valid = np.ones(lines, bool)
@@ -601,6 +601,132 @@ def trip_capture(name, seed):
     return case
 
 
+def trip_learn(name, seed):
+    """Learn mode: a trip during the learning pass stops both engines, commits nothing, and freezes.
+
+    The first run characterizes the PA once and is stopped while its second
+    cycle waits for a trigger in a stretch of low power. The start at a known
+    line then gives a capture at that line and a learning pass long enough
+    that the power step lands inside it, which the case checks before the
+    step reaches the output.
+    """
+    case = StatCase(name, seed, "trip during the learning pass of a learn-mode cycle")
+    rng = case.rng
+    cold, quiet, start = 500, 1200, 30000
+    step, back, clear = start + 18000, start + 21000, start + 22000
+    lines = start + 36000
+    data = stepped_ofdm(rng, lines, [(0, TRIP_NORMAL_DBFS), (quiet, -40.0), (start - 100, TRIP_NORMAL_DBFS),
+                                     (step, TRIP_HIGH_DBFS), (back, TRIP_NORMAL_DBFS)])
+    valid = np.ones(lines, bool)
+    supervisor_setup(case, regmap.MODE_LEARN, 1, (13, 7), act=ActConfig(13, 7, 4, 4, 7),
+                     power_low=1 << 20)
+    trip_setup(case, trips=1)
+    case.start_stream(valid, data)
+
+    case.comment("first run: one PA characterization, then stopped in the trigger wait")
+    case.at(cold)
+    case.write(regmap.COMMAND, regmap.COMMAND_COLD_START)
+    waiting = regmap.SUP_STATUS_PA_READY | state_field(regmap.SUP_STATE_CAPTURE)
+    case.poll(regmap.SUP_STATUS, waiting, regmap.SUP_STATUS_PA_READY | regmap.SUP_STATUS_STATE_MASK, 40000)
+    case.write(regmap.COMMAND, regmap.COMMAND_STOP)
+    case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_STOPPED), regmap.SUP_STATUS_STATE_MASK, 2000)
+
+    case.comment("second run: capture at the start, learning pass under the power step")
+    case.at(start)
+    case.logw(regmap.COMMAND, regmap.COMMAND_START)
+    case.at(start + 12000)
+    case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_LEARN), regmap.SUP_STATUS_STATE_MASK,
+              step - start - 12000)
+    case.read(regmap.LEARN_STATUS, regmap.LEARN_STATUS_BUSY, regmap.LEARN_STATUS_BUSY)
+    blind(case, step, step + 700, TRIP_FLOOR, "trip")
+    case.at(step + transmit.LATENCY)
+    expect_trip(case)
+    frozen = (regmap.SUP_STATUS_RUNNING | regmap.SUP_STATUS_FROZEN | regmap.SUP_STATUS_TRIPPED
+              | regmap.FREEZE_TRIP << regmap.SUP_STATUS_FREEZE_REASON_SHIFT)
+    case.poll(regmap.SUP_STATUS, frozen | state_field(regmap.SUP_STATE_IDLE),
+              frozen | regmap.SUP_STATUS_FREEZE_REASON_MASK | regmap.SUP_STATUS_STATE_MASK, 600)
+    case.read(regmap.LEARN_STATUS, 0, regmap.LEARN_STATUS_BUSY | regmap.LEARN_STATUS_DONE)
+    case.read(regmap.PACHAR_STATUS, 0, regmap.PACHAR_STATUS_BUSY)
+    case.read(regmap.SUP_COMMITS, 0)
+    case.read(regmap.STATUS, regmap.STATUS_VERIFIED, regmap.STATUS_VERIFIED | regmap.STATUS_BANK_BUSY)
+
+    blind(case, clear - 100, clear + 400, actuator.UNITY_GAIN, "clear")
+    case.at(clear)
+    clear_trip(case)
+    expect_recovered(case)
+    case.poll(regmap.SUP_STATUS, regmap.SUP_STATUS_RUNNING,
+              regmap.SUP_STATUS_RUNNING | regmap.SUP_STATUS_FROZEN | regmap.SUP_STATUS_FREEZE_REASON_MASK, 13000)
+    case.logw(regmap.COMMAND, regmap.COMMAND_STOP)
+    case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_STOPPED), regmap.SUP_STATUS_STATE_MASK, 2000)
+    case.read(regmap.SUP_COMMITS, 0)
+    supervisor_counts(case)
+    case.log(regmap.address("STAT_COUNT", stat.COUNT_TRIPS))
+    case.log(regmap.STAT_STATUS)
+    case.end_stream()
+    return case
+
+
+# -----------------------------------------------------------------------------
+# Drifting PA
+# -----------------------------------------------------------------------------
+DRIFT_GAIN = 4.0
+DRIFT_PHASE = 30.0
+OVERRANGE_LEVEL = 32764
+
+
+def drift_pa(name, seed):
+    """A PA gain and AM/PM step between captures: overrange freeze counted, meters unchanged.
+
+    The meters watch the transmit output, which the frozen set keeps as the
+    model gives it, so they read the model's values through the step, while
+    the supervisor's freezes and the statistics freeze count move together.
+    """
+    case = StatCase(name, seed, "drifting PA in frozen-mode cycles, meters and counters")
+    rng = case.rng
+    lines = 50000
+    data = stimulus.ofdm_lines(rng, lines, TRIP_NORMAL_DBFS)
+    valid = np.ones(lines, bool)
+    supervisor_setup(case, regmap.MODE_FROZEN, 4, (5, 2))
+    case.write(regmap.CAP_OVERRANGE, OVERRANGE_LEVEL)
+    case.commands.append("obspath pa %d" % obs.PA_WH)
+    case.set_stat(StatConfig(window_log2=12, fft_tap=stat.TAP_OUTPUT, carriers=1,
+                             carrier_bins=(carrier_range(0.0), 0, 0, 0)), averages=2)
+    case.apply()
+    case.start_stream(valid, data)
+
+    case.at(500)
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
+    case.logw(regmap.COMMAND, regmap.COMMAND_START)
+    case.poll(regmap.SUP_STATUS, regmap.SUP_STATUS_BEST_KNOWN, regmap.SUP_STATUS_BEST_KNOWN, 20000)
+    case.log(regmap.SUP_SYSTEM_NMSE)
+    case.read_results(1)
+
+    case.comment("PA gain and AM/PM step while the next block is evaluated")
+    case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_EVALUATE), regmap.SUP_STATUS_STATE_MASK, 20000)
+    case.commands.append("obspath pa_gain %s" % DRIFT_GAIN)
+    case.commands.append("obspath pa_phase %s" % DRIFT_PHASE)
+    overrange = regmap.SUP_STATUS_FROZEN | regmap.FREEZE_OVERRANGE << regmap.SUP_STATUS_FREEZE_REASON_SHIFT
+    case.poll(regmap.SUP_STATUS, overrange, regmap.SUP_STATUS_FROZEN | regmap.SUP_STATUS_FREEZE_REASON_MASK, 20000)
+    case.read_results(1)
+    case.log(regmap.STAT_POWER)
+    case.log(regmap.address("STAT_COUNT", stat.COUNT_FREEZES))
+    case.log(regmap.SUP_FREEZES)
+
+    case.comment("gain back, the phase step stays: the next capture is usable again")
+    case.commands.append("obspath pa_gain 1")
+    case.poll(regmap.SUP_STATUS, 0, regmap.SUP_STATUS_FROZEN | regmap.SUP_STATUS_FREEZE_REASON_MASK, 20000)
+    case.log(regmap.SUP_SYSTEM_NMSE)
+    case.read_results(1)
+    case.logw(regmap.COMMAND, regmap.COMMAND_STOP)
+    case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_STOPPED), regmap.SUP_STATUS_STATE_MASK, 2000)
+    supervisor_counts(case)
+    case.read_counters()
+    case.log(regmap.STAT_STATUS)
+    case.end_stream()
+    case.read_results(1)
+    return case
+
+
 CASES = {
     "stat_carriers_1": Entry(carrier_case(1), 8101, "spectrum, one carrier at the output"),
     "stat_carriers_2": Entry(carrier_case(2), 8102, "spectrum, two carriers at the input"),
@@ -611,4 +737,6 @@ CASES = {
     "stat_trip_stopped": Entry(trip_stopped, 8107, "trips with adaptation stopped"),
     "stat_counters_reset": Entry(counters_reset, 8108, "counters, clears and resets under traffic"),
     "stat_trip_capture": Entry(trip_capture, 8109, "trip during a capture of a frozen-mode cycle"),
+    "stat_trip_learn": Entry(trip_learn, 8110, "trip during the learning pass of a learn-mode cycle"),
+    "stat_drift_pa": Entry(drift_pa, 8111, "drifting PA seen in the meters and the counters"),
 }
