@@ -11,7 +11,7 @@ from . import actuator, regmap, stat, transmit
 from .case import Window as case_window
 from .stream import LANES, read_stream
 
-CHECKS = {"stat_reads", "stat_ccdf", "stat_trip"}
+CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob"}
 
 CFR_DELAY = 72
 OUT_DELAY = transmit.LATENCY
@@ -645,7 +645,68 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
         len(sets), latencies, ramp)
 
 
+# -----------------------------------------------------------------------------
+# Out-of-band estimate of a closed-loop case
+# -----------------------------------------------------------------------------
+def oob_runs(meta, outdir):
+    """Each logged spectrum run replayed on the dump lines of its snapshots.
+
+    Only the snapshot lines are read from the dump, so the check suits the
+    long dumps of the closed-loop cases. The statistics configuration is the
+    one the case applied before its cold start.
+    """
+    from . import loopcheck
+
+    transfers = read_transfers(os.path.join(outdir, "reads.txt"))
+    dump = loopcheck.dump_map(outdir)
+    if dump is None:
+        return False, "no dump"
+    averages = [t.data for t in transfers if t.write and t.addr == regmap.STAT_FFT_AVERAGES]
+    averages = averages[-1] if averages else stat.MAX_AVERAGES // 2
+    starts = [t for t in transfers if t.write and t.addr == regmap.STAT_CONTROL
+              and t.data & regmap.STAT_CONTROL_SPEC_START]
+    if not starts:
+        return False, "no spectrum run was started"
+    plan = meta.get("stat_oob") or meta.get("loop", {}).get("stat_oob")
+    ranges = [tuple(plan["carrier"])]
+    figures = []
+    failures = []
+    for index, start in enumerate(starts):
+        first = (start.take // stat.SNAPSHOT_PERIOD + 1) * stat.SNAPSHOT_PERIOD
+        snapshots = [first + stat.SNAPSHOT_PERIOD * i for i in range(1 << averages)]
+        re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
+        im = np.zeros_like(re)
+        for row, j0 in enumerate(snapshots):
+            line = start.release + j0 - start.line0 - OUT_DELAY
+            valid, data, known = loopcheck.dump_lines(dump, line, line + stat.SNAPSHOT_GROUPS)
+            if not np.all(known):
+                return False, "dump lines of a snapshot are missing or unknown"
+            samples = np.where(valid[:, None], data, 0).ravel()
+            re[row] = samples.real.astype(np.int64)
+            im[row] = samples.imag.astype(np.int64)
+        result = stat.run_result(stat.bin_power(re, im), averages)
+        carriers, oob = stat.carrier_powers(result, ranges)
+        following = starts[index + 1].take if index + 1 < len(starts) else None
+        reads = [t for t in transfers if not t.write and t.take > start.take
+                 and (following is None or t.take < following)]
+        seen = {}
+        for t, high in zip(reads, reads[1:]):
+            if t.addr in (regmap.STAT_CARRIER_POWER0, regmap.STAT_OOB_POWER) and high.addr == regmap.STAT_RESULT_HIGH:
+                seen[t.addr] = t.data | high.data << 32
+        want = {regmap.STAT_CARRIER_POWER0: carriers[0], regmap.STAT_OOB_POWER: oob}
+        if seen != want:
+            failures.append("run %d: read %s, model %s" % (index, seen, want))
+        figures.append(10 * np.log10(oob / carriers[0]) if oob and carriers[0] else float("nan"))
+    labels = plan["labels"]
+    text = ", ".join("%s %.1f dB" % (label, value) for label, value in zip(labels, figures))
+    if failures:
+        return False, "; ".join(failures)
+    return True, "out-of-band to carrier power at the block output: %s" % text
+
+
 def run(name, meta, arrays, regimes, outdir):
+    if name == "stat_oob":
+        return oob_runs(meta, outdir)
     taps, built, line0 = segments(meta, arrays, regimes, outdir)
     if name == "stat_ccdf":
         return ccdf(taps, built)

@@ -102,6 +102,8 @@ class StatCase(Case):
         meta["stat_resets"] = self.stat_resets
         meta["stat_trip"] = self.stat_trip
         meta["stat_supervised"] = self.stat_supervised
+        if "stat_oob" in self.__dict__:
+            meta["stat_oob"] = self.stat_oob
         with open(path, "w") as handle:
             json.dump(meta, handle, indent=1)
 
@@ -129,7 +131,7 @@ CARRIER_PLANS = {
     1: ((0.0,), stat.TAP_OUTPUT, "output, identity set"),
     2: ((-100e6, 100e6), stat.TAP_INPUT, "transmit input"),
     3: ((-150e6, 0.0, 150e6), stat.TAP_CFR, "CFR output, hard clip on"),
-    4: ((-150e6, -50e6, 50e6, 150e6), stat.TAP_OUTPUT, "output, nonlinear set"),
+    4: ((-150e6, -50e6, 50e6, 150e6), 3, "output (tap code 3), nonlinear set"),
 }
 CARRIER_LINES = 26000
 CARRIER_AVERAGES = 2
@@ -164,20 +166,20 @@ def carrier_case(count):
         case.start_stream(valid, data)
 
         run = stat.SNAPSHOT_PERIOD << CARRIER_AVERAGES
-        case.plan(600, lambda: (case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START), case.read_results(count)))
+        case.plan(600, lambda: (case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START), case.read_results()))
         for line in range(1200, CARRIER_LINES - 500, 1700):
-            case.plan(line, lambda: case.read_results(count), optional=True)
+            case.plan(line, lambda: case.read_results(), optional=True)
         # one run's bins, read while the next run is being built
         case.plan(600 + 2 * run + stat.PUBLISH_DELAY + 300, lambda: case.read_bins("STAT_SPECTRUM"))
         case.run_plans()
         case.end_stream()
         case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_STOP)
-        case.read_results(count)
+        case.read_results()
         case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_SPECTRUM, regmap.IRQ_STAT_SPECTRUM)
 
         signal = transmit.run(valid, data, case.regime())
         samples = {stat.TAP_INPUT: transmit.gap_zeroed(valid, data), stat.TAP_CFR: signal.actuator_in,
-                   stat.TAP_OUTPUT: signal.data}[tap]
+                   stat.TAP_OUTPUT: signal.data}[stat.tap_code(tap)]
         case.figures["float out-of-band to carrier"] = "%.1f dB" % float_ratio_db(samples[valid], centres)
         return case
     return builder
@@ -194,12 +196,15 @@ def spectrum_clamp(name, seed):
     data = np.full((lines, 4), complex(32767, 32767))
     data[lines // 2:] = ofdm.tone(4 * (lines - lines // 2), 3 * BIN_HZ, amplitude=1.0).reshape(-1, 4)
     valid = np.ones(lines, bool)
-    cfg = StatConfig(fft_tap=stat.TAP_INPUT, carriers=2,
+    # a meter window of 2^0 samples acts as 2^2, one group
+    cfg = StatConfig(window_log2=0, fft_tap=stat.TAP_INPUT, carriers=2,
                      carrier_bins=(carrier_field(255, 1), carrier_field(0, 255), 0, 0))
     case.set_stat(cfg, averages=0)
     case.apply()
     case.start_stream(valid, stimulus.with_garbage(rng, valid, data))
     case.at(300)
+    case.commands.append("write_strb %05x %08x e" % (CONTROL, regmap.STAT_CONTROL_SPEC_START))
+    case.log(regmap.STAT_STATUS)
     case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
     for line in (3000, 5400):
         case.at(line)
@@ -447,7 +452,7 @@ def counters_reset(name, seed):
         coef[slot] = value
     install(case, ActConfig(), coef)
     case.set_cfr(COUNTER_CLIP)
-    case.set_stat(StatConfig(window_log2=8, trip_level=COUNTER_TRIP_LEVEL, hist_tap=stat.TAP_OUTPUT), averages=0)
+    case.set_stat(StatConfig(window_log2=8, trip_level=COUNTER_TRIP_LEVEL, hist_tap=3), averages=0)
     case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
     case.apply()
     case.checks.append("stat_trip")
@@ -725,6 +730,57 @@ def drift_pa(name, seed):
     case.end_stream()
     case.read_results(1)
     return case
+
+
+# -----------------------------------------------------------------------------
+# Out-of-band estimate of a closed-loop case
+# -----------------------------------------------------------------------------
+OOB_AVERAGES = 4
+# Bins past the carrier that still hold its window main lobe, counted in band
+OOB_GUARD_BINS = 3
+OOB_RUN_CYCLES = (stat.SNAPSHOT_PERIOD << OOB_AVERAGES) + 2 * stat.SNAPSHOT_PERIOD + stat.PUBLISH_DELAY
+
+
+def oob_configure(case, carrier_hz=0.0):
+    """Shadow statistics fields for the estimate on the block output.
+
+    Call before the case's own configuration apply, which takes them along.
+    The averages register belongs to the statistics window and acts at once.
+    """
+    guard = 2 * OOB_GUARD_BINS * BIN_HZ
+    bins = carrier_range(carrier_hz, CARRIER_HZ + guard)
+    case.write(regmap.STAT_FFT_TAP, stat.TAP_OUTPUT)
+    case.write(regmap.STAT_CARRIERS, 1)
+    case.write(regmap.STAT_CARRIER_BIN0, bins)
+    case.write(regmap.STAT_FFT_AVERAGES, OOB_AVERAGES)
+    if "stat_oob" not in case.checks:
+        case.checks.append("stat_oob")
+    oob_plan(case)["carrier"] = [bins & 0xFF, bins >> 8]
+
+
+def oob_plan(case):
+    """The estimate's entry in the case metadata, under "loop" for a closed-loop case."""
+    holder = case.loop if hasattr(case, "loop") else case.__dict__
+    return holder.setdefault("stat_oob", {"carrier": [0, 0], "labels": []})
+
+
+def oob_measure(case, line, label):
+    """One spectrum run from line on, in a stretch of at least OOB_RUN_CYCLES lines of steady output.
+
+    The run's carrier and out-of-band powers are logged and the engine is
+    stopped again. The post-check replays the run on the dump.
+    """
+    labels = oob_plan(case)["labels"]
+    labels.append(label)
+    runs = len(labels)
+    case.at(line)
+    case.comment("out-of-band estimate, %s" % label)
+    case.commands.append("logw %05x %08x" % (CONTROL, regmap.STAT_CONTROL_SPEC_START))
+    case.poll(regmap.STAT_SPECTRUM_COUNT, runs, 0xFFFFFFFF, OOB_RUN_CYCLES)
+    case.commands.append("logw %05x %08x" % (CONTROL, regmap.STAT_CONTROL_SPEC_STOP))
+    for addr in (regmap.STAT_CARRIER_POWER0, regmap.STAT_RESULT_HIGH, regmap.STAT_OOB_POWER,
+                 regmap.STAT_RESULT_HIGH):
+        case.commands.append("log %05x" % addr)
 
 
 CASES = {
