@@ -60,6 +60,9 @@ def bit_reverse(k, bits=SPAN_BITS):
     return r
 
 
+BIT_REVERSE = np.array([bit_reverse(k) for k in range(POINTS)])
+
+
 # -----------------------------------------------------------------------------
 # Spectrum
 # -----------------------------------------------------------------------------
@@ -69,28 +72,26 @@ def fft_fixed(i_samples, q_samples):
     q_samples = np.asarray(q_samples, dtype=np.int64)
     re = (i_samples * WINDOW + (1 << 13)) >> 14
     im = (q_samples * WINDOW + (1 << 13)) >> 14
+    index = np.arange(POINTS)
     for stage in range(SPAN_BITS):
         span = POINTS >> (stage + 1)
+        low = index[(index & span) == 0]
+        high = low + span
+        t = (low % span) << stage
+        c = TWIDDLE_COS[t]
+        s = TWIDDLE_SIN[t]
+        a_re, a_im, b_re, b_im = re[low], im[low], re[high], im[high]
         new_re = re.copy()
         new_im = im.copy()
-        for i in range(POINTS):
-            if i & span:
-                continue
-            t = (i % span) << stage
-            c = TWIDDLE_COS[t]
-            s = TWIDDLE_SIN[t]
-            a_re, a_im = re[i], im[i]
-            b_re, b_im = re[i + span], im[i + span]
-            new_re[i] = (a_re + b_re + 1) >> 1
-            new_im[i] = (a_im + b_im + 1) >> 1
-            d_re = a_re - b_re
-            d_im = a_im - b_im
-            new_re[i + span] = (d_re * c + d_im * s + (1 << 16)) >> 17
-            new_im[i + span] = (d_im * c - d_re * s + (1 << 16)) >> 17
+        new_re[low] = (a_re + b_re + 1) >> 1
+        new_im[low] = (a_im + b_im + 1) >> 1
+        d_re = a_re - b_re
+        d_im = a_im - b_im
+        new_re[high] = (d_re * c + d_im * s + (1 << 16)) >> 17
+        new_im[high] = (d_im * c - d_re * s + (1 << 16)) >> 17
         re, im = new_re, new_im
-        assert np.all(np.abs(re) <= (1 << 18)) and np.all(np.abs(im) <= (1 << 18))
-    order = np.array([bit_reverse(k) for k in range(POINTS)])
-    return re[order], im[order]
+        assert np.all(np.abs(re) < (1 << 18)) and np.all(np.abs(im) < (1 << 18))
+    return re[BIT_REVERSE], im[BIT_REVERSE]
 
 
 def bin_power(i_samples, q_samples):

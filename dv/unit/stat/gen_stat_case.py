@@ -1,0 +1,893 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_stat_case.py : statistics unit cases and their expected reads
+# =============================================================================
+"""Write one case of the statistics unit testbench: stream.txt (one line per
+falling edge: tap valids and the three groups) and ops.txt (timed operations
+with the expected value of every read), from a cycle model of the
+Statistics section."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import stat_model as sm  # noqa: E402
+
+MASK32 = (1 << 32) - 1
+FULL = MASK32
+SNAP_PERIOD = 2048
+SNAP_GROUPS = 64
+RESULT_START = 1500
+PUBLISH = 1700
+HIST_DELAY = 8
+STOPPED, WAITING, COUNTING, CLEARING = 0, 1, 2, 3
+
+# register offsets
+STATUS, CONTROL, COUNTER_CLEAR, AVERAGES = 0x000, 0x004, 0x008, 0x00C
+POWER, HIST_REFERENCE, HIST_TOTAL, SPECTRUM_COUNT = 0x010, 0x014, 0x018, 0x01C
+RESULT_HIGH, CARRIER, OOB, COUNT = 0x020, 0x040, 0x050, 0x080
+SPECTRUM, HIST = 0x400, 0x800
+SPEC_START, SPEC_STOP, HIST_START, HIST_STOP, HIST_CLEAR = 1, 2, 4, 8, 16
+
+
+# -----------------------------------------------------------------------------
+# Configuration
+# -----------------------------------------------------------------------------
+class Config:
+    def __init__(self, k=10, trip=MASK32, fft_tap=0, hist_tap=0, carriers=0, bins=(0, 0, 0, 0)):
+        self.k = k
+        self.trip = trip
+        self.fft_tap = fft_tap
+        self.hist_tap = hist_tap
+        self.carriers = carriers
+        self.bins = list(bins)
+
+    def copy(self):
+        return Config(self.k, self.trip, self.fft_tap, self.hist_tap, self.carriers, self.bins)
+
+    def line(self):
+        return "%x %x %x %x %x %x %x %x %x" % (self.k, self.trip, self.fft_tap, self.hist_tap,
+                                               self.carriers, *self.bins)
+
+
+def tap_index(code):
+    return min(code, 2)
+
+
+# -----------------------------------------------------------------------------
+# Streams
+# -----------------------------------------------------------------------------
+class Streams:
+    """Three tap streams, groups of four complex samples per cycle."""
+
+    def __init__(self, length):
+        self.valid = np.zeros((length, 3), dtype=np.int64)
+        self.i = np.zeros((length, 3, 4), dtype=np.int64)
+        self.q = np.zeros((length, 3, 4), dtype=np.int64)
+
+    def set(self, tap, start, samples, valid=None):
+        """samples: complex array, 4 per cycle from cycle start."""
+        cycles = len(samples) // 4
+        block = samples[:cycles * 4].reshape(cycles, 4)
+        end = min(start + cycles, len(self.valid))
+        block = block[:end - start]
+        self.i[start:end, tap] = np.clip(np.round(block.real), -32768, 32767).astype(np.int64)
+        self.q[start:end, tap] = np.clip(np.round(block.imag), -32768, 32767).astype(np.int64)
+        self.valid[start:end, tap] = 1 if valid is None else valid[:end - start]
+
+    def group(self, t, tap):
+        if t >= len(self.valid) or not self.valid[t, tap]:
+            return np.zeros(4, dtype=np.int64), np.zeros(4, dtype=np.int64)
+        return self.i[t, tap], self.q[t, tap]
+
+    def power(self, t, tap):
+        i, q = self.group(t, tap)
+        return [int(a) * int(a) + int(b) * int(b) for a, b in zip(i, q)]
+
+    def write(self, path):
+        with open(path, "w") as f:
+            for t in range(len(self.valid)):
+                v = int(self.valid[t, 0]) | (int(self.valid[t, 1]) << 1) | (int(self.valid[t, 2]) << 2)
+                words = []
+                for tap in range(3):
+                    word = 0
+                    for lane in range(4):
+                        sample = (int(self.i[t, tap, lane]) & 0xFFFF) | \
+                            ((int(self.q[t, tap, lane]) & 0xFFFF) << 16)
+                        word |= sample << (32 * lane)
+                    words.append("%032x" % word)
+                f.write("%x %s\n" % (v, " ".join(words)))
+
+
+def carrier_signal(rng, samples, bands, level, floor_level=0.0):
+    """Noise in the given bin bands (first, last, wrapping) of a 256-point grid."""
+    spectrum = np.zeros(samples, dtype=complex)
+    freq = np.fft.fftfreq(samples) * 256.0
+    for first, last in bands:
+        width = (last - first) % 256
+        centre = (first + width / 2.0) % 256
+        if centre >= 128:
+            centre -= 256
+        offset = (freq - centre + 128) % 256 - 128
+        mask = np.abs(offset) <= width / 2.0
+        spectrum[mask] = rng.normal(size=mask.sum()) + 1j * rng.normal(size=mask.sum())
+    x = np.fft.ifft(spectrum)
+    x = x / (np.sqrt(np.mean(np.abs(x) ** 2)) + 1e-30) * level
+    if floor_level:
+        x = x + floor_level * (rng.normal(size=samples) + 1j * rng.normal(size=samples))
+    return x
+
+
+# -----------------------------------------------------------------------------
+# Operations
+# -----------------------------------------------------------------------------
+class Op:
+    def __init__(self, t, kind, args=(), addr=None, mask=MASK32):
+        self.t = t
+        self.kind = kind
+        self.args = list(args)
+        self.addr = addr
+        self.mask = mask
+        self.value = None
+
+    def line(self):
+        if self.kind == "read":
+            return "%d read %x %08x %08x" % (self.t, self.addr, self.value & MASK32, self.mask)
+        if self.kind == "read_err":
+            return "%d read_err %x" % (self.t, self.addr)
+        if self.kind in ("write", "write_err"):
+            return "%d %s %x %08x %x" % (self.t, self.kind, self.addr, self.args[0], self.args[1])
+        if self.kind == "cfg":
+            return "%d cfg %s" % (self.t, self.args[0].line())
+        if self.kind == "events":
+            return "%d events %d %d %d %d" % (self.t, *self.value)
+        if self.kind == "trip":
+            return "%d trip %d" % (self.t, self.value)
+        return " ".join([str(self.t), self.kind] + [("%x" % a) if isinstance(a, int) and
+                                                     self.kind in ("event",) else str(a)
+                                                     for a in self.args])
+
+
+class Schedule:
+    """Operations in time order, spaced so that none starts late."""
+
+    def __init__(self):
+        self.ops = []
+        self.free = 0
+
+    def at(self, t):
+        assert t >= self.free, f"operation at {t} before {self.free}"
+        self.free = t
+
+    def add(self, op, busy):
+        self.at(op.t)
+        self.ops.append(op)
+        self.free = op.t + busy
+        return op
+
+    def reset(self, t, cycles):
+        return self.add(Op(t, "reset", [cycles]), cycles)
+
+    def cfg(self, t, config):
+        return self.add(Op(t, "cfg", [config.copy()]), 0)
+
+    def read(self, t, addr, mask=MASK32, busy=2):
+        return self.add(Op(t, "read", addr=addr, mask=mask), busy)
+
+    def read_err(self, t, addr, busy=2):
+        return self.add(Op(t, "read_err", addr=addr), busy)
+
+    def write(self, t, addr, data, strobe=0xF):
+        return self.add(Op(t, "write", [data, strobe], addr=addr), 2)
+
+    def write_err(self, t, addr, data, strobe=0xF):
+        return self.add(Op(t, "write_err", [data, strobe], addr=addr), 2)
+
+    def event(self, t, mask):
+        return self.add(Op(t, "event", [mask]), 1)
+
+    def clear_trip(self, t):
+        return self.add(Op(t, "clear_trip"), 1)
+
+    def deposit(self, t, index, value):
+        return self.add(Op(t, "deposit", [index, "%x" % value]), 0)
+
+    def check_trip(self, t):
+        return self.add(Op(t, "trip"), 0)
+
+    def check_events(self, t):
+        return self.add(Op(t, "events"), 0)
+
+    def end(self, t):
+        return self.add(Op(t, "end"), 0)
+
+
+# -----------------------------------------------------------------------------
+# Cycle model of the unit
+# -----------------------------------------------------------------------------
+class Meter:
+    def __init__(self):
+        self.acc = 0
+
+    def edge(self, group_power, close, k):
+        self.acc += group_power
+        if close:
+            mean = self.acc >> k
+            self.acc = 0
+            return mean
+        return None
+
+
+class Unit:
+    def __init__(self, streams):
+        self.streams = streams
+        self.reset()
+
+    def reset(self):
+        self.j = 0
+        self.pending = {}
+        self.out_meter = Meter()
+        self.hist_meter = Meter()
+        self.power = 0
+        self.trip = False
+        self.counts = [0] * 8
+        self.averages = 4
+        self.result_high = 0
+        # spectrum
+        self.running = False
+        self.index = 0
+        self.run_averages = 4
+        self.run_carriers = 0
+        self.run_bins = [0, 0, 0, 0]
+        self.snapshot = None
+        self.run_sum = None
+        self.published = [0] * 256
+        self.replacing = None
+        self.carrier_power = [0, 0, 0, 0]
+        self.oob = 0
+        self.spec_count = 0
+        self.spec_valid = False
+        # histogram
+        self.hist_state = CLEARING
+        self.clear_address = 0
+        self.held = False
+        self.total = 0
+        self.hist_bins = [0] * 256
+        self.reference = 0
+        self.reference_loads = []
+        self.hist_groups = []
+
+    def later(self, edge, action):
+        self.pending.setdefault(edge, []).append(action)
+
+    # register reads, with the values held before the edge
+    def read(self, addr):
+        if addr == STATUS:
+            return (int(self.trip) | (int(self.running) << 1) | (int(self.spec_valid) << 2) |
+                    (self.hist_state << 3))
+        if addr in (CONTROL, COUNTER_CLEAR):
+            return 0
+        if addr == AVERAGES:
+            return self.averages
+        if addr == POWER:
+            return self.power
+        if addr == HIST_REFERENCE:
+            return self.reference
+        if addr == HIST_TOTAL:
+            return self.total
+        if addr == SPECTRUM_COUNT:
+            return self.spec_count
+        if addr == RESULT_HIGH:
+            return self.result_high
+        if CARRIER <= addr < CARRIER + 16:
+            value = self.carrier_power[(addr - CARRIER) // 4]
+            self.result_high = value >> 32
+            return value & MASK32
+        if addr == OOB:
+            self.result_high = self.oob >> 32
+            return self.oob & MASK32
+        if COUNT <= addr < COUNT + 32:
+            return self.counts[(addr - COUNT) // 4]
+        if SPECTRUM <= addr < SPECTRUM + 1024:
+            k = (addr - SPECTRUM) // 4
+            if self.replacing is not None:
+                return self.replacing["bins"][k]
+            return self.published[k] if self.spec_valid else 0
+        if HIST <= addr < HIST + 1024:
+            assert self.hist_state == STOPPED
+            b = (addr - HIST) // 4
+            count = self.hist_bins[b]
+            for g in self.hist_groups:
+                for bin_index in self.group_bins(g):
+                    if bin_index == b:
+                        count += 1
+            return min(count, FULL)
+        raise ValueError("unmapped %x" % addr)
+
+    def group_bins(self, group):
+        reference = self.reference_at(group["edge"] + 3)
+        return [sm.hist_bin(p, reference) for p in group["power"]]
+
+    def reference_at(self, edge):
+        value = 0
+        for load_edge, r in self.reference_loads:
+            if load_edge <= edge:
+                value = r
+        return value
+
+    def edge(self, t, op, events, clear_trip, cfg):
+        """One rising edge with reset released; op is the window access taken."""
+        j = self.j
+        status = {"trip_cause": False, "spectrum_cause": False, "hist_cause": False,
+                  "full_cause": False}
+        commands = 0
+        counter_clear = 0
+        averages_write = None
+        result = None
+
+        # bins being replaced answer reads with the new result
+        for action in self.pending.get(j, []):
+            if action[0] == "replace" and action[1]["alive"]["alive"]:
+                self.replacing = action[1]
+
+        if op is not None:
+            kind, addr = op.kind, op.addr
+            if kind == "read":
+                result = self.read(addr)
+            elif kind == "write":
+                data, strobe = op.args
+                if strobe & 1:
+                    if addr == CONTROL:
+                        commands = data & 0x1F
+                    elif addr == COUNTER_CLEAR:
+                        counter_clear = data & 0xFF
+                    elif addr == AVERAGES:
+                        assert (data & 0xFF) <= 8
+                        averages_write = data & 0xF
+
+        k = max(cfg.k, 2)
+        n = 1 << (k - 2)
+        close = (j % n) == n - 1
+
+        # meters
+        out_mean = self.out_meter.edge(sum(self.streams.power(t, 2)), close, k)
+        hist_tap = tap_index(cfg.hist_tap)
+        hist_power = self.streams.power(t, hist_tap)
+        hist_mean = self.hist_meter.edge(sum(hist_power), close, k)
+        if out_mean is not None:
+            self.later(j + 3, ("power", out_mean))
+            self.later(j + 4, ("compare", out_mean))
+
+        # pending actions of this edge
+        trip_rise = False
+        for action in self.pending.pop(j, []):
+            if action[0] == "power":
+                self.power = action[1]
+            elif action[0] == "compare":
+                if action[1] > cfg.trip and not self.trip and not clear_trip:
+                    trip_rise = True
+            elif action[0] == "reference":
+                self.reference = max(action[1], 1)
+                self.reference_loads.append((j, self.reference))
+                status["hist_cause"] = True
+            elif action[0] == "publish" and action[1]["alive"]["alive"]:
+                run = action[1]
+                self.published = run["bins"]
+                self.carrier_power = run["carriers"]
+                self.oob = run["oob"]
+                self.spec_count = (self.spec_count + 1) & MASK32
+                self.spec_valid = True
+                self.replacing = None
+                status["spectrum_cause"] = True
+        if clear_trip:
+            self.trip = False
+        elif trip_rise:
+            self.trip = True
+            status["trip_cause"] = True
+
+        # counters
+        sources = [(events >> b) & 1 for b in range(7)] + [int(trip_rise)]
+        for i in range(8):
+            if (counter_clear >> i) & 1:
+                self.counts[i] = sources[i]
+            elif sources[i] and self.counts[i] != FULL:
+                if self.counts[i] == FULL - 1:
+                    status["full_cause"] = True
+                self.counts[i] += 1
+
+        self.spectrum_edge(t, j, commands, cfg)
+        self.hist_edge(t, j, commands, close, hist_mean, hist_power, hist_tap)
+        if averages_write is not None:
+            self.averages = averages_write
+
+        self.j += 1
+        return result, status
+
+    # -------------------------------------------------------------------------
+    def spectrum_edge(self, t, j, commands, cfg):
+        stop = bool(commands & SPEC_STOP)
+        start = bool(commands & SPEC_START)
+        snap = self.snapshot
+        if stop:
+            self.index = 0
+            if snap is not None and snap["j0"] < j < snap["j0"] + RESULT_START:
+                snap["alive"] = False
+                self.snapshot = None
+                snap = None
+        if j % SNAP_PERIOD == 0 and self.running and not stop:
+            first = self.index == 0
+            if first:
+                self.run_averages = self.averages
+            last = self.index == (1 << self.run_averages) - 1
+            self.index = 0 if last else self.index + 1
+            if last:
+                self.run_carriers = cfg.carriers
+                self.run_bins = list(cfg.bins)
+            self.snapshot = {"j0": j, "first": first, "last": last, "tap": tap_index(cfg.fft_tap),
+                             "i": [], "q": [], "alive": True}
+            snap = self.snapshot
+        if snap is not None and j < snap["j0"] + SNAP_GROUPS:
+            i, q = self.streams.group(t, snap["tap"])
+            snap["i"].extend(i)
+            snap["q"].extend(q)
+            if len(snap["i"]) == 256:
+                self.finish_snapshot(snap)
+        if start:
+            self.running = True
+        elif stop:
+            self.running = False
+
+    def finish_snapshot(self, snap):
+        powers = sm.bin_power(snap["i"], snap["q"])
+        if snap["first"] or self.run_sum is None:
+            self.run_sum = list(powers)
+        else:
+            self.run_sum = [a + b for a, b in zip(self.run_sum, powers)]
+        if snap["last"]:
+            bins = sm.bin_results(self.run_sum, self.run_averages)
+            carriers, oob = sm.carrier_sums(bins, self.run_carriers, self.run_bins)
+            run = {"bins": bins, "carriers": carriers, "oob": oob, "alive": snap}
+            self.later(snap["j0"] + RESULT_START, ("replace", run))
+            self.later(snap["j0"] + PUBLISH, ("publish", run))
+
+    # -------------------------------------------------------------------------
+    def hist_edge(self, t, j, commands, close, hist_mean, hist_power, hist_tap):
+        start = bool(commands & HIST_START)
+        stop = bool(commands & HIST_STOP)
+        clear = bool(commands & HIST_CLEAR)
+        state = self.hist_state
+
+        # group sampled at this edge
+        valid = t < len(self.streams.valid) and self.streams.valid[t, hist_tap]
+        counted = state == COUNTING and valid and not clear
+        if counted:
+            self.hist_groups.append({"edge": j, "power": hist_power})
+
+        # adds of groups sampled at j - 8
+        if clear:
+            self.hist_groups = []
+            self.total = 0
+            self.hist_bins = [0] * 256
+        else:
+            due = [g for g in self.hist_groups if g["edge"] + HIST_DELAY == j]
+            for g in due:
+                for b in self.group_bins(g):
+                    self.hist_bins[b] = min(self.hist_bins[b] + 1, FULL)
+                self.total = min(self.total + 4, FULL)
+            self.hist_groups = [g for g in self.hist_groups if g["edge"] + HIST_DELAY > j]
+
+        if clear:
+            self.hist_state = CLEARING
+            self.clear_address = 0
+            self.held = start
+            return
+        if state == CLEARING:
+            if self.clear_address == 255:
+                self.hist_state = WAITING if (self.held or start) else STOPPED
+                self.held = False
+            else:
+                self.held = self.held or start
+            self.clear_address += 1
+        elif state == STOPPED:
+            if start:
+                self.hist_state = WAITING
+        elif state == WAITING:
+            if stop:
+                self.hist_state = WAITING if start else STOPPED
+            elif close:
+                self.hist_state = COUNTING
+                self.later(j + 3, ("reference", hist_mean))
+        else:
+            if stop:
+                self.hist_state = WAITING if start else STOPPED
+
+
+def run_model(streams, schedule, length):
+    """Fill the expected value of every operation."""
+    unit = Unit(streams)
+    ops_by_time = {}
+    for op in schedule.ops:
+        ops_by_time.setdefault(op.t, []).append(op)
+    in_reset = 0
+    events = 0
+    clear_trip = False
+    cfg = Config()
+    deposits = []
+    event_causes = [[], [], [], []]
+    pulse_end = {}
+    for t in range(length):
+        window_op = None
+        for op in ops_by_time.get(t, []):
+            if op.kind == "reset":
+                in_reset = op.args[0]
+            elif op.kind == "cfg":
+                cfg = op.args[0].copy()
+            elif op.kind == "event":
+                events = op.args[0]
+                pulse_end[t + 1] = True
+            elif op.kind == "clear_trip":
+                clear_trip = True
+                pulse_end[t + 1] = True
+            elif op.kind == "deposit":
+                deposits.append((op.args[0], int(op.args[1], 16)))
+            elif op.kind in ("read", "read_err", "write", "write_err"):
+                window_op = op
+            elif op.kind == "trip":
+                op.value = int(unit.trip)
+            elif op.kind == "events":
+                op.value = [sum(1 for c in causes if c <= t - 2) for causes in event_causes]
+        if pulse_end.pop(t, False):
+            pass
+        if in_reset > 0:
+            in_reset -= 1
+            unit.reset()
+            if window_op is not None:
+                raise ValueError("access during reset at %d" % t)
+            events = 0
+            clear_trip = False
+            continue
+        for index, value in deposits:
+            unit.counts[index] = value
+        deposits = []
+        handled = None
+        if window_op is not None and window_op.kind in ("read", "write"):
+            handled = window_op
+        result, status = unit.edge(t, handled, events, clear_trip, cfg)
+        if window_op is not None and window_op.kind == "read":
+            window_op.value = result
+        for e, name in enumerate(["trip_cause", "spectrum_cause", "hist_cause", "full_cause"]):
+            if status[name]:
+                event_causes[e].append(t)
+        events = 0
+        clear_trip = False
+    return unit
+
+
+# -----------------------------------------------------------------------------
+# Scenarios
+# -----------------------------------------------------------------------------
+def noise(rng, n, level):
+    return level * (rng.normal(size=n) + 1j * rng.normal(size=n)) / np.sqrt(2)
+
+
+def gaps(rng, length, probability):
+    return (rng.random(length) >= probability).astype(np.int64)
+
+
+def scenario_spectrum(rng, length=60000):
+    streams = Streams(length)
+    bands_out = [(10, 26), (60, 70), (240, 5), (150, 170)]
+    streams.set(2, 0, carrier_signal(rng, 4 * length, bands_out, 6000, 3.0),
+                gaps(rng, length, 0.002))
+    streams.set(1, 0, carrier_signal(rng, 4 * length, [(100, 130)], 5000, 2.0))
+    # full-scale QPSK, whose summed bins pass 2^32
+    qpsk = 32767 * (rng.choice([-1, 1], 4 * length) + 1j * rng.choice([-1, 1], 4 * length))
+    streams.set(0, 0, qpsk)
+    s = Schedule()
+    s.reset(0, 4)
+    rel = 4
+    cfg = Config(carriers=1, bins=[(26 << 8) | 10, 0, 0, 0], fft_tap=2)
+    s.cfg(rel, cfg)
+    s.read(rel, STATUS)
+    s.read(rel + 4, SPECTRUM + 4 * 17)
+    s.write(rel + 8, AVERAGES, 1)
+    s.write_err(rel + 12, AVERAGES, 9)
+    s.read(rel + 16, AVERAGES)
+    s.write(rel + 20, CONTROL, SPEC_START)
+    averages = [1, 1, 0, 2, 0, 1]
+    plans = [
+        (1, [(26 << 8) | 10, 0, 0, 0], 2),
+        (2, [(26 << 8) | 10, (70 << 8) | 60, 0, 0], 2),
+        (3, [(26 << 8) | 10, (70 << 8) | 60, (5 << 8) | 240, 0], 2),
+        (4, [(26 << 8) | 10, (70 << 8) | 60, (5 << 8) | 240, (170 << 8) | 150], 2),
+        (2, [(130 << 8) | 100, (20 << 8) | 120, 0, 0], 1),
+        (4, [(220 << 8) | 200, (40 << 8) | 30, (255 << 8) | 0, (10 << 8) | 11], 0),
+    ]
+    first = rel + SNAP_PERIOD
+    for number, (carriers, bins, tap) in enumerate(plans):
+        s.cfg(max(s.free, first - 200), Config(carriers=carriers, bins=bins, fft_tap=tap))
+        if number + 1 < len(averages):
+            s.write(max(s.free, first + 50), AVERAGES, averages[number + 1])
+        last = first + ((1 << averages[number]) - 1) * SNAP_PERIOD
+        publish = last + PUBLISH
+        # a bin read during the replacement waits for the new result
+        s.read(max(s.free, last + RESULT_START + 10), SPECTRUM + 4 * 12, busy=260)
+        s.read(max(s.free, publish - 2), SPECTRUM_COUNT)
+        for c in range(4):
+            s.read(s.free, CARRIER + 4 * c)
+            s.read(s.free, RESULT_HIGH)
+        s.read(s.free, OOB)
+        s.read(s.free, RESULT_HIGH)
+        s.read(s.free, SPECTRUM_COUNT)
+        s.read(s.free, STATUS)
+        picks = range(256) if number == 3 else rng.choice(256, 24, replace=False)
+        for k in picks:
+            s.read(s.free, SPECTRUM + 4 * int(k), busy=4)
+        s.check_events(s.free)
+        first = last + SNAP_PERIOD
+    next_start = first
+    # a stop in the middle of a run keeps the last results
+    s.write(next_start + 700, CONTROL, SPEC_STOP)
+    s.read(next_start + 4000, SPECTRUM_COUNT)
+    s.read(s.free, CARRIER)
+    s.read(s.free, STATUS)
+    s.check_events(s.free)
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+def scenario_meter(rng, length=40000):
+    streams = Streams(length)
+    level = np.concatenate([np.full(length // 4, 2000.0), np.full(length // 4, 9000.0),
+                            np.full(length // 4, 3000.0), np.full(length - 3 * (length // 4),
+                                                                  12000.0)])
+    x = noise(rng, 4 * length, 1.0) * np.repeat(level, 4)
+    streams.set(2, 0, x, gaps(rng, length, 0.01))
+    streams.set(0, 0, noise(rng, 4 * length, 3000))
+    streams.set(1, 0, noise(rng, 4 * length, 5000))
+    s = Schedule()
+    s.reset(0, 3)
+    rel = 3
+    cfg = Config(k=6)
+    s.cfg(rel, cfg)
+    t = rel + 40
+    for k in (2, 3, 6, 10, 0, 1, 7):
+        cfg = Config(k=k)
+        s.cfg(t, cfg)
+        for step in range(6):
+            s.read(t + 3 + 37 * step, POWER)
+        t = s.free + 50
+    # trip level between the quiet and the loud parts
+    trip_level = 2 * 5000 * 5000
+    cfg = Config(k=8, trip=trip_level)
+    s.cfg(t, cfg)
+    for step in range(40):
+        s.read(s.free + 200, POWER)
+        s.check_trip(s.free)
+        s.read(s.free, STATUS)
+    loud = length // 4 + 2000
+    s.read(loud, POWER)
+    s.check_trip(s.free)
+    s.read(s.free, COUNT + 28)
+    s.check_events(s.free)
+    # clear while the power stays high: the flag sets again
+    s.clear_trip(s.free + 5)
+    s.check_trip(s.free)
+    s.read(s.free, STATUS)
+    s.read(s.free + 300, STATUS)
+    s.read(s.free, COUNT + 28)
+    s.check_events(s.free)
+    # clear in the quiet part
+    quiet = length // 2 + 1500
+    s.clear_trip(quiet)
+    for step in range(8):
+        s.check_trip(s.free + 200)
+        s.read(s.free, POWER)
+    s.read(s.free, COUNT + 28)
+    # in the loud part, a clear at the compare edge wins over the set
+    s.clear_trip(3 * (length // 4) + 1000)
+    for offset in range(4):
+        t = s.free + 200
+        t += (1 - (t - rel)) % 256
+        s.clear_trip(t)
+        s.clear_trip(t + 2 + offset * 64)
+        s.check_trip(s.free)
+        s.check_trip(s.free + 1)
+        s.check_trip(s.free + 70)
+    s.write(s.free + 10, COUNTER_CLEAR, 0x80)
+    s.read(s.free + 400, COUNT + 28)
+    s.check_events(s.free)
+    s.write_err(s.free, POWER, 1)
+    s.write_err(s.free, 0x0FC, 1)
+    s.read_err(s.free, 0x0FC)
+    s.read_err(s.free, 0x060)
+    s.read(s.free, CONTROL)
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+def scenario_hist(rng, length=30000):
+    streams = Streams(length)
+    ofdm = carrier_signal(rng, 4 * length, [(230, 26)], 6000)
+    streams.set(1, 0, ofdm, gaps(rng, length, 0.003))
+    streams.set(2, 0, carrier_signal(rng, 4 * length, [(240, 16)], 8000))
+    streams.set(0, 0, noise(rng, 4 * length, 2000))
+    s = Schedule()
+    s.reset(0, 5)
+    rel = 5
+    cfg = Config(k=9, hist_tap=1)
+    s.cfg(rel, cfg)
+    s.read(rel, STATUS)
+    s.read_err(rel + 4, HIST + 4)
+    # a start while clearing is held
+    s.write(rel + 100, CONTROL, HIST_START)
+    s.read(rel + 250, STATUS)
+    s.read(rel + 262, STATUS)
+    s.read(rel + 400, STATUS)
+    s.read(s.free, HIST_REFERENCE)
+    s.read_err(s.free, HIST + 40)
+    s.read(s.free + 2000, HIST_TOTAL)
+    s.write(s.free, CONTROL, HIST_STOP)
+    s.read(s.free, HIST_TOTAL)
+    s.read(s.free + 20, HIST_TOTAL)
+    for b in range(256):
+        s.read(s.free, HIST + 4 * b, busy=12)
+    s.check_events(s.free)
+    # a second run on the output tap, added to the first
+    s.cfg(s.free, Config(k=11, hist_tap=3))
+    s.write(s.free, CONTROL, HIST_START)
+    s.write(s.free + 50, CONTROL, HIST_START)
+    s.read(s.free + 3000, STATUS)
+    s.read(s.free, HIST_REFERENCE)
+    s.write(s.free + 3000, CONTROL, HIST_STOP | HIST_START)
+    s.read(s.free, STATUS)
+    s.read(s.free + 2100, HIST_REFERENCE)
+    s.write(s.free + 1000, CONTROL, HIST_STOP)
+    for b in rng.choice(256, 64, replace=False):
+        s.read(s.free, HIST + 4 * int(b), busy=12)
+    s.read(s.free, HIST_TOTAL)
+    # clear under traffic, then a clear and start in one write
+    s.write(s.free, CONTROL, HIST_START)
+    s.write(s.free + 1000, CONTROL, HIST_CLEAR)
+    s.read(s.free, HIST_TOTAL)
+    s.read(s.free, STATUS)
+    s.write(s.free + 300, CONTROL, HIST_CLEAR | HIST_START)
+    s.read(s.free + 2000, STATUS)
+    s.write(s.free + 2000, CONTROL, HIST_STOP)
+    s.read(s.free + 10, HIST_TOTAL)
+    for b in rng.choice(256, 32, replace=False):
+        s.read(s.free, HIST + 4 * int(b), busy=12)
+    s.check_events(s.free)
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+def scenario_counters(rng, length=12000):
+    streams = Streams(length)
+    streams.set(2, 0, noise(rng, 4 * length, 1000))
+    s = Schedule()
+    s.reset(0, 4)
+    rel = 4
+    s.cfg(rel, Config())
+    t = rel + 10
+    for step in range(300):
+        s.event(t, int(rng.integers(0, 128)))
+        t = s.free + int(rng.integers(0, 3))
+    for i in range(8):
+        s.read(s.free, COUNT + 4 * i)
+    # clear under traffic: an event in the clearing edge is kept
+    for i in range(7):
+        s.event(s.free, 0x7F)
+        s.write(s.free, COUNTER_CLEAR, 1 << i)
+    for step in range(20):
+        s.event(s.free, int(rng.integers(0, 128)))
+    for i in range(8):
+        s.read(s.free, COUNT + 4 * i)
+    # near saturation
+    for i in range(7):
+        s.deposit(s.free, i, FULL - 3)
+    for step in range(6):
+        s.event(s.free, 0x7F)
+        s.read(s.free, COUNT + 4 * (step % 7))
+    for i in range(8):
+        s.read(s.free, COUNT + 4 * i)
+    s.check_events(s.free + 3)
+    s.write(s.free, COUNTER_CLEAR, 0x55)
+    for i in range(8):
+        s.read(s.free, COUNT + 4 * i)
+    s.write(s.free, COUNTER_CLEAR, 0x0F, strobe=0xE)
+    s.read(s.free, COUNT + 4)
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+def scenario_reset(rng, length=24000):
+    streams = Streams(length)
+    streams.set(2, 0, carrier_signal(rng, 4 * length, [(20, 40)], 7000, 2.0))
+    streams.set(1, 0, carrier_signal(rng, 4 * length, [(20, 40)], 7000))
+    streams.set(0, 0, noise(rng, 4 * length, 3000))
+    s = Schedule()
+    s.reset(0, 6)
+    rel = 6
+    # access in the first cycle after reset
+    s.cfg(rel, Config(k=5, carriers=1, bins=[(40 << 8) | 20, 0, 0, 0], fft_tap=2, hist_tap=1,
+                      trip=2 * 3000 * 3000))
+    s.read(rel, STATUS)
+    s.write(rel + 2, AVERAGES, 0)
+    s.write(rel + 4, CONTROL, SPEC_START | HIST_START)
+    s.read(rel + 6, COUNT + 28)
+    s.event(s.free + 10, 0x7F)
+    for step in range(10):
+        s.event(s.free + 37, int(rng.integers(1, 128)))
+    publish = rel + SNAP_PERIOD + PUBLISH
+    s.read(publish + 5, CARRIER)
+    s.read(s.free, OOB)
+    s.read(s.free, STATUS)
+    s.read(s.free, HIST_TOTAL)
+    s.check_trip(s.free)
+    s.check_events(s.free)
+    # reset in mid-traffic, while a snapshot is computed and the histogram counts
+    t = rel + 2 * SNAP_PERIOD + 300
+    s.reset(t, 3)
+    rel = t + 3
+    s.read(rel, STATUS)
+    s.read(s.free, POWER)
+    s.read(s.free, COUNT)
+    s.read(s.free, SPECTRUM_COUNT)
+    s.read(s.free, SPECTRUM + 4 * 30)
+    s.read(s.free, HIST_TOTAL)
+    s.read(s.free, AVERAGES)
+    s.read(s.free, HIST_REFERENCE)
+    s.check_trip(s.free)
+    s.cfg(s.free, Config(k=5, carriers=1, bins=[(40 << 8) | 20, 0, 0, 0], fft_tap=1,
+                         hist_tap=2))
+    s.write(s.free, CONTROL, SPEC_START)
+    s.read(rel + 300, STATUS)
+    s.write(s.free, CONTROL, HIST_START)
+    publish = rel + SNAP_PERIOD * 2 + PUBLISH
+    s.read(publish + 5, CARRIER)
+    s.read(s.free, RESULT_HIGH)
+    s.read(s.free, OOB)
+    s.write(s.free, CONTROL, HIST_STOP)
+    for b in range(0, 256, 5):
+        s.read(s.free, HIST + 4 * b, busy=12)
+    s.read(s.free, HIST_TOTAL)
+    s.check_events(s.free)
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+SCENARIOS = {
+    "spectrum": scenario_spectrum,
+    "meter": scenario_meter,
+    "hist": scenario_hist,
+    "counters": scenario_counters,
+    "reset": scenario_reset,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    streams, schedule, length = SCENARIOS[args.scenario](rng)
+    assert length <= len(streams.valid) + 100000
+    run_model(streams, schedule, length)
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    streams.write(out / "stream.txt")
+    with open(out / "ops.txt", "w") as f:
+        for op in schedule.ops:
+            f.write(op.line() + "\n")
+    reads = sum(1 for op in schedule.ops if op.kind == "read")
+    print(f"{args.scenario}: {len(schedule.ops)} operations, {reads} reads, {length} cycles")
+
+
+if __name__ == "__main__":
+    main()
