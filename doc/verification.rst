@@ -482,6 +482,109 @@ and for its fraction and curvature unless the peak is at +-257, where the
 neighbours are not defined. The block length, window and sums are checked
 after a successful pass only.
 
+Statistics
+==========
+
+The statistics cases drive the whole block and read the statistics window
+with logged transfers (``log`` and ``logw``), so that every read is placed
+against the transmit stream and the last reset. The post-check replays the
+unit from its three taps and compares every logged read of the window with
+the value that the Statistics section gives at the edge that takes the
+read. The bit-exact model is ``dv/model/tdpd_model/stat.py`` (meters, trip,
+window table, FFT, bin powers, carrier sums, histogram levels and
+counters), and the replay is ``dv/model/tdpd_model/statcheck.py``.
+
+The output tap is taken from the dump, so the meters and the trip follow the
+gain that the block actually applied. The input tap holds the stream's beats
+without those offered in reset or in the first cycle after it, and the CFR
+tap comes from the transmit model. A read is compared only when the
+specification fixes its value. Some values depend on a latency that the
+specification leaves open: the edge at which an event of another unit
+reaches a counter (two cycles of spread for the actuator saturation), the
+supervisor's clear pulse after the clear trip command (taken as 0 to 8
+cycles), and a stop between the transform of a run's last snapshot and its
+publication. A read whose value changes within that spread is counted as
+open and is not compared. Every case must compare at least one read.
+
+The post-checks are listed in the table below.
+
+==============  ==========================================================================
+Check           Pass condition
+==============  ==========================================================================
+``stat_reads``  Every compared read of the statistics window equals the replay, and each
+                supervisor event counter equals the supervisor's own count read next to it
+``stat_ccdf``   The PAPR at 1e-4 taken from the 256 bins of the first histogram run, as
+                read, lies within 0.2 dB of NumPy's PAPR of the same counted samples, and
+                the bins hold every counted sample
+``stat_trip``   Around every trip and clear, the output equals the actuator output of the
+                model times a gain that follows the ramp of the Actuator section exactly,
+                starting at most 16 cycles (a limit of these cases) after the trip flag
+                sets or the clear command completes
+``stat_oob``    The carrier and out-of-band powers of each logged run equal the replay of
+                its snapshots on the dump lines
+==============  ==========================================================================
+
+The cases are listed in the table below, with the wall time of each make
+target when three run in parallel on the CI machine.
+
+=========================  ==================================================================  ==========
+Case                       Checks                                                              Time
+=========================  ==================================================================  ==========
+``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  19 to 27 s
+``stat_carriers_4``        the clip, and the output of a compressive set (tap code 3), runs
+                           of four snapshots, every bin of a run, the powers of unused
+                           carriers, the ``SPECTRUM`` event
+``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      19 s
+                           ``STAT_RESULT_HIGH``, wrapping and overlapping ranges, single-
+                           snapshot runs, stop and start in one write, a write without
+                           ``pstrb[0]``, refused and unmapped accesses, a meter window of 2^0
+``stat_ccdf``              Two histogram runs on the output tap, refused bin reads while       46 s
+                           waiting and counting, the reference, the total, clear with a held
+                           start, the CCDF against NumPy
+``stat_trip_stopped``      Three trips with adaptation stopped, one of them after a clear      20 s
+                           under high power, status, events and ``irq``, recovery
+``stat_counters_reset``    Counters under traffic, clears of some counters, a trip, a reset    29 s
+                           in mid-traffic, a read and a command in the first cycle after a
+                           reset, counting resumed after an apply
+``stat_trip_capture``      A trip while a frozen-mode capture runs stops the capture           29 s
+                           (``CAP_STOPPED``) and freezes with ``FREEZE_TRIP``, no capture
+                           while tripped, the next capture after the clear is usable
+``stat_trip_learn``        A trip during the learning pass of a learn-mode cycle stops both    40 s
+                           engines, commits nothing and freezes, then recovers
+``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              26 s
+                           ``FREEZE_OVERRANGE``, the freeze counter follows the supervisor's,
+                           the meters and spectrum keep the model's values
+=========================  ==================================================================  ==========
+
+The learning-pass trip is placed in time by the stream. A first run
+characterizes the PA and is stopped while its next capture waits in a
+stretch of low power, a start at a known line then gives a capture at that
+line, and the power step falls in the middle of the learning pass that
+follows. The case polls the supervisor state before the step reaches the
+output, so a pass that has not started fails the case.
+
+The counters' saturation at 2^32 - 1 and the ``COUNTER_FULL`` event are not
+tested, because the specification gives no means to preset a counter and
+2^32 cycles cannot be simulated.
+
+Out-of-band estimate of a closed-loop case
+------------------------------------------
+
+``dv/tests/cases/stat_cases.py`` provides two functions for a closed-loop
+case. ``oob_configure(case)`` writes the shadow statistics fields (output
+tap, one carrier whose range is the 100 MHz carrier widened by three bins on
+each side for the window's main lobe) and sets 16 snapshots per run. It must
+come before the case's own configuration apply. ``oob_measure(case, line,
+label)`` starts the spectrum engine at ``line``, waits for one run, stops the
+engine and logs the carrier and out-of-band powers. It needs about 40,000
+lines of steady output from ``line`` on, such as the windows before the cold
+start and after the final stop of ``loop_learn_wh``. Both work with
+``LoopCase`` and ``Case`` and add the post-check ``stat_oob``, which reads
+only the snapshot lines of the dump and prints the out-of-band to carrier
+power of each run. The measurement is taken at the block output, so learning
+raises it by the predistorter's own spectral regrowth. The powers at the PA
+output are the subject of ``loop_acpr``.
+
 Reference model
 ===============
 
