@@ -365,7 +365,9 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Ping-pong buffers, two banks each by index parity
   // ---------------------------------------------------------------------------
-  logic write_back;
+  logic       write_back;
+  logic [3:0] bank_write;
+  logic [3:0] bank_read;
 
   assign write_back = out_valid && (out_stage != 3'(FftStages - 1));
 
@@ -379,6 +381,8 @@ module tdpd_stat_fft
       logic                     read_here;
       logic                     low_here;
 
+      assign bank_write[2*buffer+bank] = write_here;
+      assign bank_read[2*buffer+bank] = read_here;
       assign write_here = write_back && (out_stage[0] == 1'(buffer));
       assign read_here = read_issue && (stage_q[0] != 1'(buffer));
       assign low_here = write_here ? (parity(

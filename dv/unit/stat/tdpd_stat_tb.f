@@ -18,3 +18,4 @@ rtl/stat/tdpd_stat_counters.sv
 rtl/stat/tdpd_stat_win.sv
 rtl/stat/tdpd_stat.sv
 dv/unit/stat/tdpd_stat_tb.sv
+rtl/sva/tdpd_stat_chk.sv

@@ -147,6 +147,14 @@ module tdpd_stat_tb;
 
   // a forced value stays in the counter until its next update
   task automatic deposit(input logic [2:0] index, input logic [31:0] value);
+    // the counter checks see the jump at the next edge only
+    $assertkill;
+    fork
+      begin
+        @(negedge clk);
+        $asserton;
+      end
+    join_none
     case (index)
       3'd0: begin force dut.u_counters.count[0] = value; release dut.u_counters.count[0]; end
       3'd1: begin force dut.u_counters.count[1] = value; release dut.u_counters.count[1]; end

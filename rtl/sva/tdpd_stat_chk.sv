@@ -1,0 +1,189 @@
+// =============================================================================
+// tdpd_stat_chk.sv : statistics window, trip, FFT schedule and RAM checks
+// =============================================================================
+
+module tdpd_stat_chk
+  import tdpd_pkg::*;
+  import tdpd_stat_pkg::*;
+#(
+    parameter int unsigned AckBound = 400
+) (
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      win_req,
+    input logic                                                      win_ack,
+    input logic                                                      win_err,
+    input logic        [                       31:0]                 win_rdata,
+    input logic        [WinEvents-EvCounterFull-2:0]                 spare_events,
+    input logic                                                      trip,
+    input logic                                                      trip_clear,
+    input logic                                                      compare,
+    input logic        [                       31:0]                 mean,
+    input logic        [                       31:0]                 trip_level,
+    input logic        [         SnapPeriodLog2-1:0]                 offset,
+    input logic        [                        2:0]                 fft_state,
+    input logic                                                      fft_active,
+    input logic                                                      result_go,
+    input logic                                                      publish,
+    input logic                                                      pass_busy,
+    input logic        [                        3:0]                 bank_write,
+    input logic        [                        3:0]                 bank_read,
+    input logic                                                      acc_read,
+    input logic                                                      acc_write,
+    input logic                                                      pass_read,
+    input logic        [               Carriers-1:0][  SumWidth-1:0] carrier_power,
+    input logic        [                       31:0]                 spectrum_count,
+    input hist_state_e                                               hist_state,
+    input logic                                                      hist_count_read,
+    input logic                                                      hist_count_write,
+    input logic                                                      hist_read_parity,
+    input logic                                                      hist_write_parity,
+    input logic                                                      hist_host_read,
+    input logic                                                      hist_clear,
+    input logic        [               Counters-1:0]                 counter_clear,
+    input logic        [               Counters-1:0][CountWidth-1:0] count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Window handshake: one request at a time, one ack each
+  // ---------------------------------------------------------------------------
+  logic open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (win_req) begin
+      open_q <= 1'b1;
+    end else if (win_ack) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  a_ack_requested :
+  assert property (win_ack |-> open_q);
+
+  a_ack_pulse :
+  assert property (win_ack && !win_req |=> !win_ack);
+
+  a_ack_bound :
+  assert property (win_req |-> ##[1:AckBound] win_ack);
+
+  a_no_data_without_ack :
+  assert property (!win_ack |-> win_rdata == '0 && !win_err);
+
+  a_unused_events :
+  assert property (spare_events == '0);
+
+  // ---------------------------------------------------------------------------
+  // Trip flag
+  // ---------------------------------------------------------------------------
+  a_trip_set_cause :
+  assert property (!trip ##1 trip |-> $past(compare && mean > trip_level && !trip_clear));
+
+  a_trip_clear :
+  assert property (trip_clear |=> !trip);
+
+  a_trip_held :
+  assert property (trip && !trip_clear |=> trip);
+
+  // ---------------------------------------------------------------------------
+  // Spectrum schedule: the engine is idle when a snapshot can start
+  // ---------------------------------------------------------------------------
+  a_engine_idle_at_start :
+  assert property (offset == '0 |-> fft_state == '0);
+
+  a_done_before_result :
+  assert property (offset == SnapPeriodLog2'(ResultStart) |-> fft_state == '0 && !fft_active);
+
+  a_pass_before_publish :
+  assert property (publish |-> !pass_busy);
+
+  a_publish_after_go :
+  assert property (result_go |-> ##(PublishEdge-ResultStart) publish);
+
+  a_results_change_at_publish :
+  assert property (!publish |=> $stable(carrier_power) && $stable(spectrum_count));
+
+  // ---------------------------------------------------------------------------
+  // Single-port RAMs never read and write in one cycle
+  // ---------------------------------------------------------------------------
+  a_bank_ports :
+  assert property ((bank_write & bank_read) == '0);
+
+  a_acc_ports :
+  assert property ($onehot0({acc_read, acc_write, pass_read}));
+
+  // reads and writes of one group pair go to the copies of opposite parity
+  a_hist_copy_ports :
+  assert property (hist_count_read && hist_count_write |-> hist_read_parity != hist_write_parity);
+
+  a_hist_host_port :
+  assert property (hist_host_read |-> !hist_count_read && !hist_count_write);
+
+  a_hist_clearing_quiet :
+  assert property (hist_state == HIST_CLEARING |-> !hist_count_read && !hist_count_write);
+
+  a_hist_host_stopped :
+  assert property (hist_host_read |-> hist_state == HIST_STOPPED);
+
+  a_hist_clear_state :
+  assert property (hist_clear |=> hist_state == HIST_CLEARING);
+
+  // ---------------------------------------------------------------------------
+  // Counters only grow, by at most one, until a clear
+  // ---------------------------------------------------------------------------
+  for (genvar i = 0; i < Counters; i++) begin : g_counter
+    a_counter_step :
+    assert property (!counter_clear[i] |=> count[i] == $past(
+        count[i]
+    ) || count[i] == $past(
+        count[i]
+    ) + 1'b1);
+
+    a_counter_clear :
+    assert property (counter_clear[i] |=> count[i] <= 32'd1);
+  end
+
+endmodule
+
+bind tdpd_stat tdpd_stat_chk u_stat_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .win_req          (win.req),
+    .win_ack          (win.ack),
+    .win_err          (win.err),
+    .win_rdata        (win.rdata),
+    .spare_events     (win.events[tdpd_pkg::WinEvents-1:tdpd_stat_pkg::EvCounterFull+1]),
+    .trip             (trip_q),
+    .trip_clear       (trip.clear),
+    .compare          (compare_q),
+    .mean             (out_mean),
+    .trip_level       (config_now.trip_level),
+    .offset           (cycle_q[tdpd_stat_pkg::SnapPeriodLog2-1:0]),
+    .fft_state        (u_fft.state_q),
+    .fft_active       (u_fft.active),
+    .result_go        (result_go),
+    .publish          (publish),
+    .pass_busy        (u_spec.pass_q),
+    .bank_write       (u_fft.bank_write),
+    .bank_read        (u_fft.bank_read),
+    .acc_read         (u_spec.acc_read),
+    .acc_write        (u_spec.acc_write_q),
+    .pass_read        (u_spec.pass_read),
+    .carrier_power    (carrier_power),
+    .spectrum_count   (spectrum_count),
+    .hist_state       (hist_state),
+    .hist_count_read  (u_hist.count_read),
+    .hist_count_write (u_hist.count_write),
+    .hist_read_parity (u_hist.parity_q[tdpd_stat_pkg::HistDelay-2]),
+    .hist_write_parity(u_hist.parity_q[tdpd_stat_pkg::HistDelay-1]),
+    .hist_host_read   (u_hist.host_read),
+    .hist_clear       (hist_clear),
+    .counter_clear    (counter_clear),
+    .count            (count)
+);
