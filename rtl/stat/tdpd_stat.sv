@@ -85,24 +85,26 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   // Sample powers of the output and histogram taps
   // ---------------------------------------------------------------------------
-  logic   [Lanes-1:0][PowerWidth:0] out_power_q;
-  logic   [Lanes-1:0][PowerWidth:0] hist_power_q;
-  group_t                           hist_group;
+  logic   [2*Lanes-1:0][SquareWidth-1:0] out_square_q;
+  logic   [2*Lanes-1:0][SquareWidth-1:0] hist_square_q;
+  group_t                                hist_group;
 
-  function automatic logic [PowerWidth:0] sample_power(input sample_t sample);
-    return (PowerWidth + 1)'(sample.i * sample.i) + (PowerWidth + 1)'(sample.q * sample.q);
+  function automatic logic [SquareWidth-1:0] square(input logic signed [SampleWidth-1:0] value);
+    return SquareWidth'(value * value);
   endfunction
 
   assign hist_group = tap_q[hist_select_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_power_q  <= '0;
-      hist_power_q <= '0;
+      out_square_q  <= '0;
+      hist_square_q <= '0;
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        out_power_q[lane]  <= sample_power(tap_q[TAP_OUTPUT][lane]);
-        hist_power_q[lane] <= sample_power(hist_group[lane]);
+        out_square_q[2*lane]    <= square(tap_q[TAP_OUTPUT][lane].i);
+        out_square_q[2*lane+1]  <= square(tap_q[TAP_OUTPUT][lane].q);
+        hist_square_q[2*lane]   <= square(hist_group[lane].i);
+        hist_square_q[2*lane+1] <= square(hist_group[lane].q);
       end
     end
   end
@@ -120,7 +122,7 @@ module tdpd_stat
   tdpd_stat_meter u_out_meter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .power      (out_power_q),
+      .squares    (out_square_q),
       .close      (close_q[1]),
       .window_log2(window_log2_q[1]),
       .mean_next  (out_mean_next),
@@ -131,7 +133,7 @@ module tdpd_stat
   tdpd_stat_meter u_hist_meter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .power      (hist_power_q),
+      .squares    (hist_square_q),
       .close      (close_q[1]),
       .window_log2(window_log2_q[1]),
       .mean_next  (hist_mean_next),
@@ -278,7 +280,7 @@ module tdpd_stat
       .rst_n         (rst_n),
       .tap_valid     (tap_valid[tap_index(config_now.hist_tap)]),
       .parity        (cycle_q[0]),
-      .power         (hist_power_q),
+      .squares       (hist_square_q),
       .close         (close),
       .mean_next     (hist_mean_next),
       .mean_load     (hist_mean_load),

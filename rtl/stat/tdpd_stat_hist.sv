@@ -6,26 +6,26 @@ module tdpd_stat_hist
   import tdpd_pkg::*;
   import tdpd_stat_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        tap_valid,
-    input  logic                                        parity,
-    input  logic        [      Lanes-1:0][PowerWidth:0] power,
-    input  logic                                        close,
-    input  logic        [           31:0]               mean_next,
-    input  logic                                        mean_load,
-    input  logic                                        start,
-    input  logic                                        stop,
-    input  logic                                        clear,
-    input  logic                                        read_req,
-    input  logic        [HistBinBits-1:0]               read_bin,
-    output logic                                        read_ack,
-    output logic                                        read_err,
-    output logic        [ CountWidth-1:0]               read_data,
-    output hist_state_e                                 state,
-    output logic        [ CountWidth-1:0]               total,
-    output logic        [           31:0]               reference,
-    output logic                                        counting_event
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           tap_valid,
+    input  logic                                           parity,
+    input  logic        [    2*Lanes-1:0][SquareWidth-1:0] squares,
+    input  logic                                           close,
+    input  logic        [           31:0]                  mean_next,
+    input  logic                                           mean_load,
+    input  logic                                           start,
+    input  logic                                           stop,
+    input  logic                                           clear,
+    input  logic                                           read_req,
+    input  logic        [HistBinBits-1:0]                  read_bin,
+    output logic                                           read_ack,
+    output logic                                           read_err,
+    output logic        [ CountWidth-1:0]                  read_data,
+    output hist_state_e                                    state,
+    output logic        [ CountWidth-1:0]                  total,
+    output logic        [           31:0]                  reference,
+    output logic                                           counting_event
 );
 
   localparam int unsigned FlagStages = HistDelay;
@@ -135,17 +135,24 @@ module tdpd_stat_hist
     parity_q <= {parity_q[FlagStages-2:0], parity};
   end
 
+  logic [Lanes-1:0][   PowerWidth:0] power_q;
   logic [Lanes-1:0]                  level_zero;
   logic [Lanes-1:0][ LevelWidth-1:0] level;
-  logic [Lanes-1:0][ LevelWidth-1:0] level_q     [2];
-  logic [Lanes-1:0]                  level_zero_q[2];
+  logic [Lanes-1:0][ LevelWidth-1:0] level_q;
+  logic [Lanes-1:0]                  level_zero_q;
   logic [Lanes-1:0][HistBinBits-1:0] bin_q;
   logic [Lanes-1:0][HistBinBits-1:0] bin_write_q;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      power_q[lane] <= (PowerWidth + 1)'(squares[2*lane]) + (PowerWidth + 1)'(squares[2*lane+1]);
+    end
+  end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_level
     tdpd_stat_level u_level (
         .clk  (clk),
-        .value(32'(power[lane])),
+        .value(32'(power_q[lane])),
         .zero (level_zero[lane]),
         .level(level[lane])
     );
@@ -165,12 +172,10 @@ module tdpd_stat_hist
   endfunction
 
   always_ff @(posedge clk) begin
-    level_q[0]      <= level;
-    level_q[1]      <= level_q[0];
-    level_zero_q[0] <= level_zero;
-    level_zero_q[1] <= level_zero_q[0];
+    level_q      <= level;
+    level_zero_q <= level_zero;
     for (int lane = 0; lane < Lanes; lane++) begin
-      bin_q[lane] <= bin_of(level_zero_q[1][lane], level_q[1][lane], reference_level);
+      bin_q[lane] <= bin_of(level_zero_q[lane], level_q[lane], reference_level);
     end
     bin_write_q <= bin_q;
   end

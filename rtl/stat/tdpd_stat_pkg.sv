@@ -16,6 +16,7 @@ package tdpd_stat_pkg;
   } tap_e;
 
   localparam int unsigned PowerWidth = 2 * SampleWidth - 1;
+  localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
   localparam int unsigned LaneSumWidth = PowerWidth + 3;
   localparam int unsigned MeterWidth = PowerWidth + 16;
   localparam int unsigned CycleWidth = 13;

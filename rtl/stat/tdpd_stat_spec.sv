@@ -30,22 +30,22 @@ module tdpd_stat_spec
 );
 
   localparam int unsigned BankAddrWidth = FftBits - 1;
-  localparam int unsigned SquareWidth = 2 * FftWidth - 1;
+  localparam int unsigned BinSquareWidth = 2 * FftWidth - 1;
 
   // ---------------------------------------------------------------------------
   // Bin powers of a butterfly pair
   // ---------------------------------------------------------------------------
-  logic                                                         square_valid_q;
-  logic [              1:0][              1:0][SquareWidth-1:0] square_q;
-  logic [              1:0][BinPowerWidth-1:0]                  power_q;
-  logic [BankAddrWidth-1:0]                                     address_q      [3];
-  logic [              2:0]                                     first_q;
-  logic                                                         acc_read;
-  logic                                                         acc_write_q;
-  logic                                                         acc_read_q;
+  logic                                                            square_valid_q;
+  logic [              1:0][              1:0][BinSquareWidth-1:0] square_q;
+  logic [              1:0][BinPowerWidth-1:0]                     power_q;
+  logic [BankAddrWidth-1:0]                                        address_q      [3];
+  logic [              2:0]                                        first_q;
+  logic                                                            acc_read;
+  logic                                                            acc_write_q;
+  logic                                                            acc_read_q;
 
-  function automatic logic [SquareWidth-1:0] square(input logic signed [FftWidth-1:0] value);
-    return SquareWidth'(value * value);
+  function automatic logic [BinSquareWidth-1:0] square(input logic signed [FftWidth-1:0] value);
+    return BinSquareWidth'(value * value);
   endfunction
 
   always_ff @(posedge clk) begin
