@@ -579,11 +579,13 @@ label)`` starts the spectrum engine at ``line``, waits for one run, stops the
 engine and logs the carrier and out-of-band powers. It needs about 40,000
 lines of steady output from ``line`` on, such as the windows before the cold
 start and after the final stop of ``loop_learn_wh``. Both work with
-``LoopCase`` and ``Case`` and add the post-check ``stat_oob``, which reads
-only the snapshot lines of the dump and prints the out-of-band to carrier
-power of each run. The measurement is taken at the block output, so learning
-raises it by the predistorter's own spectral regrowth. The powers at the PA
-output are the subject of ``loop_acpr``.
+``LoopCase`` and ``Case``. ``oob_configure`` adds the post-check ``stat_oob``
+to the case's checks, which must keep it. The check takes the carrier range
+and the averages from the logged writes and the labels from the comments of
+the command file, reads only the snapshot lines of the dump, and prints the
+out-of-band to carrier power of each run. The measurement is taken at the
+block output, so learning raises it by the predistorter's own spectral
+regrowth. The powers at the PA output are the subject of ``loop_acpr``.
 
 Reference model
 ===============

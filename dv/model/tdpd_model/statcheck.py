@@ -12,6 +12,8 @@ from .case import Window as case_window
 from .stream import LANES, read_stream
 
 CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob"}
+# comment of every spectrum run of the out-of-band estimate, followed by its label
+OOB_LABEL = "out-of-band estimate, "
 
 CFR_DELAY = 72
 OUT_DELAY = transmit.LATENCY
@@ -667,8 +669,10 @@ def oob_runs(meta, outdir):
               and t.data & regmap.STAT_CONTROL_SPEC_START]
     if not starts:
         return False, "no spectrum run was started"
-    plan = meta.get("stat_oob") or meta.get("loop", {}).get("stat_oob")
-    ranges = [tuple(plan["carrier"])]
+    bins = [t.data for t in transfers if t.write and t.addr == regmap.STAT_CARRIER_BIN0]
+    if not bins:
+        return False, "the carrier range was not logged"
+    ranges = [(bins[-1] & 0xFF, bins[-1] >> 8 & 0xFF)]
     figures = []
     failures = []
     for index, start in enumerate(starts):
@@ -697,7 +701,8 @@ def oob_runs(meta, outdir):
         if seen != want:
             failures.append("run %d: read %s, model %s" % (index, seen, want))
         figures.append(10 * np.log10(oob / carriers[0]) if oob and carriers[0] else float("nan"))
-    labels = plan["labels"]
+    with open(os.path.join(outdir, "cmd.txt")) as handle:
+        labels = [line.split(OOB_LABEL, 1)[1].strip() for line in handle if OOB_LABEL in line]
     text = ", ".join("%s %.1f dB" % (label, value) for label, value in zip(labels, figures))
     if failures:
         return False, "; ".join(failures)

@@ -102,8 +102,6 @@ class StatCase(Case):
         meta["stat_resets"] = self.stat_resets
         meta["stat_trip"] = self.stat_trip
         meta["stat_supervised"] = self.stat_supervised
-        if "stat_oob" in self.__dict__:
-            meta["stat_oob"] = self.stat_oob
         with open(path, "w") as handle:
             json.dump(meta, handle, indent=1)
 
@@ -739,6 +737,7 @@ OOB_AVERAGES = 4
 # Bins past the carrier that still hold its window main lobe, counted in band
 OOB_GUARD_BINS = 3
 OOB_RUN_CYCLES = (stat.SNAPSHOT_PERIOD << OOB_AVERAGES) + 2 * stat.SNAPSHOT_PERIOD + stat.PUBLISH_DELAY
+OOB_LABEL = "out-of-band estimate, "
 
 
 def oob_configure(case, carrier_hz=0.0):
@@ -746,22 +745,15 @@ def oob_configure(case, carrier_hz=0.0):
 
     Call before the case's own configuration apply, which takes them along.
     The averages register belongs to the statistics window and acts at once.
+    Both are logged, so the post-check needs nothing else from the case.
     """
     guard = 2 * OOB_GUARD_BINS * BIN_HZ
-    bins = carrier_range(carrier_hz, CARRIER_HZ + guard)
     case.write(regmap.STAT_FFT_TAP, stat.TAP_OUTPUT)
     case.write(regmap.STAT_CARRIERS, 1)
-    case.write(regmap.STAT_CARRIER_BIN0, bins)
-    case.write(regmap.STAT_FFT_AVERAGES, OOB_AVERAGES)
+    case.commands.append("logw %05x %08x" % (regmap.STAT_CARRIER_BIN0, carrier_range(carrier_hz, CARRIER_HZ + guard)))
+    case.commands.append("logw %05x %08x" % (regmap.STAT_FFT_AVERAGES, OOB_AVERAGES))
     if "stat_oob" not in case.checks:
         case.checks.append("stat_oob")
-    oob_plan(case)["carrier"] = [bins & 0xFF, bins >> 8]
-
-
-def oob_plan(case):
-    """The estimate's entry in the case metadata, under "loop" for a closed-loop case."""
-    holder = case.loop if hasattr(case, "loop") else case.__dict__
-    return holder.setdefault("stat_oob", {"carrier": [0, 0], "labels": []})
 
 
 def oob_measure(case, line, label):
@@ -770,11 +762,9 @@ def oob_measure(case, line, label):
     The run's carrier and out-of-band powers are logged and the engine is
     stopped again. The post-check replays the run on the dump.
     """
-    labels = oob_plan(case)["labels"]
-    labels.append(label)
-    runs = len(labels)
+    runs = sum(1 for command in case.commands if command.startswith("# " + OOB_LABEL)) + 1
     case.at(line)
-    case.comment("out-of-band estimate, %s" % label)
+    case.comment("%s%s" % (OOB_LABEL, label))
     case.commands.append("logw %05x %08x" % (CONTROL, regmap.STAT_CONTROL_SPEC_START))
     case.poll(regmap.STAT_SPECTRUM_COUNT, runs, 0xFFFFFFFF, OOB_RUN_CYCLES)
     case.commands.append("logw %05x %08x" % (CONTROL, regmap.STAT_CONTROL_SPEC_STOP))
