@@ -12,7 +12,6 @@ from dataclasses import dataclass, field
 HERE = os.path.dirname(os.path.abspath(__file__))
 SOURCE = os.path.join(HERE, "tdpd_regs.csv")
 HEADER = os.path.join(HERE, "tdpd_regs.h")
-KINDS = ("section", "window", "reg", "field", "event", "value", "const", "macro")
 ACCESS = ("RO", "RW", "WO", "W1C", "RC", "RO/W1C", "RSVD")
 SMALL_ARRAY = 8
 
@@ -173,9 +172,9 @@ def read_rows(path):
 def load(path=SOURCE):
     regmap = RegisterMap()
     for row in read_rows(path):
-        if row.kind not in KINDS:
+        if row.kind not in READERS:
             raise MapError("line %d: unknown kind %s" % (row.line, row.kind))
-        globals()["_" + row.kind](regmap, row)
+        READERS[row.kind](regmap, row)
     check(regmap)
     return regmap
 
@@ -275,6 +274,10 @@ def _const(regmap, row):
 def _macro(regmap, row):
     regmap.macros.append((row.symbol, row.value, row.description))
     regmap.order.append(("macro", regmap.macros[-1]))
+
+
+READERS = {"section": _section, "window": _window, "reg": _reg, "field": _field, "event": _event,
+           "value": _value, "const": _const, "macro": _macro}
 
 
 # -----------------------------------------------------------------------------
