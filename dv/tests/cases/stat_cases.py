@@ -565,6 +565,9 @@ def trip_capture(name, seed):
     case.write(regmap.IRQ_STATUS3, 0xFFFFFFFF)
     case.start_stream(valid, data)
 
+    case.at(start - 300)
+    case.log(regmap.STAT_POWER)
+    case.read_counters()
     case.at(start)
     case.logw(regmap.COMMAND, regmap.COMMAND_START)
     case.poll(regmap.CAP_STATUS, regmap.CAP_STATUS_BUSY, regmap.CAP_STATUS_BUSY, 40)
@@ -637,7 +640,11 @@ def trip_learn(name, seed):
     case.comment("second run: capture at the start, learning pass under the power step")
     case.at(start)
     case.logw(regmap.COMMAND, regmap.COMMAND_START)
+    case.log(regmap.STAT_POWER)
+    case.read_counters()
     case.at(start + 12000)
+    case.log(regmap.STAT_POWER)
+    case.log(regmap.STAT_STATUS)
     case.poll(regmap.SUP_STATUS, state_field(regmap.SUP_STATE_LEARN), regmap.SUP_STATUS_STATE_MASK,
               step - start - 12000)
     case.read(regmap.LEARN_STATUS, regmap.LEARN_STATUS_BUSY, regmap.LEARN_STATUS_BUSY)
