@@ -190,9 +190,14 @@ The engine is a pipeline. It writes each group of a snapshot into the
 snapshot buffer as it arrives, runs the first stage from that buffer with the
 window at one butterfly per cycle, runs stages 1 to 6 between two
 ping-pong buffers at one butterfly per cycle, and runs stage 7 together with
-the power accumulation at one butterfly every three cycles. A snapshot that
-starts at edge j0 is transformed and accumulated by edge j0 + 1,500, so the
-engine is always idle when the next snapshot starts. For the last snapshot of
+the power accumulation at one butterfly every three cycles. The schedule is
+fixed. The groups are written at edges j0 + 1 to j0 + 64, the first stage
+reads the buffer from edge j0 + 65, stage s (1 to 6) from edge j0 + 203 +
+136 (s - 1), and stage 7 from edge j0 + 1,019, and the last bin sum of the
+snapshot is written at edge j0 + 1,411. One snapshot therefore takes 1,411
+cycles from its start edge (1,348 after its last group), well inside the
+1,500 cycles before the result pass, so the engine is always idle when the
+next snapshot starts. For the last snapshot of
 a run, the bin results, carrier powers, out-of-band power and
 ``STAT_SPECTRUM_COUNT`` are published together at edge j0 + 1,700 exactly,
 and the ``SPECTRUM`` event is raised.

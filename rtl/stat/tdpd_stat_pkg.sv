@@ -41,6 +41,7 @@ package tdpd_stat_pkg;
 
   // cycle offsets from the start edge of a snapshot
   localparam int unsigned SnapPeriodLog2 = 11;
+  localparam int unsigned SnapshotDone = 1411;
   localparam int unsigned ResultStart = 1500;
   localparam int unsigned PublishEdge = 1700;
   localparam int unsigned LastStagePeriod = 3;

@@ -100,6 +100,12 @@ module tdpd_stat_chk
   a_done_before_result :
   assert property (offset == SnapPeriodLog2'(ResultStart) |-> fft_state == '0 && !fft_active);
 
+  a_snapshot_bound :
+  assert property (acc_write |-> offset <= SnapPeriodLog2'(SnapshotDone));
+
+  a_snapshot_last_write :
+  assert property (fft_active && offset == SnapPeriodLog2'(SnapshotDone) |-> acc_write);
+
   a_pass_before_publish :
   assert property (publish |-> !pass_busy);
 
