@@ -497,7 +497,10 @@ counters), and the replay is ``dv/model/tdpd_model/statcheck.py``.
 The output tap is taken from the dump, so the meters and the trip follow the
 gain that the block actually applied. The input tap holds the stream's beats
 without those offered in reset or in the first cycle after it, and the CFR
-tap comes from the transmit model. A read is compared only when the
+tap comes from the transmit model. An apply logged under traffic takes
+effect within 64 cycles of its command, a run whose snapshots start in that
+interval is open, and every other run uses the configuration at its
+snapshots. A read is compared only when the
 specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
 reaches a counter (two cycles of spread for the actuator saturation), the
@@ -534,6 +537,9 @@ Case                       Checks                                               
 ``stat_carriers_4``        the clip, and the output of a compressive set (tap code 3), runs
                            of four snapshots, every bin of a run, the powers of unused
                            carriers, the ``SPECTRUM`` event
+``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      31 s
+                           spectrum tap changed by applies under traffic between runs, each
+                           run against the configuration at its snapshots
 ``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      19 s
                            ``STAT_RESULT_HIGH``, wrapping and overlapping ranges, single-
                            snapshot runs, stop and start in one write, a write without

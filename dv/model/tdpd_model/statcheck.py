@@ -20,6 +20,9 @@ OUT_DELAY = transmit.LATENCY
 SAT_EDGES = (19, 21)
 CLIP_EDGE = 70
 CLEAR_TRIP_EDGES = (0, 8)
+# Cycles after a logged apply command completes within which the apply takes
+# effect, an allowance for the drain handshake with the supervisor stopped.
+APPLY_SPREAD = 64
 # Reads of the supervisor counters taken within this many cycles of a
 # statistics counter read are compared with it.
 PAIR_CYCLES = 64
@@ -136,8 +139,11 @@ def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge
 class Segment:
     """Statistics unit from one reset release on, edges counted from that release."""
 
-    def __init__(self, taps, release, cfg, transfers, horizon, supervised=False):
+    def __init__(self, taps, release, cfg, transfers, horizon, supervised=False, applies=()):
         self.supervised = supervised
+        commands = [t for t in transfers if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_APPLY]
+        self.changes = [(t.done - release, t.done - release + APPLY_SPREAD, change)
+                        for t, change in zip(commands, applies)]
         self.taps = taps
         self.release = release
         self.cfg = cfg
@@ -151,6 +157,16 @@ class Segment:
         self._spectrum()
         self._histogram()
         self._counters()
+
+    def cfg_at(self, edge):
+        """Configuration in force at edge, None while a logged apply may still be taking effect."""
+        cfg = self.cfg
+        for low, high, change in self.changes:
+            if edge >= high:
+                cfg = change
+            elif edge >= low:
+                return None
+        return cfg
 
     def group(self, tap, edges):
         """Valid flags and samples of the groups of a slice of edges."""
@@ -228,18 +244,21 @@ class Segment:
         return [value for at, value in averages_at if at <= edge][-1]
 
     def _run(self, snapshots, averages, publish):
-        tap = stat.tap_code(self.cfg.fft_tap)
+        configs = [self.cfg_at(j0) for j0 in snapshots]
+        if None in configs:
+            return {"last": snapshots[-1], "publish": publish, "open": True}
         re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
         im = np.zeros_like(re)
         for index, j0 in enumerate(snapshots):
+            tap = stat.tap_code(configs[index].fft_tap)
             valid, data = self.group(tap, slice(j0, j0 + stat.SNAPSHOT_GROUPS))
             samples = np.where(valid[:, None], data, 0).ravel()
             re[index] = samples.real.astype(np.int64)
             im[index] = samples.imag.astype(np.int64)
         result = stat.run_result(stat.bin_power(re, im), averages)
-        carriers, oob = stat.carrier_powers(result, self.cfg.ranges())
+        carriers, oob = stat.carrier_powers(result, configs[-1].ranges())
         return {"last": snapshots[-1], "publish": publish, "bins": result, "carriers": carriers,
-                "oob": oob, "averages": averages}
+                "oob": oob, "averages": averages, "open": False}
 
     def published(self, edge, waits=False):
         """Runs published by edge; a bin read in the replacement interval waits for the new run."""
@@ -391,6 +410,8 @@ def expected(segment, transfer, high_bits):
     addr = transfer.addr
     runs = segment.published(edge)
     last_run = runs[-1] if runs else None
+    if last_run is not None and last_run["open"] and addr != regmap.STAT_SPECTRUM_COUNT and addr != regmap.STAT_STATUS:
+        return None
     if addr == regmap.STAT_STATUS:
         trip = segment.trip(edge)
         if trip is None or segment.spectrum_undecided(edge):
@@ -428,6 +449,8 @@ def expected(segment, transfer, high_bits):
         if segment.spectrum_undecided(edge):
             return None
         runs = segment.published(edge, waits=True)
+        if runs and runs[-1]["open"]:
+            return None
         return int(runs[-1]["bins"][(addr - regmap.address("STAT_SPECTRUM", 0)) // 4]) if runs else 0
     if regmap.address("STAT_HIST", 0) <= addr <= regmap.address("STAT_HIST", stat.HIST_BINS - 1):
         bins, _ = segment.hist_counts(edge)
@@ -435,6 +458,10 @@ def expected(segment, transfer, high_bits):
     if regmap.address("STAT_COUNT", 0) <= addr <= regmap.address("STAT_COUNT", stat.COUNTERS - 1):
         return segment.counter((addr - regmap.address("STAT_COUNT", 0)) // 4, edge)
     return None
+
+
+def as_config(entry):
+    return stat.StatConfig(**dict(entry, carrier_bins=tuple(entry["carrier_bins"])))
 
 
 def segments(meta, arrays, regimes, outdir):
@@ -447,12 +474,14 @@ def segments(meta, arrays, regimes, outdir):
     last = max(t.done for t in transfers) + 16
     windows = [case_window(**w) for w in meta["windows"]]
     taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last)
-    configs = [stat.StatConfig(**dict(c, carrier_bins=tuple(c["carrier_bins"]))) for c in meta["stat_config"]]
+    configs = [as_config(c) for c in meta["stat_config"]]
     built = []
     for index, release in enumerate(releases):
         mine = [t for t in transfers if t.release == release]
         cfg = configs[min(index, len(configs) - 1)]
-        segment = Segment(taps, release, cfg, mine, len(taps.power[0]) - release, meta.get("stat_supervised", False))
+        applies = [as_config(c) for c in meta.get("stat_applies", [])] if index == 0 else []
+        segment = Segment(taps, release, cfg, mine, len(taps.power[0]) - release,
+                          meta.get("stat_supervised", False), applies)
         built.append((segment, mine))
     return taps, built, line0
 

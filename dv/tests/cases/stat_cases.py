@@ -34,6 +34,7 @@ class StatCase(Case):
         self.stat_resets = []
         self.stat_trip = None
         self.stat_supervised = False
+        self.stat_applies = []
         self.plans = []
         self.checks = ["expect", "stat_reads"]
         self.read(regmap.ID, regmap.ID_RESET)
@@ -102,6 +103,7 @@ class StatCase(Case):
         meta["stat_resets"] = self.stat_resets
         meta["stat_trip"] = self.stat_trip
         meta["stat_supervised"] = self.stat_supervised
+        meta["stat_applies"] = [dict(vars(c), carrier_bins=list(c.carrier_bins)) for c in self.stat_applies]
         with open(path, "w") as handle:
             json.dump(meta, handle, indent=1)
 
@@ -181,6 +183,49 @@ def carrier_case(count):
         case.figures["float out-of-band to carrier"] = "%.1f dB" % float_ratio_db(samples[valid], centres)
         return case
     return builder
+
+
+# -----------------------------------------------------------------------------
+# Carriers and taps changed by applies between runs
+# -----------------------------------------------------------------------------
+def apply_stat(case, cfg):
+    """Statistics fields written to the shadow and applied under traffic, with the apply logged."""
+    for name, value in cfg.register_values():
+        case.write(regmap.NAMES[name], value)
+    case.logw(regmap.COMMAND, regmap.COMMAND_APPLY)
+    case.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 200)
+    case.stat_applies.append(cfg)
+
+
+def apply_carriers(name, seed):
+    case = StatCase(name, seed, "carrier ranges, count and spectrum tap changed by applies between runs")
+    rng = case.rng
+    lines = 36000
+    centres = (-150e6, -50e6, 50e6, 150e6)
+    data = stimulus.ofdm_lines(rng, lines, -19.0, stimulus.FOUR_CARRIERS)
+    valid = np.ones(lines, bool)
+    ranges = [carrier_range(centre) for centre in centres]
+    plans = [
+        (9000, StatConfig(fft_tap=stat.TAP_OUTPUT, carriers=2, carrier_bins=(ranges[1], ranges[2], 0, 0))),
+        (18000, StatConfig(fft_tap=stat.TAP_CFR, carriers=0, carrier_bins=tuple(ranges))),
+        # a range through bin 0 and two overlapping ranges
+        (27000, StatConfig(fft_tap=3, carriers=3,
+                           carrier_bins=(carrier_field(250, 5), carrier_field(240, 10), ranges[3], 0))),
+    ]
+    case.set_stat(StatConfig(fft_tap=stat.TAP_INPUT, carriers=4, carrier_bins=tuple(ranges)), averages=1)
+    case.apply()
+    case.start_stream(valid, data)
+    case.plan(500, lambda: (case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START), case.read_results()))
+    for line in range(1500, lines - 500, 1500):
+        case.plan(line, lambda: case.read_results(), optional=True)
+    for line, cfg in plans:
+        case.plan(line, lambda cfg=cfg: apply_stat(case, cfg))
+        case.plan(line + 6000, lambda: case.read_bins("STAT_SPECTRUM", 32))
+    case.plan(6000, lambda: case.read_bins("STAT_SPECTRUM", 32))
+    case.run_plans()
+    case.end_stream()
+    case.read_results()
+    return case
 
 
 # -----------------------------------------------------------------------------
@@ -786,6 +831,7 @@ CASES = {
     "stat_carriers_3": Entry(carrier_case(3), 8103, "spectrum, three carriers after the clip"),
     "stat_carriers_4": Entry(carrier_case(4), 8104, "spectrum, four carriers with regrowth"),
     "stat_spectrum_clamp": Entry(spectrum_clamp, 8105, "clamped bin and 40-bit sums"),
+    "stat_apply_carriers": Entry(apply_carriers, 8112, "carriers and tap changed by applies between runs"),
     "stat_ccdf": Entry(ccdf_case, 8106, "histogram CCDF against the measured PAPR"),
     "stat_trip_stopped": Entry(trip_stopped, 8107, "trips with adaptation stopped"),
     "stat_counters_reset": Entry(counters_reset, 8108, "counters, clears and resets under traffic"),
