@@ -527,37 +527,37 @@ Check           Pass condition
                 its snapshots on the dump lines
 ==============  ==========================================================================
 
-The cases are listed in the table below, with the wall time of each make
-target when three run in parallel on the CI machine.
+The cases are listed in the table below, with the wall time of each case
+(simulation and post-check) when three run in parallel on the CI machine.
 
 =========================  ==================================================================  ==========
 Case                       Checks                                                              Time
 =========================  ==================================================================  ==========
-``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  19 to 27 s
+``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  15 to 32 s
 ``stat_carriers_4``        the clip, and the output of a compressive set (tap code 3), runs
                            of four snapshots, every bin of a run, the powers of unused
                            carriers, the ``SPECTRUM`` event
-``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      31 s
+``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      26 s
                            spectrum tap changed by applies under traffic between runs, each
                            run against the configuration at its snapshots
-``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      19 s
+``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      16 s
                            ``STAT_RESULT_HIGH``, wrapping and overlapping ranges, single-
                            snapshot runs, stop and start in one write, a write without
                            ``pstrb[0]``, refused and unmapped accesses, a meter window of 2^0
 ``stat_ccdf``              Two histogram runs on the output tap, refused bin reads while       46 s
                            waiting and counting, the reference, the total, clear with a held
                            start, the CCDF against NumPy
-``stat_trip_stopped``      Three trips with adaptation stopped, one of them after a clear      20 s
+``stat_trip_stopped``      Three trips with adaptation stopped, one of them after a clear      18 s
                            under high power, status, events and ``irq``, recovery
-``stat_counters_reset``    Counters under traffic, clears of some counters, a trip, a reset    29 s
+``stat_counters_reset``    Counters under traffic, clears of some counters, a trip, a reset    20 s
                            in mid-traffic, a read and a command in the first cycle after a
                            reset, counting resumed after an apply
-``stat_trip_capture``      A trip while a frozen-mode capture runs stops the capture           29 s
+``stat_trip_capture``      A trip while a frozen-mode capture runs stops the capture           14 s
                            (``CAP_STOPPED``) and freezes with ``FREEZE_TRIP``, no capture
                            while tripped, the next capture after the clear is usable
-``stat_trip_learn``        A trip during the learning pass of a learn-mode cycle stops both    40 s
+``stat_trip_learn``        A trip during the learning pass of a learn-mode cycle stops both    29 s
                            engines, commits nothing and freezes, then recovers
-``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              26 s
+``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              16 s
                            ``FREEZE_OVERRANGE``, the freeze counter follows the supervisor's,
                            the meters and spectrum keep the model's values
 =========================  ==================================================================  ==========
