@@ -92,7 +92,12 @@ the output gain ramps down and its power falls, and it rises again after a
 clear when the power is still too high.
 
 Each set of the flag raises the ``TRIP`` event of this window and adds one to
-``STAT_COUNT7``. The supervisor takes a rising edge of the flag as the start
+``STAT_COUNT7``. The supervisor raises ``gain.ramp_down`` in the cycle after
+the edge E at which the flag sets, so the output gain takes its first step
+down at edge E + 2 (E = j + 4 for a window that closes at edge j). For a
+clear trip command whose APB transfer completes at edge X, the supervisor's
+``trip.clear`` and ``gain.ramp_up`` are high in the following cycle, so the
+flag clears and the gain takes its first step up at edge X + 1. The supervisor takes a rising edge of the flag as the start
 of a trip, as the Supervisor section describes: it ramps the output gain to
 ``ACT_GAIN_FLOOR`` (Actuator section, Output gain), stops adaptation and
 freezes with ``FREEZE_TRIP``, marks ``SUP_STATUS.TRIPPED`` and raises its own
@@ -235,6 +240,11 @@ Every bin and ``STAT_HIST_TOTAL`` (the number of samples counted) is a
 32-bit counter that stops at 2^32 - 1. The samples of a counted group sampled
 at edge g are added to their bins and to ``STAT_HIST_TOTAL`` at edge g + 8.
 
+In the stopped state software can preset the counts, to set up a test of
+their limit. A write of ``STAT_HIST_TOTAL`` or of a bin sets it to the
+written value. The bins and the total are counted on from there when the
+histogram is started again.
+
 Commands and reference
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -278,7 +288,9 @@ The eight counters below count the cycles in which their source is high.
 Each is 32 bits wide and stops at 2^32 - 1. A counter samples its source at
 every edge. Writing one to its bit of ``STAT_COUNTER_CLEAR`` sets it, at the
 edge at which the write is taken, to the source value of that same edge (0 or
-1), so no event is lost.
+1), so no event is lost. A write of ``STAT_COUNTi`` presets the counter in the
+same way, to the written value plus the source value of that edge, stopping
+at 2^32 - 1, so a test can start a counter next to its limit.
 
 =====  ===================  ==========================================================
 Index  Name                 Source
@@ -312,8 +324,8 @@ Event  Name                Cause
 0      ``TRIP``            The trip flag set
 1      ``SPECTRUM``        A run's results were published
 2      ``HIST_COUNTING``   The histogram reference was loaded (edge j + 3)
-3      ``COUNTER_FULL``    A counter of ``STAT_COUNT0`` to ``STAT_COUNT7`` went from 2^32 - 2
-                           to 2^32 - 1
+3      ``COUNTER_FULL``    An event took a counter of ``STAT_COUNT0`` to ``STAT_COUNT7``
+                           from 2^32 - 2 (held, cleared or preset) to 2^32 - 1
 =====  ==================  ===============================================================
 
 Registers
@@ -323,8 +335,10 @@ The window is at 0x80000. Its registers are listed in the table below by
 offset in the window. Every other word completes with ``pslverr`` high, reads
 returning zero and writes having no effect. A write to a read-only register
 completes with ``pslverr`` high and has no effect. A read of a write-only
-register returns zero. Writable fields sit in byte 0, and a write acts only
-when ``pstrb[0]`` is set.
+register returns zero. The fields of ``STAT_CONTROL``,
+``STAT_COUNTER_CLEAR`` and ``STAT_FFT_AVERAGES`` sit in byte 0, and a write
+of them acts only when ``pstrb[0]`` is set. The counters, the histogram total
+and the histogram bins are written as whole words, ignoring ``pstrb``.
 
 =============  ===========================  ======  ======  ==================================================
 Offset         Name                         Access  Reset   Function
@@ -335,14 +349,14 @@ Offset         Name                         Access  Reset   Function
 0x00C          ``STAT_FFT_AVERAGES``        RW      4       A, snapshots per run 2^A, 0 to 8
 0x010          ``STAT_POWER``               RO      0       Mean output power P of the last window
 0x014          ``STAT_HIST_REFERENCE``      RO      0       Histogram reference R
-0x018          ``STAT_HIST_TOTAL``          RO      0       Samples counted by the histogram
+0x018          ``STAT_HIST_TOTAL``          RW      0       Samples counted by the histogram
 0x01C          ``STAT_SPECTRUM_COUNT``      RO      0       Runs published, wraps at 2^32
 0x020          ``STAT_RESULT_HIGH``         RO      0       Bits 39:32 of the last result read
 0x040 + 4c     ``STAT_CARRIER_POWERc``      RO      0       Carrier c power, bits 31:0, c = 0 to 3
 0x050          ``STAT_OOB_POWER``           RO      0       Out-of-band power, bits 31:0
-0x080 + 4i     ``STAT_COUNTi``              RO      0       Counter i, i = 0 to 7
+0x080 + 4i     ``STAT_COUNTi``              RW      0       Counter i, i = 0 to 7
 0x400 + 4k     ``STAT_SPECTRUM``            RO      0       Bin result S(k), k = 0 to 255
-0x800 + 4b     ``STAT_HIST``                RO      0       Histogram bin b, b = 0 to 255
+0x800 + 4b     ``STAT_HIST``                RW      0       Histogram bin b, b = 0 to 255
 =============  ===========================  ======  ======  ==================================================
 
 ``STAT_FFT_AVERAGES`` refuses a value above 8 with ``pslverr``. The fields of
@@ -388,11 +402,16 @@ the two reads form one value even when a publish falls between them.
 A read of ``STAT_SPECTRUM`` takes the bin result of the last published run,
 and zero before the first. From the start edge of a run's last snapshot plus
 1,500 until the publish edge the bins are being replaced, and a read taken in
-that interval waits and returns the new result. A read of ``STAT_HIST`` in the
-stopped state returns the bin count including every counted group, and waits
-up to eight cycles after a stop for the last ones. A read of
-``STAT_HIST`` in any other state completes with ``pslverr`` high and returns
-zero. Bin reads may add up to 300 wait states.
+that interval waits and returns the new result.
+
+In the stopped state a read or write of ``STAT_HIST`` or ``STAT_HIST_TOTAL``
+waits until every counted group has been added, up to eight cycles after a
+stop, so a read returns the counts of every counted group and a preset is
+never overwritten by a late add. In any other state a read or write of
+``STAT_HIST`` and a write of ``STAT_HIST_TOTAL`` complete with ``pslverr``
+high, and a read of ``STAT_HIST_TOTAL`` returns the value held just before its
+edge, which includes the groups sampled up to eight edges before it. Bin
+reads may add up to 300 wait states.
 
 Reset
 -----

@@ -266,12 +266,13 @@ module tdpd_stat
   logic                         hist_start;
   logic                         hist_stop;
   logic                         hist_clear;
-  logic                         hist_read_req;
-  logic                         hist_read_ack;
-  logic                         hist_read_err;
-  logic        [CountWidth-1:0] hist_read_data;
+  logic                         hist_req;
+  logic                         hist_write;
+  logic                         hist_total_access;
+  logic                         hist_ack;
+  logic                         hist_err;
+  logic        [CountWidth-1:0] hist_rdata;
   hist_state_e                  hist_state;
-  logic        [CountWidth-1:0] hist_total;
   logic        [          31:0] hist_reference;
   logic                         hist_event;
 
@@ -287,13 +288,15 @@ module tdpd_stat
       .start         (hist_start),
       .stop          (hist_stop),
       .clear         (hist_clear),
-      .read_req      (hist_read_req),
-      .read_bin      (read_bin),
-      .read_ack      (hist_read_ack),
-      .read_err      (hist_read_err),
-      .read_data     (hist_read_data),
+      .host_req      (hist_req),
+      .host_write    (hist_write),
+      .host_total    (hist_total_access),
+      .host_bin      (read_bin),
+      .host_wdata    (win.wdata),
+      .host_ack      (hist_ack),
+      .host_err      (hist_err),
+      .host_rdata    (hist_rdata),
       .state         (hist_state),
-      .total         (hist_total),
       .reference     (hist_reference),
       .counting_event(hist_event)
   );
@@ -303,6 +306,7 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   logic [Counters-1:0]                 counter_events;
   logic [Counters-1:0]                 counter_clear;
+  logic [Counters-1:0]                 counter_preset;
   logic [Counters-1:0][CountWidth-1:0] count;
   logic                                full_event;
 
@@ -319,12 +323,14 @@ module tdpd_stat
   end
 
   tdpd_stat_counters u_counters (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .events    (counter_events),
-      .clear     (counter_clear),
-      .count     (count),
-      .full_event(full_event)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .events      (counter_events),
+      .clear       (counter_clear),
+      .preset      (counter_preset),
+      .preset_value(win.wdata),
+      .count       (count),
+      .full_event  (full_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -340,7 +346,6 @@ module tdpd_stat
       .hist_state    (hist_state),
       .power         (out_mean),
       .hist_reference(hist_reference),
-      .hist_total    (hist_total),
       .spectrum_count(spectrum_count),
       .carrier_power (carrier_power),
       .oob_power     (oob_power),
@@ -348,17 +353,20 @@ module tdpd_stat
       .spec_read_req (spec_read_req),
       .spec_read_ack (spec_read_ack),
       .spec_read_data(spec_read_data),
-      .hist_read_req (hist_read_req),
-      .hist_read_ack (hist_read_ack),
-      .hist_read_err (hist_read_err),
-      .hist_read_data(hist_read_data),
-      .read_bin      (read_bin),
+      .hist_req      (hist_req),
+      .hist_write    (hist_write),
+      .hist_total    (hist_total_access),
+      .hist_ack      (hist_ack),
+      .hist_err      (hist_err),
+      .hist_rdata    (hist_rdata),
+      .bin           (read_bin),
       .spec_start    (spec_start),
       .spec_stop     (spec_stop),
       .hist_start    (hist_start),
       .hist_stop     (hist_stop),
       .hist_clear    (hist_clear),
       .counter_clear (counter_clear),
+      .counter_preset(counter_preset),
       .averages      (averages),
       .trip_event    (trip_event_q),
       .spectrum_event(spectrum_event_q),

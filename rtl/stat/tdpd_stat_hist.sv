@@ -17,13 +17,15 @@ module tdpd_stat_hist
     input  logic                                           start,
     input  logic                                           stop,
     input  logic                                           clear,
-    input  logic                                           read_req,
-    input  logic        [HistBinBits-1:0]                  read_bin,
-    output logic                                           read_ack,
-    output logic                                           read_err,
-    output logic        [ CountWidth-1:0]                  read_data,
+    input  logic                                           host_req,
+    input  logic                                           host_write,
+    input  logic                                           host_total,
+    input  logic        [HistBinBits-1:0]                  host_bin,
+    input  logic        [ CountWidth-1:0]                  host_wdata,
+    output logic                                           host_ack,
+    output logic                                           host_err,
+    output logic        [ CountWidth-1:0]                  host_rdata,
     output hist_state_e                                    state,
-    output logic        [ CountWidth-1:0]                  total,
     output logic        [           31:0]                  reference,
     output logic                                           counting_event
 );
@@ -185,10 +187,14 @@ module tdpd_stat_hist
   // ---------------------------------------------------------------------------
   logic                   count_read;
   logic                   count_write;
-  logic                   host_read;
+  logic                   host_go;
+  logic                   host_bin_access;
+  logic                   host_write_q;
+  logic                   host_total_q;
   logic [HistBinBits-1:0] host_bin_q;
-  logic [ CountWidth-1:0] copy_rdata  [HistCopies];
-  logic [ CountWidth-1:0] copy_rdata_q[HistCopies];
+  logic [ CountWidth-1:0] host_wdata_q;
+  logic [ CountWidth-1:0] copy_rdata      [HistCopies];
+  logic [ CountWidth-1:0] copy_rdata_q    [HistCopies];
 
   assign count_read  = flag_q[FlagStages-2] && !clear;
   assign count_write = flag_q[FlagStages-1] && !clear;
@@ -224,8 +230,10 @@ module tdpd_stat_hist
       end else if (mine_read) begin
         ce   = 1'b1;
         addr = bin_q[Lane];
-      end else if (host_read) begin
-        ce = 1'b1;
+      end else if (host_bin_access) begin
+        ce    = 1'b1;
+        we    = host_write_q;
+        wdata = (copy == 0) ? host_wdata_q : '0;
       end
     end
 
@@ -245,7 +253,8 @@ module tdpd_stat_hist
   // ---------------------------------------------------------------------------
   // Total
   // ---------------------------------------------------------------------------
-  logic [CountWidth:0] total_sum;
+  logic [CountWidth-1:0] total;
+  logic [  CountWidth:0] total_sum;
 
   assign total_sum = (CountWidth + 1)'(total) + (CountWidth + 1)'(Lanes);
 
@@ -254,21 +263,27 @@ module tdpd_stat_hist
       total <= '0;
     end else if (clear) begin
       total <= '0;
+    end else if (host_go && host_total_q && host_write_q) begin
+      total <= host_wdata_q;
     end else if (count_write) begin
       total <= total_sum[CountWidth] ? '1 : total_sum[CountWidth-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Host read: all copies at one address, summed
+  // Host access: bins and the total, read or preset while stopped
   // ---------------------------------------------------------------------------
   logic                  host_wait_q;
-  logic [           2:0] host_step_q;
+  logic [           1:0] host_step_q;
   logic                  drained;
   logic [CountWidth+2:0] copy_sum;
+  logic                  host_stopped;
 
-  assign drained   = ~|flag_q;
-  assign host_read = host_wait_q && drained && (state_q == HIST_STOPPED) && (host_step_q == '0);
+  // a stopped histogram answers once every counted group has been added
+  assign drained         = ~|flag_q;
+  assign host_stopped    = (state_q == HIST_STOPPED) && !clear;
+  assign host_go         = host_wait_q && drained && host_stopped;
+  assign host_bin_access = host_go && !host_total_q;
 
   always_comb begin
     copy_sum = '0;
@@ -283,36 +298,50 @@ module tdpd_stat_hist
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      host_wait_q <= 1'b0;
-      host_step_q <= '0;
-      host_bin_q  <= '0;
-      read_ack    <= 1'b0;
-      read_err    <= 1'b0;
-      read_data   <= '0;
+      host_wait_q  <= 1'b0;
+      host_step_q  <= '0;
+      host_write_q <= 1'b0;
+      host_total_q <= 1'b0;
+      host_bin_q   <= '0;
+      host_wdata_q <= '0;
+      host_ack     <= 1'b0;
+      host_err     <= 1'b0;
+      host_rdata   <= '0;
     end else begin
-      read_ack  <= 1'b0;
-      read_err  <= 1'b0;
-      read_data <= '0;
+      host_ack   <= 1'b0;
+      host_err   <= 1'b0;
+      host_rdata <= '0;
 
-      if (read_req) begin
+      if (host_req) begin
+        host_write_q <= host_write;
+        host_total_q <= host_total;
+        host_bin_q   <= host_bin;
+        host_wdata_q <= host_wdata;
         if (state_q == HIST_STOPPED) begin
           host_wait_q <= 1'b1;
-          host_bin_q  <= read_bin;
+        end else if (host_total && !host_write) begin
+          host_ack   <= 1'b1;
+          host_rdata <= total;
         end else begin
-          read_ack <= 1'b1;
-          read_err <= 1'b1;
+          host_ack <= 1'b1;
+          host_err <= 1'b1;
         end
       end
 
-      if (host_read) begin
+      if (host_go) begin
         host_wait_q <= 1'b0;
-        host_step_q <= 3'd1;
-      end else if (host_step_q == 3'd1) begin
-        host_step_q <= 3'd2;
-      end else if (host_step_q == 3'd2) begin
+        if (host_total_q || host_write_q) begin
+          host_ack   <= 1'b1;
+          host_rdata <= (host_total_q && !host_write_q) ? total : '0;
+        end else begin
+          host_step_q <= 2'd1;
+        end
+      end else if (host_step_q == 2'd1) begin
+        host_step_q <= 2'd2;
+      end else if (host_step_q == 2'd2) begin
         host_step_q <= '0;
-        read_ack <= 1'b1;
-        read_data   <= (copy_sum > (CountWidth + 3)'({CountWidth{1'b1}})) ? '1 :
+        host_ack <= 1'b1;
+        host_rdata  <= (copy_sum > (CountWidth + 3)'({CountWidth{1'b1}})) ? '1 :
             CountWidth'(copy_sum);
       end
     end

@@ -16,20 +16,22 @@ module tdpd_stat_win
     input  hist_state_e                                      hist_state,
     input  logic           [           31:0]                 power,
     input  logic           [           31:0]                 hist_reference,
-    input  logic           [ CountWidth-1:0]                 hist_total,
     input  logic           [           31:0]                 spectrum_count,
     input  logic           [   Carriers-1:0][  SumWidth-1:0] carrier_power,
     input  logic           [   SumWidth-1:0]                 oob_power,
     input  logic           [   Counters-1:0][CountWidth-1:0] count,
-    // bin reads
+    // spectrum bins
     output logic                                             spec_read_req,
     input  logic                                             spec_read_ack,
     input  logic           [ResultWidth-1:0]                 spec_read_data,
-    output logic                                             hist_read_req,
-    input  logic                                             hist_read_ack,
-    input  logic                                             hist_read_err,
-    input  logic           [ CountWidth-1:0]                 hist_read_data,
-    output logic           [HistBinBits-1:0]                 read_bin,
+    // histogram bins and total
+    output logic                                             hist_req,
+    output logic                                             hist_write,
+    output logic                                             hist_total,
+    input  logic                                             hist_ack,
+    input  logic                                             hist_err,
+    input  logic           [ CountWidth-1:0]                 hist_rdata,
+    output logic           [HistBinBits-1:0]                 bin,
     // commands
     output logic                                             spec_start,
     output logic                                             spec_stop,
@@ -37,6 +39,7 @@ module tdpd_stat_win
     output logic                                             hist_stop,
     output logic                                             hist_clear,
     output logic           [   Counters-1:0]                 counter_clear,
+    output logic           [   Counters-1:0]                 counter_preset,
     output logic           [            3:0]                 averages,
     // events
     input  logic                                             trip_event,
@@ -51,6 +54,8 @@ module tdpd_stat_win
   logic [WordWidth-1:0] word;
   logic                 spec_word;
   logic                 hist_word;
+  logic                 total_word;
+  logic                 count_word;
   logic                 mapped;
   logic                 writable;
   logic                 refuse;
@@ -64,7 +69,9 @@ module tdpd_stat_win
   assign word       = win.addr[WinAddrWidth-1:2];
   assign spec_word  = (word[WordWidth-1:8] == WordSpectrumBase[WordWidth-1:8]);
   assign hist_word  = (word[WordWidth-1:8] == WordHistBase[WordWidth-1:8]);
-  assign read_bin   = word[HistBinBits-1:0];
+  assign total_word = (word == WORD_HIST_TOTAL);
+  assign count_word = (word >= WordCountBase) && (word < WordCountBase + WordWidth'(Counters));
+  assign bin        = word[HistBinBits-1:0];
   assign write_byte = win.write && win.wstrb[0];
 
   always_comb begin
@@ -88,7 +95,6 @@ module tdpd_stat_win
       end
       WORD_POWER:          read_value = power;
       WORD_HIST_REFERENCE: read_value = hist_reference;
-      WORD_HIST_TOTAL:     read_value = hist_total;
       WORD_SPECTRUM_COUNT: read_value = spectrum_count;
       WORD_RESULT_HIGH:    read_value = 32'(result_high_q);
       WORD_OOB_POWER: begin
@@ -101,10 +107,11 @@ module tdpd_stat_win
           result_read = 1'b1;
           read_value  = carrier_power[word[1:0]][31:0];
           high_value  = carrier_power[word[1:0]][SumWidth-1:32];
-        end else if (word >= WordCountBase && word < WordCountBase + WordWidth'(Counters)) begin
+        end else if (count_word) begin
+          writable   = 1'b1;
           read_value = count[word[2:0]];
         end else begin
-          mapped = spec_word || hist_word;
+          mapped = spec_word;
         end
       end
     endcase
@@ -114,29 +121,34 @@ module tdpd_stat_win
       (write_byte && word == WORD_FFT_AVERAGES && win.wdata[7:0] > 8'(MaxAveragesLog2));
 
   // ---------------------------------------------------------------------------
-  // Commands and the averages register
+  // Commands, presets and the averages register
   // ---------------------------------------------------------------------------
   logic take_write;
+  logic take_command;
 
-  assign take_write = win.req && write_byte && !refuse;
-  assign spec_start = take_write && (word == WORD_CONTROL) && win.wdata[CtlSpecStart];
-  assign spec_stop = take_write && (word == WORD_CONTROL) && win.wdata[CtlSpecStop];
-  assign hist_start = take_write && (word == WORD_CONTROL) && win.wdata[CtlHistStart];
-  assign hist_stop = take_write && (word == WORD_CONTROL) && win.wdata[CtlHistStop];
-  assign hist_clear = take_write && (word == WORD_CONTROL) && win.wdata[CtlHistClear];
-  assign counter_clear = (take_write && (word == WORD_COUNTER_CLEAR)) ?
+  assign take_write = win.req && win.write && !refuse && !hist_req;
+  assign take_command = take_write && win.wstrb[0] && (word == WORD_CONTROL);
+  assign spec_start = take_command && win.wdata[CtlSpecStart];
+  assign spec_stop = take_command && win.wdata[CtlSpecStop];
+  assign hist_start = take_command && win.wdata[CtlHistStart];
+  assign hist_stop = take_command && win.wdata[CtlHistStop];
+  assign hist_clear = take_command && win.wdata[CtlHistClear];
+  assign counter_clear  = (take_write && win.wstrb[0] && word == WORD_COUNTER_CLEAR) ?
       win.wdata[Counters-1:0] : '0;
+  assign counter_preset = (take_write && count_word) ? Counters'(1) << word[2:0] : '0;
   assign averages = averages_q;
 
   assign spec_read_req = win.req && !win.write && spec_word;
-  assign hist_read_req = win.req && !win.write && hist_word;
+  assign hist_req = win.req && (hist_word || total_word);
+  assign hist_write = win.write;
+  assign hist_total = total_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       averages_q    <= AveragesReset;
       result_high_q <= '0;
     end else begin
-      if (take_write && word == WORD_FFT_AVERAGES) begin
+      if (take_write && win.wstrb[0] && word == WORD_FFT_AVERAGES) begin
         averages_q <= win.wdata[3:0];
       end
       if (win.req && !win.write && result_read) begin
@@ -153,7 +165,7 @@ module tdpd_stat_win
   logic [31:0] reg_rdata_q;
   logic        local_access;
 
-  assign local_access = win.req && !(!win.write && (spec_word || hist_word));
+  assign local_access = win.req && !hist_req && !spec_read_req;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,9 +179,9 @@ module tdpd_stat_win
     end
   end
 
-  assign win.ack   = reg_ack_q || spec_read_ack || hist_read_ack;
-  assign win.err   = reg_err_q || (hist_read_ack && hist_read_err);
-  assign win.rdata = reg_rdata_q | spec_read_data | hist_read_data;
+  assign win.ack   = reg_ack_q || spec_read_ack || hist_ack;
+  assign win.err   = reg_err_q || hist_err;
+  assign win.rdata = reg_rdata_q | spec_read_data | hist_rdata;
 
   // ---------------------------------------------------------------------------
   // Events

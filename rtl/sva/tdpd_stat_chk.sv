@@ -41,6 +41,7 @@ module tdpd_stat_chk
     input logic                                                      hist_host_read,
     input logic                                                      hist_clear,
     input logic        [               Counters-1:0]                 counter_clear,
+    input logic        [               Counters-1:0]                 counter_preset,
     input logic        [               Counters-1:0][CountWidth-1:0] count
 );
 
@@ -141,11 +142,11 @@ module tdpd_stat_chk
   assert property (hist_clear |=> hist_state == HIST_CLEARING);
 
   // ---------------------------------------------------------------------------
-  // Counters only grow, by at most one, until a clear
+  // Counters only grow, by at most one, until a clear or preset
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < Counters; i++) begin : g_counter
     a_counter_step :
-    assert property (!counter_clear[i] |=> count[i] == $past(
+    assert property (!counter_clear[i] && !counter_preset[i] |=> count[i] == $past(
         count[i]
     ) || count[i] == $past(
         count[i]
@@ -188,8 +189,9 @@ bind tdpd_stat tdpd_stat_chk u_stat_chk (
     .hist_count_write (u_hist.count_write),
     .hist_read_parity (u_hist.parity_q[tdpd_stat_pkg::HistDelay-2]),
     .hist_write_parity(u_hist.parity_q[tdpd_stat_pkg::HistDelay-1]),
-    .hist_host_read   (u_hist.host_read),
+    .hist_host_read   (u_hist.host_bin_access),
     .hist_clear       (hist_clear),
     .counter_clear    (counter_clear),
+    .counter_preset   (counter_preset),
     .count            (count)
 );

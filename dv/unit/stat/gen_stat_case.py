@@ -187,13 +187,10 @@ class Schedule:
         return self.add(Op(t, "write_err", [data, strobe], addr=addr), 2)
 
     def event(self, t, mask):
-        return self.add(Op(t, "event", [mask]), 1)
+        return self.add(Op(t, "event", [mask]), 0)
 
     def clear_trip(self, t):
-        return self.add(Op(t, "clear_trip"), 1)
-
-    def deposit(self, t, index, value):
-        return self.add(Op(t, "deposit", [index, "%x" % value]), 0)
+        return self.add(Op(t, "clear_trip"), 0)
 
     def check_trip(self, t):
         return self.add(Op(t, "trip"), 0)
@@ -277,6 +274,8 @@ class Unit:
         if addr == HIST_REFERENCE:
             return self.reference
         if addr == HIST_TOTAL:
+            if self.hist_state == STOPPED:
+                self.drain_hist()
             return self.total
         if addr == SPECTRUM_COUNT:
             return self.spec_count
@@ -298,14 +297,17 @@ class Unit:
             return self.published[k] if self.spec_valid else 0
         if HIST <= addr < HIST + 1024:
             assert self.hist_state == STOPPED
-            b = (addr - HIST) // 4
-            count = self.hist_bins[b]
-            for g in self.hist_groups:
-                for bin_index in self.group_bins(g):
-                    if bin_index == b:
-                        count += 1
-            return min(count, FULL)
+            self.drain_hist()
+            return self.hist_bins[(addr - HIST) // 4]
         raise ValueError("unmapped %x" % addr)
+
+    def drain_hist(self):
+        """A stopped histogram answers after every counted group is added."""
+        for g in self.hist_groups:
+            for b in self.group_bins(g):
+                self.hist_bins[b] = min(self.hist_bins[b] + 1, FULL)
+            self.total = min(self.total + 4, FULL)
+        self.hist_groups = []
 
     def group_bins(self, group):
         reference = self.reference_at(group["edge"] + 3)
@@ -325,6 +327,7 @@ class Unit:
                   "full_cause": False}
         commands = 0
         counter_clear = 0
+        counter_preset = None
         averages_write = None
         result = None
 
@@ -339,7 +342,17 @@ class Unit:
                 result = self.read(addr)
             elif kind == "write":
                 data, strobe = op.args
-                if strobe & 1:
+                if COUNT <= addr < COUNT + 32:
+                    counter_preset = ((addr - COUNT) // 4, data)
+                elif addr == HIST_TOTAL:
+                    assert self.hist_state == STOPPED
+                    self.drain_hist()
+                    self.total = data
+                elif HIST <= addr < HIST + 1024:
+                    assert self.hist_state == STOPPED
+                    self.drain_hist()
+                    self.hist_bins[(addr - HIST) // 4] = data
+                elif strobe & 1:
                     if addr == CONTROL:
                         commands = data & 0x1F
                     elif addr == COUNTER_CLEAR:
@@ -391,12 +404,15 @@ class Unit:
         # counters
         sources = [(events >> b) & 1 for b in range(7)] + [int(trip_rise)]
         for i in range(8):
-            if (counter_clear >> i) & 1:
-                self.counts[i] = sources[i]
-            elif sources[i] and self.counts[i] != FULL:
-                if self.counts[i] == FULL - 1:
-                    status["full_cause"] = True
-                self.counts[i] += 1
+            if counter_preset is not None and counter_preset[0] == i:
+                base = counter_preset[1]
+            elif (counter_clear >> i) & 1:
+                base = 0
+            else:
+                base = self.counts[i]
+            if sources[i] and base == FULL - 1:
+                status["full_cause"] = True
+            self.counts[i] = min(base + sources[i], FULL)
 
         self.spectrum_edge(t, j, commands, cfg)
         self.hist_edge(t, j, commands, close, hist_mean, hist_power, hist_tap)
@@ -515,7 +531,6 @@ def run_model(streams, schedule, length):
     events = 0
     clear_trip = False
     cfg = Config()
-    deposits = []
     event_causes = [[], [], [], []]
     pulse_end = {}
     for t in range(length):
@@ -531,8 +546,6 @@ def run_model(streams, schedule, length):
             elif op.kind == "clear_trip":
                 clear_trip = True
                 pulse_end[t + 1] = True
-            elif op.kind == "deposit":
-                deposits.append((op.args[0], int(op.args[1], 16)))
             elif op.kind in ("read", "read_err", "write", "write_err"):
                 window_op = op
             elif op.kind == "trip":
@@ -549,9 +562,6 @@ def run_model(streams, schedule, length):
             events = 0
             clear_trip = False
             continue
-        for index, value in deposits:
-            unit.counts[index] = value
-        deposits = []
         handled = None
         if window_op is not None and window_op.kind in ("read", "write"):
             handled = window_op
@@ -757,9 +767,21 @@ def scenario_hist(rng, length=30000):
     s.write(s.free + 300, CONTROL, HIST_CLEAR | HIST_START)
     s.read(s.free + 2000, STATUS)
     s.write(s.free + 2000, CONTROL, HIST_STOP)
-    s.read(s.free + 10, HIST_TOTAL)
+    s.read(s.free, HIST_TOTAL, busy=12)
     for b in rng.choice(256, 32, replace=False):
         s.read(s.free, HIST + 4 * int(b), busy=12)
+    # presets near the limit, then counting into saturation
+    s.write(s.free, HIST_TOTAL, FULL - 40)
+    for b in range(0, 256, 3):
+        s.write(s.free, HIST + 4 * b, FULL - 2, strobe=0x2)
+    s.read(s.free, HIST_TOTAL)
+    s.write(s.free, CONTROL, HIST_START)
+    s.write_err(s.free, HIST_TOTAL, 5)
+    s.write_err(s.free + 1, HIST + 8, 5)
+    s.write(s.free + 1500, CONTROL, HIST_STOP)
+    s.read(s.free, HIST_TOTAL, busy=12)
+    for b in range(0, 256, 1):
+        s.read(s.free, HIST + 4 * b, busy=12)
     s.check_events(s.free)
     s.end(s.free + 10)
     return streams, s, s.free + 20
@@ -786,11 +808,13 @@ def scenario_counters(rng, length=12000):
         s.event(s.free, int(rng.integers(0, 128)))
     for i in range(8):
         s.read(s.free, COUNT + 4 * i)
-    # near saturation
-    for i in range(7):
-        s.deposit(s.free, i, FULL - 3)
+    # near saturation, preset by writes, one of them with an event in its edge
+    for i in range(8):
+        s.write(s.free, COUNT + 4 * i, FULL - 3)
+    s.event(s.free, 0x04)
+    s.write(s.free, COUNT + 8, FULL - 2)
     for step in range(6):
-        s.event(s.free, 0x7F)
+        s.event(s.free + 1, 0x7F)
         s.read(s.free, COUNT + 4 * (step % 7))
     for i in range(8):
         s.read(s.free, COUNT + 4 * i)
@@ -800,6 +824,8 @@ def scenario_counters(rng, length=12000):
         s.read(s.free, COUNT + 4 * i)
     s.write(s.free, COUNTER_CLEAR, 0x0F, strobe=0xE)
     s.read(s.free, COUNT + 4)
+    s.write(s.free, COUNT + 20, 0x12345678, strobe=0x1)
+    s.read(s.free, COUNT + 20)
     s.end(s.free + 10)
     return streams, s, s.free + 20
 

@@ -5,7 +5,8 @@
 // Plays one case written by gen_stat_case.py. Every input changes on the
 // falling edge, so stream line t and the operations of time t are sampled at
 // the rising edge that follows falling edge t. Outputs are read on the
-// falling edge as well.
+// falling edge as well. Event and clear pulses last one cycle and do not hold
+// the operations that follow.
 module tdpd_stat_tb;
   import tdpd_pkg::*;
 
@@ -125,6 +126,14 @@ module tdpd_stat_tb;
     end
   endtask
 
+  // pulses of the previous cycle end at every falling edge of the operation loop
+  task automatic next_cycle();
+    @(negedge clk);
+    trip.clear = 1'b0;
+    {events.frozen, events.rollback, events.commit, events.eng_saturated, events.cfr_dropped,
+     events.cfr_clipped, events.act_saturated} = '0;
+  endtask
+
   task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                         input logic [3:0] wstrb, output logic [31:0] rdata, output logic err);
     int waited;
@@ -133,38 +142,16 @@ module tdpd_stat_tb;
     win.addr  = addr;
     win.wdata = wdata;
     win.wstrb = wstrb;
-    @(negedge clk);
+    next_cycle();
     win.req = 1'b0;
     waited  = 0;
     while (win.ack !== 1'b1) begin
-      @(negedge clk);
+      next_cycle();
       waited++;
       if (waited > AckTimeout) $fatal(1, "no ack for %h at %0d", addr, now);
     end
     rdata = win.rdata;
     err   = win.err;
-  endtask
-
-  // a forced value stays in the counter until its next update
-  task automatic deposit(input logic [2:0] index, input logic [31:0] value);
-    // the counter checks see the jump at the next edge only
-    $assertkill;
-    fork
-      begin
-        @(negedge clk);
-        $asserton;
-      end
-    join_none
-    case (index)
-      3'd0: begin force dut.u_counters.count[0] = value; release dut.u_counters.count[0]; end
-      3'd1: begin force dut.u_counters.count[1] = value; release dut.u_counters.count[1]; end
-      3'd2: begin force dut.u_counters.count[2] = value; release dut.u_counters.count[2]; end
-      3'd3: begin force dut.u_counters.count[3] = value; release dut.u_counters.count[3]; end
-      3'd4: begin force dut.u_counters.count[4] = value; release dut.u_counters.count[4]; end
-      3'd5: begin force dut.u_counters.count[5] = value; release dut.u_counters.count[5]; end
-      3'd6: begin force dut.u_counters.count[6] = value; release dut.u_counters.count[6]; end
-      default: begin force dut.u_counters.count[7] = value; release dut.u_counters.count[7]; end
-    endcase
   endtask
 
   initial begin
@@ -202,14 +189,14 @@ module tdpd_stat_tb;
     forever begin
       if ($fscanf(op_file, "%d %s", at, op) != 2) $fatal(1, "ops file ends without end");
       if (at < now) $fatal(1, "operation %s for %0d is late at %0d", op, at, now);
-      while (now < at) @(negedge clk);
+      while (now < at) next_cycle();
 
       // one-cycle pulses end at the next falling edge
       case (op)
         "reset": begin
           void'($fscanf(op_file, "%d\n", a));
           rst_n = 1'b0;
-          repeat (a) @(negedge clk);
+          repeat (a) next_cycle();
           rst_n = 1'b1;
         end
         "cfg": begin
@@ -221,20 +208,11 @@ module tdpd_stat_tb;
         end
         "clear_trip": begin
           trip.clear = 1'b1;
-          @(negedge clk);
-          trip.clear = 1'b0;
         end
         "event": begin
           void'($fscanf(op_file, "%h\n", a));
           {events.frozen, events.rollback, events.commit, events.eng_saturated,
            events.cfr_dropped, events.cfr_clipped, events.act_saturated} = a[6:0];
-          @(negedge clk);
-          {events.frozen, events.rollback, events.commit, events.eng_saturated,
-           events.cfr_dropped, events.cfr_clipped, events.act_saturated} = '0;
-        end
-        "deposit": begin
-          void'($fscanf(op_file, "%d %h\n", a, b));
-          deposit(a[2:0], b);
         end
         "read": begin
           void'($fscanf(op_file, "%h %h %h\n", a, b, c));
