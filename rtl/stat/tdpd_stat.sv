@@ -93,7 +93,8 @@ module tdpd_stat
     return SquareWidth'(value * value);
   endfunction
 
-  assign hist_group = tap_q[hist_select_q];
+  assign hist_group = (hist_select_q == 2'(TAP_INPUT)) ? tap_q[TAP_INPUT] :
+      (hist_select_q == 2'(TAP_CFR)) ? tap_q[TAP_CFR] : tap_q[TAP_OUTPUT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -172,31 +173,36 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   // Spectrum
   // ---------------------------------------------------------------------------
-  logic                                 spec_start;
-  logic                                 spec_stop;
-  logic                                 running_q;
-  logic [            3:0]               averages;
-  logic                                 fft_active;
-  logic                                 pair_valid;
-  fft_t                                 pair_low;
-  fft_t                                 pair_high;
-  logic [    FftBits-2:0]               pair_address;
-  logic                                 pair_first;
-  logic                                 result_go;
-  logic                                 publish;
-  logic [            3:0]               run_averages;
-  logic [            2:0]               run_carriers;
-  logic [   Carriers-1:0][        15:0] run_bins;
-  logic                                 spec_read_req;
-  logic                                 spec_read_ack;
-  logic [ResultWidth-1:0]               spec_read_data;
-  logic [   Carriers-1:0][SumWidth-1:0] carrier_power;
-  logic [   SumWidth-1:0]               oob_power;
-  logic [           31:0]               spectrum_count;
-  logic                                 spec_valid;
-  logic                                 spec_busy;
-  logic                                 spectrum_event_q;
-  logic [HistBinBits-1:0]               read_bin;
+  logic                                   spec_start;
+  logic                                   spec_stop;
+  logic                                   running_q;
+  logic   [            3:0]               averages;
+  logic                                   fft_active;
+  logic                                   pair_valid;
+  fft_t                                   pair_low;
+  fft_t                                   pair_high;
+  logic   [    FftBits-2:0]               pair_address;
+  logic                                   pair_first;
+  logic                                   result_go;
+  logic                                   publish;
+  logic   [            3:0]               run_averages;
+  logic   [            2:0]               run_carriers;
+  logic   [   Carriers-1:0][        15:0] run_bins;
+  logic                                   spec_read_req;
+  logic                                   spec_read_ack;
+  logic   [ResultWidth-1:0]               spec_read_data;
+  logic   [   Carriers-1:0][SumWidth-1:0] carrier_power;
+  logic   [   SumWidth-1:0]               oob_power;
+  logic   [           31:0]               spectrum_count;
+  logic                                   spec_valid;
+  logic                                   spec_busy;
+  logic                                   spectrum_event_q;
+  logic   [HistBinBits-1:0]               read_bin;
+
+  group_t                                 fft_group;
+
+  assign fft_group = (fft_select_q == 2'(TAP_INPUT)) ? tap_q[TAP_INPUT] :
+      (fft_select_q == 2'(TAP_CFR)) ? tap_q[TAP_CFR] : tap_q[TAP_OUTPUT];
 
   // a stop and a start in one write start a new run
   always_ff @(posedge clk) begin
@@ -219,7 +225,7 @@ module tdpd_stat
       .offset      (cycle_q[SnapPeriodLog2-1:0]),
       .running     (running_q),
       .stop        (spec_stop),
-      .group       (tap_q[fft_select_q]),
+      .group       (fft_group),
       .averages    (averages),
       .carriers    (config_now.carriers),
       .carrier_bins(config_now.carrier_bins),
@@ -276,10 +282,15 @@ module tdpd_stat
   logic        [          31:0] hist_reference;
   logic                         hist_event;
 
+  logic                         hist_valid;
+
+  assign hist_valid = (config_now.hist_tap == 2'(TAP_INPUT)) ? tap_valid[TAP_INPUT] :
+      (config_now.hist_tap == 2'(TAP_CFR)) ? tap_valid[TAP_CFR] : tap_valid[TAP_OUTPUT];
+
   tdpd_stat_hist u_hist (
       .clk           (clk),
       .rst_n         (rst_n),
-      .tap_valid     (tap_valid[tap_index(config_now.hist_tap)]),
+      .tap_valid     (hist_valid),
       .parity        (cycle_q[0]),
       .squares       (hist_square_q),
       .close         (close),
