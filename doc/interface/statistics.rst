@@ -253,7 +253,7 @@ The histogram is in one of the states below, read in ``STAT_STATUS``.
 ========  ===========================================================================
 State     Behaviour
 ========  ===========================================================================
-Stopped   Nothing is counted. Bins can be read
+Stopped   Nothing is counted. Bins and the total can be read and preset
 Waiting   Waiting for the reference. Nothing is counted
 Counting  Every sample of a valid group is counted
 Clearing  Every bin and the total are set to zero, for 256 cycles
@@ -265,9 +265,9 @@ over the first window that closes at an edge j greater than t: R is that mean,
 or 1 when it is zero. The state becomes counting at edge j, R is loaded into
 ``STAT_HIST_REFERENCE`` at edge j + 3, and the groups sampled at edges j + 1
 and later are counted. A stop command (``HIST_STOP``) taken at edge s enters
-the stopped state, and the groups sampled up to and including edge s are counted. Bins
-and the total keep their counts across stop and start, so several runs can be
-added up, each with its own reference.
+the stopped state, and the groups sampled up to and including edge s are
+counted. Bins and the total keep their counts across stop and start, so
+several runs can be added up, each with its own reference.
 
 A clear command (``HIST_CLEAR``) taken at edge c enters the clearing state
 and discards every count, including those of groups sampled up to edge c.

@@ -645,6 +645,26 @@ def scenario_spectrum(rng, length=60000):
     s.read(s.free, CARRIER)
     s.read(s.free, STATUS)
     s.check_events(s.free)
+    # a stop during the result pass still publishes the run
+    s.write(s.free, AVERAGES, 0)
+    first = (s.free + 600 - rel) // SNAP_PERIOD * SNAP_PERIOD + SNAP_PERIOD + rel
+    s.write(first - 500, CONTROL, SPEC_START)
+    s.write(first + RESULT_START + 100, CONTROL, SPEC_STOP)
+    s.read(first + PUBLISH - 1, SPECTRUM_COUNT)
+    s.read(first + PUBLISH + 3, SPECTRUM_COUNT)
+    s.read(s.free, CARRIER)
+    s.read(s.free, STATUS)
+    # a start and a stop in one write start a new run
+    s.write(s.free, CONTROL, SPEC_START)
+    s.write(s.free + 300, CONTROL, SPEC_START | SPEC_STOP)
+    s.read(s.free, STATUS)
+    first = (s.free - rel) // SNAP_PERIOD * SNAP_PERIOD + SNAP_PERIOD + rel
+    s.read(first + PUBLISH + 3, SPECTRUM_COUNT)
+    s.read(s.free, OOB)
+    s.read(s.free, RESULT_HIGH)
+    for k in range(0, 256, 7):
+        s.read(s.free, SPECTRUM + 4 * k, busy=4)
+    s.check_events(s.free)
     s.end(s.free + 10)
     return streams, s, s.free + 20
 
