@@ -93,7 +93,8 @@ module tdpd_stat
     return SquareWidth'(value * value);
   endfunction
 
-  assign hist_group = tap_q[hist_select_q];
+  assign hist_group = (hist_select_q == 2'(TAP_INPUT)) ? tap_q[TAP_INPUT] :
+      (hist_select_q == 2'(TAP_CFR)) ? tap_q[TAP_CFR] : tap_q[TAP_OUTPUT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -172,31 +173,36 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   // Spectrum
   // ---------------------------------------------------------------------------
-  logic                                 spec_start;
-  logic                                 spec_stop;
-  logic                                 running_q;
-  logic [            3:0]               averages;
-  logic                                 fft_active;
-  logic                                 pair_valid;
-  fft_t                                 pair_low;
-  fft_t                                 pair_high;
-  logic [    FftBits-2:0]               pair_address;
-  logic                                 pair_first;
-  logic                                 result_go;
-  logic                                 publish;
-  logic [            3:0]               run_averages;
-  logic [            2:0]               run_carriers;
-  logic [   Carriers-1:0][        15:0] run_bins;
-  logic                                 spec_read_req;
-  logic                                 spec_read_ack;
-  logic [ResultWidth-1:0]               spec_read_data;
-  logic [   Carriers-1:0][SumWidth-1:0] carrier_power;
-  logic [   SumWidth-1:0]               oob_power;
-  logic [           31:0]               spectrum_count;
-  logic                                 spec_valid;
-  logic                                 spec_busy;
-  logic                                 spectrum_event_q;
-  logic [HistBinBits-1:0]               read_bin;
+  logic                                   spec_start;
+  logic                                   spec_stop;
+  logic                                   running_q;
+  logic   [            3:0]               averages;
+  logic                                   fft_active;
+  logic                                   pair_valid;
+  fft_t                                   pair_low;
+  fft_t                                   pair_high;
+  logic   [    FftBits-2:0]               pair_address;
+  logic                                   pair_first;
+  logic                                   result_go;
+  logic                                   publish;
+  logic   [            3:0]               run_averages;
+  logic   [            2:0]               run_carriers;
+  logic   [   Carriers-1:0][        15:0] run_bins;
+  logic                                   spec_read_req;
+  logic                                   spec_read_ack;
+  logic   [ResultWidth-1:0]               spec_read_data;
+  logic   [   Carriers-1:0][SumWidth-1:0] carrier_power;
+  logic   [   SumWidth-1:0]               oob_power;
+  logic   [           31:0]               spectrum_count;
+  logic                                   spec_valid;
+  logic                                   spec_busy;
+  logic                                   spectrum_event_q;
+  logic   [HistBinBits-1:0]               read_bin;
+
+  group_t                                 fft_group;
+
+  assign fft_group = (fft_select_q == 2'(TAP_INPUT)) ? tap_q[TAP_INPUT] :
+      (fft_select_q == 2'(TAP_CFR)) ? tap_q[TAP_CFR] : tap_q[TAP_OUTPUT];
 
   // a stop and a start in one write start a new run
   always_ff @(posedge clk) begin
@@ -219,7 +225,7 @@ module tdpd_stat
       .offset      (cycle_q[SnapPeriodLog2-1:0]),
       .running     (running_q),
       .stop        (spec_stop),
-      .group       (tap_q[fft_select_q]),
+      .group       (fft_group),
       .averages    (averages),
       .carriers    (config_now.carriers),
       .carrier_bins(config_now.carrier_bins),
@@ -266,19 +272,25 @@ module tdpd_stat
   logic                         hist_start;
   logic                         hist_stop;
   logic                         hist_clear;
-  logic                         hist_read_req;
-  logic                         hist_read_ack;
-  logic                         hist_read_err;
-  logic        [CountWidth-1:0] hist_read_data;
+  logic                         hist_req;
+  logic                         hist_write;
+  logic                         hist_total_access;
+  logic                         hist_ack;
+  logic                         hist_err;
+  logic        [CountWidth-1:0] hist_rdata;
   hist_state_e                  hist_state;
-  logic        [CountWidth-1:0] hist_total;
   logic        [          31:0] hist_reference;
   logic                         hist_event;
+
+  logic                         hist_valid;
+
+  assign hist_valid = (config_now.hist_tap == 2'(TAP_INPUT)) ? tap_valid[TAP_INPUT] :
+      (config_now.hist_tap == 2'(TAP_CFR)) ? tap_valid[TAP_CFR] : tap_valid[TAP_OUTPUT];
 
   tdpd_stat_hist u_hist (
       .clk           (clk),
       .rst_n         (rst_n),
-      .tap_valid     (tap_valid[tap_index(config_now.hist_tap)]),
+      .tap_valid     (hist_valid),
       .parity        (cycle_q[0]),
       .squares       (hist_square_q),
       .close         (close),
@@ -287,13 +299,15 @@ module tdpd_stat
       .start         (hist_start),
       .stop          (hist_stop),
       .clear         (hist_clear),
-      .read_req      (hist_read_req),
-      .read_bin      (read_bin),
-      .read_ack      (hist_read_ack),
-      .read_err      (hist_read_err),
-      .read_data     (hist_read_data),
+      .host_req      (hist_req),
+      .host_write    (hist_write),
+      .host_total    (hist_total_access),
+      .host_bin      (read_bin),
+      .host_wdata    (win.wdata),
+      .host_ack      (hist_ack),
+      .host_err      (hist_err),
+      .host_rdata    (hist_rdata),
       .state         (hist_state),
-      .total         (hist_total),
       .reference     (hist_reference),
       .counting_event(hist_event)
   );
@@ -303,6 +317,7 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   logic [Counters-1:0]                 counter_events;
   logic [Counters-1:0]                 counter_clear;
+  logic [Counters-1:0]                 counter_preset;
   logic [Counters-1:0][CountWidth-1:0] count;
   logic                                full_event;
 
@@ -319,12 +334,14 @@ module tdpd_stat
   end
 
   tdpd_stat_counters u_counters (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .events    (counter_events),
-      .clear     (counter_clear),
-      .count     (count),
-      .full_event(full_event)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .events      (counter_events),
+      .clear       (counter_clear),
+      .preset      (counter_preset),
+      .preset_value(win.wdata),
+      .count       (count),
+      .full_event  (full_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -340,7 +357,6 @@ module tdpd_stat
       .hist_state    (hist_state),
       .power         (out_mean),
       .hist_reference(hist_reference),
-      .hist_total    (hist_total),
       .spectrum_count(spectrum_count),
       .carrier_power (carrier_power),
       .oob_power     (oob_power),
@@ -348,17 +364,20 @@ module tdpd_stat
       .spec_read_req (spec_read_req),
       .spec_read_ack (spec_read_ack),
       .spec_read_data(spec_read_data),
-      .hist_read_req (hist_read_req),
-      .hist_read_ack (hist_read_ack),
-      .hist_read_err (hist_read_err),
-      .hist_read_data(hist_read_data),
-      .read_bin      (read_bin),
+      .hist_req      (hist_req),
+      .hist_write    (hist_write),
+      .hist_total    (hist_total_access),
+      .hist_ack      (hist_ack),
+      .hist_err      (hist_err),
+      .hist_rdata    (hist_rdata),
+      .bin           (read_bin),
       .spec_start    (spec_start),
       .spec_stop     (spec_stop),
       .hist_start    (hist_start),
       .hist_stop     (hist_stop),
       .hist_clear    (hist_clear),
       .counter_clear (counter_clear),
+      .counter_preset(counter_preset),
       .averages      (averages),
       .trip_event    (trip_event_q),
       .spectrum_event(spectrum_event_q),
