@@ -761,7 +761,7 @@
 #define TDPD_STAT_HIST_REFERENCE            0x014u        /* Histogram reference R */
 #define TDPD_STAT_HIST_REFERENCE_RESET      0u
 
-#define TDPD_STAT_HIST_TOTAL                0x018u        /* Samples counted by the histogram */
+#define TDPD_STAT_HIST_TOTAL                0x018u        /* Samples counted by the histogram, preset while stopped */
 #define TDPD_STAT_HIST_TOTAL_RESET          0u
 
 #define TDPD_STAT_SPECTRUM_COUNT            0x01Cu        /* Runs published */
@@ -782,7 +782,7 @@
 #define TDPD_STAT_OOB_POWER                 0x050u        /* Out-of-band power, bits 31:0 */
 #define TDPD_STAT_OOB_POWER_RESET           0u
 
-#define TDPD_STAT_COUNT(n)                  (0x080u + 4u * (n)) /* Counter n */
+#define TDPD_STAT_COUNT(n)                  (0x080u + 4u * (n)) /* Counter n, a write presets it */
 #define TDPD_STAT_COUNT0                    0x080u
 #define TDPD_STAT_COUNT1                    0x084u
 #define TDPD_STAT_COUNT2                    0x088u
@@ -806,7 +806,7 @@
 #define TDPD_STAT_SPECTRUM_ENTRIES          256u
 #define TDPD_STAT_SPECTRUM_RESET            0u
 
-#define TDPD_STAT_HIST(n)                   (0x800u + 4u * (n)) /* Histogram bin b */
+#define TDPD_STAT_HIST(n)                   (0x800u + 4u * (n)) /* Histogram bin b, preset while stopped */
 #define TDPD_STAT_HIST_ENTRIES              256u
 #define TDPD_STAT_HIST_RESET                0u
 

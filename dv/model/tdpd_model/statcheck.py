@@ -19,7 +19,8 @@ CFR_DELAY = 72
 OUT_DELAY = transmit.LATENCY
 SAT_EDGES = (19, 21)
 CLIP_EDGE = 70
-CLEAR_TRIP_EDGES = (0, 8)
+# the trip flag clears at the edge after the clear command completes
+CLEAR_TRIP_EDGES = (1, 1)
 # Cycles after a logged apply command completes within which the apply takes
 # effect, an allowance for the drain handshake with the supervisor stopped.
 APPLY_SPREAD = 64
@@ -281,6 +282,10 @@ class Segment:
         self.hist_reference = [(0, 0)]
         self.hist_ranges = []
         self.hist_clears = [0]
+        base = regmap.address("STAT_HIST", 0)
+        self.hist_presets = [(t.take, (t.addr - base) // 4 if t.addr != regmap.STAT_HIST_TOTAL else None, t.data)
+                             for t in self.transfers if t.write and (t.addr == regmap.STAT_HIST_TOTAL
+                                                                     or base <= t.addr < base + 4 * stat.HIST_BINS)]
         state = stat.CLEARING
         clear_end = stat.HIST_CLEAR_CYCLES - 1
         held_start = False
@@ -348,46 +353,75 @@ class Segment:
                 state = value
         return state
 
-    def hist_counts(self, edge):
-        """Bins and total of the groups counted up to edge."""
-        clear = max(c for c in self.hist_clears if c <= edge)
-        tap = stat.tap_code(self.cfg.hist_tap)
-        bins = np.zeros(stat.HIST_BINS, np.int64)
-        for first, last, reference in self.hist_ranges:
-            first = max(first, clear + 1)
-            last = min(last, edge)
-            if first > last:
+    def _counted(self):
+        """Edge and bin of every counted sample, in edge order, computed once."""
+        if not hasattr(self, "_samples"):
+            tap = stat.tap_code(self.cfg.hist_tap)
+            edges, bins = [np.zeros(0, np.int64)], [np.zeros(0, np.int64)]
+            for first, last, reference in self.hist_ranges:
+                valid, data = self.group(tap, slice(first, last + 1))
+                power = stat.sample_power(data)
+                group_edges = np.repeat(np.arange(first, last + 1)[:, None], LANES, axis=1)
+                edges.append(group_edges[valid].ravel())
+                bins.append(stat.hist_bin(power[valid], reference).ravel())
+            self._samples = np.concatenate(edges), np.concatenate(bins)
+        return self._samples
+
+    def hist_counts(self, edge, lag=0):
+        """Bins and total after edge, of the groups sampled up to edge - lag.
+
+        A clear zeroes every count and a preset sets one, and each counts on
+        from the groups sampled after it.
+        """
+        sample_edges, sample_bins = self._counted()
+        limit = edge - lag
+        start = np.full(stat.HIST_BINS, max(c for c in self.hist_clears if c <= edge), np.int64)
+        base = np.zeros(stat.HIST_BINS, np.int64)
+        total_start, total_base = int(start[0]), 0
+        for at, index, value in self.hist_presets:
+            if at > edge:
                 continue
-            valid, data = self.group(tap, slice(first, last + 1))
-            power = stat.sample_power(data[valid])
-            bins += stat.hist_counts(power, reference)
-        bins = np.minimum(bins, stat.COUNT_MAX)
-        return bins, int(min(bins.sum(), stat.COUNT_MAX))
+            if index is None:
+                if at > total_start:
+                    total_start, total_base = at, value
+            elif at > start[index]:
+                start[index], base[index] = at, value
+        live = (sample_edges > start[sample_bins]) & (sample_edges <= limit)
+        bins = np.minimum(base + np.bincount(sample_bins[live], minlength=stat.HIST_BINS), stat.COUNT_MAX)
+        counted = int(np.sum((sample_edges > total_start) & (sample_edges <= limit)))
+        return bins, min(total_base + counted, stat.COUNT_MAX)
 
     def reference(self, edge):
         return [value for at, value in self.hist_reference if at <= edge][-1]
 
     # counters -----------------------------------------------------------------
     def _counters(self):
-        self.counter_clears = {i: [0] for i in range(stat.COUNTERS)}
+        """(edge, value) at which each counter was cleared or preset, reset first."""
+        self.counter_bases = {i: [(0, 0)] for i in range(stat.COUNTERS)}
         for t in self.writes(regmap.STAT_COUNTER_CLEAR):
             for i in range(stat.COUNTERS):
                 if t.data >> i & 1:
-                    self.counter_clears[i].append(t.take)
+                    self.counter_bases[i].append((t.take, 0))
+        for i in range(stat.COUNTERS):
+            for t in self.writes(regmap.address("STAT_COUNT", i)):
+                self.counter_bases[i].append((t.take, t.data))
+            self.counter_bases[i].sort()
 
     def counter(self, index, edge):
-        clear = max(c for c in self.counter_clears[index] if c <= edge)
+        clear, base = [entry for entry in self.counter_bases[index] if entry[0] <= edge][-1]
         if index == stat.COUNT_TRIPS:
-            return self.trips_counted(clear, edge)
-        if index == stat.COUNT_ACT_SATURATED:
-            return self._count_events(self.taps.saturation_edges, clear, edge)
-        if index == stat.COUNT_CFR_CLIPPED:
-            return self._count_events(self.taps.clip_edges, clear, edge)
-        # No CFR stage is enabled, so no peak is dropped, and the supervisor's
-        # events need a running supervisor.
-        if index == stat.COUNT_CFR_DROPPED or not self.supervised:
-            return 0
-        return None
+            counted = self.trips_counted(clear, edge)
+        elif index == stat.COUNT_ACT_SATURATED:
+            counted = self._count_events(self.taps.saturation_edges, clear, edge)
+        elif index == stat.COUNT_CFR_CLIPPED:
+            counted = self._count_events(self.taps.clip_edges, clear, edge)
+        elif index == stat.COUNT_CFR_DROPPED or not self.supervised:
+            # no CFR stage is enabled, so no peak is dropped, and the
+            # supervisor's events need a running supervisor
+            counted = 0
+        else:
+            counted = None
+        return None if counted is None else min(base + counted, stat.COUNT_MAX)
 
     def _count_events(self, events, clear, edge):
         """The count when every placement of the events inside their edge ranges gives one count."""
@@ -398,7 +432,7 @@ class Segment:
         high = high - self.release
         least = int(np.sum(sure & (low >= clear) & (high <= edge)))
         most = int(np.sum((high >= clear) & (low <= edge)))
-        return min(least, stat.COUNT_MAX) if least == most else None
+        return least if least == most else None
 
 
 # -----------------------------------------------------------------------------
@@ -441,10 +475,9 @@ def expected(segment, transfer, high_bits):
     if addr == regmap.STAT_RESULT_HIGH:
         return high_bits[0]
     if addr == regmap.STAT_HIST_TOTAL:
-        state = segment.hist_state(edge)
-        if state == stat.COUNTING:
-            return None
-        return segment.hist_counts(edge)[1]
+        # a read while stopped waits for the last adds, any other sees them eight edges late
+        stopped = segment.hist_state(edge) in (stat.STOPPED, stat.CLEARING)
+        return segment.hist_counts(edge, 0 if stopped else stat.HIST_ADD_DELAY)[1]
     if regmap.address("STAT_SPECTRUM", 0) <= addr <= regmap.address("STAT_SPECTRUM", stat.FFT_POINTS - 1):
         if segment.spectrum_undecided(edge):
             return None
@@ -579,7 +612,9 @@ def ccdf(taps, built):
 # -----------------------------------------------------------------------------
 # Output gain around each trip
 # -----------------------------------------------------------------------------
-GAIN_EDGE = OUT_DELAY - 3
+# A group that leaves at edge Y is scaled with the gain held at edge Y - 3,
+# the value of the step taken at edge Y - 4.
+GAIN_EDGE = OUT_DELAY - 4
 
 
 def gain_matches(actuator_out, out_valid, out_data, candidates):
@@ -672,8 +707,12 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
     if not np.all(matches[[column[int(g)] for g in wanted], np.arange(lines)]):
         return False, "the gain of some lines differs from the ramps"
     ramp = -(-(actuator.UNITY_GAIN - floor) // step)
-    return True, "%d trips, ramp commands %s cycles after the trip or clear, %d cycles to the floor" % (
-        len(sets), latencies, ramp)
+    message = ("%d trips, first steps %s cycles after the flag sets or the clear completes, %d steps to the floor"
+               % (len(sets), latencies, ramp))
+    specified = [stat.RAMP_DOWN_DELAY if is_down else stat.RAMP_UP_DELAY for _, is_down in nominal]
+    if latencies != specified:
+        return False, message + ", specified %s" % specified
+    return True, message
 
 
 # -----------------------------------------------------------------------------

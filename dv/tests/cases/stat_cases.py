@@ -279,6 +279,8 @@ CCDF_PROBABILITY = 1e-4
 CCDF_WINDOW_LOG2 = 15
 CCDF_FIRST_RUN = (500, 40000)
 CCDF_SECOND_RUN = (44000, CCDF_LINES - 1500)
+HIST_PRESET = 0xFFFFFF00
+TOTAL_PRESET = 0xFFFFC000
 
 
 def ccdf_case(name, seed):
@@ -310,9 +312,22 @@ def ccdf_case(name, seed):
     case.log(regmap.STAT_HIST_REFERENCE)
     case.read_bins("STAT_HIST")
 
+    case.comment("presets next to the limit, so the second run saturates bin 0 and the total")
+    case.logw(regmap.address("STAT_HIST", 0), HIST_PRESET)
+    case.logw(regmap.STAT_HIST_TOTAL, TOTAL_PRESET)
+    case.log(regmap.address("STAT_HIST", 0))
+    case.log(regmap.STAT_HIST_TOTAL)
+
     case.comment("second run adds to the first with its own reference")
     case.at(CCDF_SECOND_RUN[0])
     case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    case.write_err(regmap.address("STAT_HIST", 5), 1)
+    case.write_err(regmap.STAT_HIST_TOTAL, 1)
+    case.poll(regmap.STAT_STATUS, stat.COUNTING << 3, state, 2 * window + 200)
+    for _ in range(4):
+        case.wait(3000)
+        case.log(regmap.STAT_HIST_TOTAL)
+    case.write_err(regmap.address("STAT_HIST", 5), 1)
     case.at(CCDF_SECOND_RUN[1])
     case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP | regmap.STAT_CONTROL_HIST_START)
     case.log(regmap.STAT_STATUS)
@@ -515,6 +530,17 @@ def counters_reset(name, seed):
         if line in (2100, 4900):
             case.logw(regmap.STAT_COUNTER_CLEAR, 0x03 if line == 2100 else 0x81)
             case.read_counters()
+        if line == 1400:
+            case.comment("presets next to the limit: the trip and the clips take them to 2^32 - 1")
+            case.logw(regmap.address("STAT_COUNT", stat.COUNT_TRIPS), 0xFFFFFFFE)
+            case.logw(regmap.address("STAT_COUNT", stat.COUNT_CFR_CLIPPED), 0xFFFFFFF0)
+            case.logw(regmap.address("STAT_COUNT", stat.COUNT_CFR_DROPPED), 0x12345678)
+            case.read_counters()
+        if line == 4200:
+            case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_COUNTER_FULL | regmap.IRQ_STAT_TRIP,
+                      regmap.IRQ_STAT_COUNTER_FULL | regmap.IRQ_STAT_TRIP)
+            case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_COUNTER_FULL)
+            case.read(regmap.IRQ_STATUS2, 0, regmap.IRQ_STAT_COUNTER_FULL)
     case.at(8100)
     case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
     case.log(regmap.STAT_HIST_TOTAL)
