@@ -503,10 +503,8 @@ interval is open, and every other run uses the configuration at its
 snapshots. A read is compared only when the
 specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
-reaches a counter (two cycles of spread for the actuator saturation), the
-supervisor's clear pulse after the clear trip command (taken as 0 to 8
-cycles), and a stop between the transform of a run's last snapshot and its
-publication. A read whose value changes within that spread is counted as
+reaches a counter (two cycles of spread for the actuator saturation) and a
+stop between the transform of a run's last snapshot and its publication. A read whose value changes within that spread is counted as
 open and is not compared. Every case must compare at least one read.
 
 The post-checks are listed in the table below.
@@ -521,8 +519,8 @@ Check           Pass condition
                 the bins hold every counted sample
 ``stat_trip``   Around every trip and clear, the output equals the actuator output of the
                 model times a gain that follows the ramp of the Actuator section exactly,
-                starting at most 16 cycles (a limit of these cases) after the trip flag
-                sets or the clear command completes
+                with its first step down two edges after the trip flag sets and its first
+                step up one edge after the clear command completes
 ``stat_oob``    The carrier and out-of-band powers of each logged run equal the replay of
                 its snapshots on the dump lines
 ==============  ==========================================================================
@@ -533,31 +531,33 @@ The cases are listed in the table below, with the wall time of each case
 =========================  ==================================================================  ==========
 Case                       Checks                                                              Time
 =========================  ==================================================================  ==========
-``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  15 to 32 s
+``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  21 to 29 s
 ``stat_carriers_4``        the clip, and the output of a compressive set (tap code 3), runs
                            of four snapshots, every bin of a run, the powers of unused
                            carriers, the ``SPECTRUM`` event
-``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      26 s
+``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      27 s
                            spectrum tap changed by applies under traffic between runs, each
                            run against the configuration at its snapshots
-``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      16 s
+``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      25 s
                            ``STAT_RESULT_HIGH``, wrapping and overlapping ranges, single-
                            snapshot runs, stop and start in one write, a write without
                            ``pstrb[0]``, refused and unmapped accesses, a meter window of 2^0
-``stat_ccdf``              Two histogram runs on the output tap, refused bin reads while       46 s
-                           waiting and counting, the reference, the total, clear with a held
-                           start, the CCDF against NumPy
-``stat_trip_stopped``      Three trips with adaptation stopped, one of them after a clear      18 s
+``stat_ccdf``              Two histogram runs on the output tap, refused bin reads and         31 s
+                           writes while waiting and counting, the reference, the total while
+                           counting and stopped, presets that saturate bin 0 and the total,
+                           clear with a held start, the CCDF against NumPy
+``stat_trip_stopped``      Three trips with adaptation stopped, one of them after a clear      26 s
                            under high power, status, events and ``irq``, recovery
-``stat_counters_reset``    Counters under traffic, clears of some counters, a trip, a reset    20 s
-                           in mid-traffic, a read and a command in the first cycle after a
+``stat_counters_reset``    Counters under traffic, clears of some counters, presets that       20 s
+                           saturate two counters with ``COUNTER_FULL``, a trip, a reset in
+                           mid-traffic, a read and a command in the first cycle after a
                            reset, counting resumed after an apply
-``stat_trip_capture``      A trip while a frozen-mode capture runs stops the capture           14 s
+``stat_trip_capture``      A trip while a frozen-mode capture runs stops the capture           35 s
                            (``CAP_STOPPED``) and freezes with ``FREEZE_TRIP``, no capture
                            while tripped, the next capture after the clear is usable
-``stat_trip_learn``        A trip during the learning pass of a learn-mode cycle stops both    29 s
+``stat_trip_learn``        A trip during the learning pass of a learn-mode cycle stops both    40 s
                            engines, commits nothing and freezes, then recovers
-``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              16 s
+``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              34 s
                            ``FREEZE_OVERRANGE``, the freeze counter follows the supervisor's,
                            the meters and spectrum keep the model's values
 =========================  ==================================================================  ==========
@@ -569,9 +569,8 @@ line, and the power step falls in the middle of the learning pass that
 follows. The case polls the supervisor state before the step reaches the
 output, so a pass that has not started fails the case.
 
-The counters' saturation at 2^32 - 1 and the ``COUNTER_FULL`` event are not
-tested, because the specification gives no means to preset a counter and
-2^32 cycles cannot be simulated.
+The limits at 2^32 - 1 are reached through the presets of the counters and
+of the histogram counts, which the Statistics section provides for this.
 
 Out-of-band estimate of a closed-loop case
 ------------------------------------------
