@@ -325,7 +325,8 @@ Event  Name                Cause
 1      ``SPECTRUM``        A run's results were published
 2      ``HIST_COUNTING``   The histogram reference was loaded (edge j + 3)
 3      ``COUNTER_FULL``    An event took a counter of ``STAT_COUNT0`` to ``STAT_COUNT7``
-                           from 2^32 - 2 (held, cleared or preset) to 2^32 - 1
+                           from 2^32 - 2 to 2^32 - 1 (a preset in the same edge gives the
+                           value before the event)
 =====  ==================  ===============================================================
 
 Registers
