@@ -206,27 +206,26 @@ module tdpd_stat_spec
   assign read_issue   = (read_req || read_wait_q) && !busy && !result_go;
   assign read_address = read_req ? read_bin : read_bin_q;
 
-  for (genvar half = 0; half < 2; half++) begin : g_bins
-    logic                     ce;
-    logic                     we;
-    logic [BankAddrWidth-1:0] addr;
+  // word r holds bins r and r + 128, written together by the result pass
+  logic                     bins_ce;
+  logic                     bins_we;
+  logic [BankAddrWidth-1:0] bins_addr;
 
-    assign we   = pass_valid_q[2];
-    assign ce   = we || read_issue;
-    assign addr = we ? pass_address_q[2] : read_address[BankAddrWidth-1:0];
+  assign bins_we   = pass_valid_q[2];
+  assign bins_ce   = bins_we || read_issue;
+  assign bins_addr = bins_we ? pass_address_q[2] : read_address[BankAddrWidth-1:0];
 
-    tdpd_ram_sp #(
-        .Depth(FftHalf),
-        .Width(ResultWidth)
-    ) u_bins (
-        .clk  (clk),
-        .ce   (ce),
-        .we   (we),
-        .addr (addr),
-        .wdata(result_q[half]),
-        .rdata(bin_rdata[half])
-    );
-  end
+  tdpd_ram_sp #(
+      .Depth(FftHalf),
+      .Width(2 * ResultWidth)
+  ) u_bins (
+      .clk  (clk),
+      .ce   (bins_ce),
+      .we   (bins_we),
+      .addr (bins_addr),
+      .wdata(result_q),
+      .rdata(bin_rdata)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
