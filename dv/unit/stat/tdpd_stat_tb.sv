@@ -65,7 +65,9 @@ module tdpd_stat_tb;
   // Streams, one line per falling edge
   // ---------------------------------------------------------------------------
   logic [  2:0] line_valid;
-  logic [127:0] line_data[3];
+  logic [127:0] line_input;
+  logic [127:0] line_cfr;
+  logic [127:0] line_output;
 
   initial begin
     tx_ready = 1'b1;
@@ -77,14 +79,14 @@ module tdpd_stat_tb;
     out_tap.data  = '0;
     forever begin
       @(negedge clk);
-      if ($fscanf(stream_file, "%h %h %h %h\n", line_valid, line_data[0], line_data[1],
-                  line_data[2]) == 4) begin
+      if ($fscanf(stream_file, "%h %h %h %h\n", line_valid, line_input, line_cfr,
+                  line_output) == 4) begin
         tx_tap.valid  = line_valid[0];
-        tx_tap.data   = group_t'(line_data[0]);
+        tx_tap.data   = group_t'(line_input);
         act_tap.valid = line_valid[1];
-        act_tap.data  = group_t'(line_data[1]);
+        act_tap.data  = group_t'(line_cfr);
         out_tap.valid = line_valid[2];
-        out_tap.data  = group_t'(line_data[2]);
+        out_tap.data  = group_t'(line_output);
       end else begin
         tx_tap.valid  = 1'b0;
         act_tap.valid = 1'b0;
@@ -164,6 +166,7 @@ module tdpd_stat_tb;
     logic              err;
     int                n[4];
     stat_cfg_t         stat;
+    logic       [31:0] field   [9];
 
     win.req   = 1'b0;
     win.write = 1'b0;
@@ -200,10 +203,14 @@ module tdpd_stat_tb;
           rst_n = 1'b1;
         end
         "cfg": begin
-          void'($fscanf(op_file, "%h %h %h %h %h %h %h %h %h\n", stat.power_window_log2,
-                        stat.trip_level, stat.fft_tap, stat.hist_tap, stat.carriers,
-                        stat.carrier_bins[0], stat.carrier_bins[1], stat.carrier_bins[2],
-                        stat.carrier_bins[3]));
+          void'($fscanf(op_file, "%h %h %h %h %h %h %h %h %h\n", field[0], field[1], field[2],
+                        field[3], field[4], field[5], field[6], field[7], field[8]));
+          stat.power_window_log2 = field[0][3:0];
+          stat.trip_level        = field[1];
+          stat.fft_tap           = field[2][1:0];
+          stat.hist_tap          = field[3][1:0];
+          stat.carriers          = field[4][2:0];
+          for (int c = 0; c < 4; c++) stat.carrier_bins[c] = field[5+c][15:0];
           cfg_bus.cfg.stat = stat;
         end
         "clear_trip": begin
