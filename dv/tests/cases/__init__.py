@@ -3,9 +3,9 @@
 # =============================================================================
 
 from . import (act_exact, align_cases, capture_cases, figures, learn_modes, loop_cases, refusals,
-               transitions)
+               stat_cases, transitions)
 
 CASES = {}
 for _module in (act_exact, transitions, figures, refusals, capture_cases, align_cases, loop_cases,
-                learn_modes):
+                learn_modes, stat_cases):
     CASES.update(_module.CASES)
