@@ -899,3 +899,37 @@ Command                                            Run
 ``python3 dv/model/run_twin.py --pa arctan``       Arctangent PA, seed 1
 ``python3 dv/model/run_twin.py --pa drift``        Drifting PA, step at capture 12
 =================================================  ====================================
+
+Crest factor reduction
+======================
+
+Measurements
+------------
+
+The CFR cases measure the peak-to-average power ratio (PAPR) at a CCDF
+probability of 1e-4 and the error vector magnitude (EVM) on the block
+output of the valid beats, with the identity set in the active bank. Both
+are computed in ``dv/model/tdpd_model/measure.py`` from the dump and from
+the model output, and are reported for the input as well.
+
+The CCDF at a level is the fraction of the N samples whose power
+\|y\|^2 exceeds that level times the mean power of the N samples. The PAPR
+at probability q is the smallest level that no more than k = floor(q N)
+samples exceed, that is 10 log10 of the power of the sample of rank k + 1
+from the top over the mean power. The case also reports a 95 % interval,
+the levels of the ranks k -+ d with d = ceil(1.96 sqrt(k c)). The factor c
+is the size-weighted mean length of the runs of consecutive samples above
+the level, because the samples over a level come in runs at 15 times
+oversampling and are not independent.
+
+The EVM is measured against the CFR input x (the gap-zeroed transmit
+samples) after the best complex gain g, the one that minimizes the sum of
+\|y - g x\|^2 over the valid samples:
+
+.. math::
+
+   \mathrm{EVM} = \sqrt{\frac{\sum |y - g x|^2}{\sum |g x|^2}},
+   \qquad g = \frac{\sum x^* y}{\sum |x|^2}
+
+It is a time-domain figure, so it also counts any error outside the
+carriers, such as the spectral spread of the hard clip.
