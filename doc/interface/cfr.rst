@@ -2,16 +2,16 @@ Crest factor reduction
 ======================
 
 The crest factor reduction unit (CFR) sits between ``s_axis_tx`` and the
-actuator. It contains an input register, two cancellation stages (A and B)
-and a hard clip, in that order. Each stage interpolates its input by two,
-forms the squared magnitude of the eight interpolated samples of a cycle and
-compares it with the stage threshold. The hard clip limits the magnitude of
-every sample to a programmed level and keeps its phase. The unit never
-stalls and has the same latency in every mode and setting.
-
-Peak cancellation is not implemented in this release. Each stage output is
-its input delayed by the stage latency, whatever the stage settings are,
-and the peak allocation, pulse generators and pulse tables are reserved.
+actuator. It contains an input register, two peak-cancellation stages (A and
+B) and a hard clip, in that order. Each stage interpolates its input by two,
+searches the squared magnitude of the interpolated stream for peaks above
+the stage threshold, and subtracts a scaled copy of a programmable
+cancellation pulse centred on each peak that it can serve. Each stage has
+eight pulse generators, of which one to eight are in use. A peak that finds
+no free generator is dropped and counted, and the next stage or the clip
+takes it. The hard clip limits the magnitude of every sample to a programmed
+level and keeps its phase. The unit never stalls and has the same latency in
+every mode and setting.
 
 Pipeline and latency
 --------------------
@@ -43,18 +43,24 @@ history.
 Each section takes its settings from the active configuration at the edge at
 which the beat is loaded into the section's first register, and keeps them
 with the beat through the section. A configuration apply therefore changes a
-section's arithmetic between two beats, never inside one.
+section's arithmetic between two beats, never inside one. The allocation of
+peaks to generators is the one exception. It takes the stage enable and the
+generator count at the allocation edge, as Section "Peak allocation" gives.
+
+Within a stage, times are given relative to the load edge. The beat loaded
+into the stage's first register at edge e is called beat e. Its samples are
+x(n) for n = 4e + l, where l is the lane (sample 0 of the beat in bits
+[31:0] is lane 0). Every cycle enters the stream, so beats that are not
+valid contribute four zero samples, and samples from before a reset count as
+zero. The stage output sample y(n) of beat e leaves the stage's last
+register into the next section at edge e + 33.
 
 Half-band interpolator
 ----------------------
 
-Let x(n) be the input samples of a stage in stream order, where sample l of
-the beat loaded at edge e has index n = 4 e + l (up to a constant offset).
-Every cycle enters the stream, so beats that are not valid contribute four
-zero samples, and samples from before a reset count as zero. The interpolated
-sequence z has twice the rate. Its even samples are the input samples and
-its odd samples are formed by an 8-tap symmetric filter, the odd phase of a
-15-tap half-band filter:
+The interpolated sequence z has twice the rate. Its even samples are the
+input samples and its odd samples are formed by an 8-tap symmetric filter,
+the odd phase of a 15-tap half-band filter:
 
 .. math::
 
@@ -78,32 +84,173 @@ k      h_k
 
 The result is a signed 17-bit integer of weight 2^-15 and needs no
 saturation, because the sum of the magnitudes of the eight taps is below
-1.6. The eight interpolated samples of beat e are z(2n) and z(2n+1) for its
-four input samples, so the odd samples of lane 3 use samples 0 to 3 of the
-next beat, and lanes 0 to 2 use samples of the previous beat.
+1.6. Beat e holds the eight interpolated samples z(m) for m = 8e + d, with
+the position d = 2l for the even and d = 2l + 1 for the odd sample of lane
+l. The odd samples of lane 3 use samples 0 to 3 of the next beat, and lanes
+0 to 2 use samples of the previous beat.
 
 Squared magnitude and threshold count
 -------------------------------------
 
 The squared magnitude of every interpolated sample is
-p = z_I^2 + z_Q^2, an exact unsigned integer of weight 2^-30. The stage
-threshold T (``threshold`` in the stage configuration) is an unsigned 16-bit
-magnitude of weight 2^-15. An interpolated sample exceeds the threshold
-when p > T^2.
+p(m) = z_I(m)^2 + z_Q(m)^2, an exact unsigned 34-bit integer of weight
+2^-30. The stage threshold T (``threshold`` in the stage configuration) is
+an unsigned 16-bit magnitude of weight 2^-15. An interpolated sample exceeds
+the threshold when p(m) > T^2, so a sample exactly at the threshold does not.
 
 Each stage has a 32-bit over-threshold counter. For every valid beat for
 which the stage is enabled, the counter adds the number of its eight
-interpolated samples that exceed the threshold (0 to 8). The counter
-saturates at 2^32 - 1. The count of the beat sampled by the input register
-at edge t is added at the edge given in the table below.
+interpolated samples that exceed the threshold (0 to 8). The threshold and
+the enable are those that travel with the beat.
 
-=========  ===========
-Counter    Added at
-=========  ===========
-Stage A    t + 10
-Stage B    t + 43
-Clip       t + 69
-=========  ===========
+Peak search
+-----------
+
+The stage searches every beat e that is valid and for which the stage is
+enabled (the settings that travel with the beat). The interpolated sample at
+m = 8e + d is a peak when all three conditions below hold, with T the
+threshold of beat e:
+
+1. p(m) > T^2,
+2. p(m) > p(m - 1),
+3. p(m) >= p(m + 1).
+
+The neighbours m - 1 and m + 1 are taken from the interpolated stream
+whatever beat they fall in, so the search runs across beat edges (the
+neighbour of position 0 is position 7 of beat e - 1, and that of position 7
+is position 0 of beat e + 1). The neighbours' beats need not be valid. On a
+plateau of equal values the first sample is the peak, so ties go to the
+earlier sample. Two adjacent samples are never both peaks, and a beat has at
+most four peaks. Each peak adds one to the stage's peaks-found counter.
+
+Peak allocation
+---------------
+
+At most one peak of each beat is allocated to a generator. It is the peak
+with the largest p(m), and among equal values the one with the smallest
+position d. The other peaks of the beat are dropped. The largest peak of
+beat e is allocated at edge e + 11 (the allocation edge) when all of the
+conditions below hold, and is dropped otherwise:
+
+1. the stage is enabled in the active configuration at the allocation edge,
+2. the drain request of Section "Configuration changes and drain" is low at
+   the allocation edge,
+3. one of generators 0 to G - 1 is free at the allocation edge, where G is
+   the stage's ``generators`` value in the active configuration at that
+   edge.
+
+The peak goes to the lowest-numbered free generator of 0 to G - 1. A
+generator allocated at edge A is busy at edges A + 1 to A + 32, and is free
+again for an allocation at edge A + 33. Every dropped peak adds one to the
+stage's peaks-dropped counter and every allocated peak adds one to its
+peaks-cancelled counter, so each peak is counted in exactly one of the two.
+The register file accepts only generator counts of 1 to 8.
+
+Cancellation weight
+-------------------
+
+An allocated peak with interpolated sample z = z(m), squared magnitude s =
+p(m) and beat threshold T is cancelled with the complex weight
+
+.. math::
+
+   \alpha = z \left( 1 - \frac{T}{|z|} \right)
+
+formed exactly as below. The reciprocal square root of Section "Reciprocal
+square root" with B = 34 gives the root W and the shift e (s is at least 1
+because s > T^2). Then
+
+.. math::
+
+   k = T \cdot W
+
+   r = \left\lfloor \frac{k \cdot 2^{e} + 2^{15}}{2^{16}} \right\rfloor
+
+   c = \max(0,\ 2^{17} - r)
+
+   \alpha_I = \left\lfloor \frac{z_I \cdot c + 2^{16}}{2^{17}} \right\rfloor,
+   \quad
+   \alpha_Q = \left\lfloor \frac{z_Q \cdot c + 2^{16}}{2^{17}} \right\rfloor
+
+r approximates 2^17 T / \|z\|, and c, an unsigned 18-bit value of at most
+2^17, is the fraction of the peak that is removed. The weight components
+are signed 17-bit integers of weight 2^-15. A table error can make r reach
+2^17 for a peak just above the threshold, and the weight is then zero, but
+the peak still counts as cancelled and its generator still plays.
+
+Pulse table
+-----------
+
+Each stage has one cancellation pulse h(t) of 256 complex taps, t = 0 to
+255, at the interpolated rate. The centre of the pulse is tap 128. A tap is
+one 32-bit word with I in bits [15:0] and Q in bits [31:16], each a signed
+integer of weight 2^-15. The unit does not scale or check the pulse, so a
+pulse whose tap 128 is 0x00007FFF reduces a lone peak to the threshold,
+within the rounding given here. The table is written and read over APB as
+Section "Pulse-table access" gives. After power-up its contents are
+undefined until written, and a reset keeps them.
+
+Pulse playback and subtraction
+------------------------------
+
+An allocated peak at m = 8e + d with weight alpha places the pulse on the
+interpolated grid with tap 128 at m. The pulse reaches only the even
+(input-rate) samples, so output sample n receives tap t = 2n - m + 128 when
+0 <= t <= 255. The taps that a pulse places on output samples are therefore
+those of one phase (the even taps for even d and the odd taps for odd d),
+128 of them, on the samples n = 4e + (d + 1) / 2 - 64 (rounded down) and the
+127 after it. They fall in beats e - 16 to e + 16 of the stage stream, so
+the pre-cursor of the pulse lands on samples that leave the stage before
+the peak.
+
+For every output sample n the stage sums the products of all allocated
+peaks that reach it:
+
+.. math::
+
+   S(n) = \sum_{\text{peaks } P} \alpha_P \, h(2n - m_P + 128)
+
+The complex products and their sum are exact, with S_I and S_Q of weight
+2^-30. The output sample is
+
+.. math::
+
+   y(n) = \mathrm{sat}_{16}\left( \left\lfloor
+          \frac{2^{15} x(n) - S(n) + 2^{14}}{2^{15}} \right\rfloor \right)
+
+formed separately for I and Q, where sat_16 limits to -32768 and 32767. A
+sample that no pulse reaches passes unchanged. Subtraction applies to every
+sample whether or not its beat is valid, and the hard clip sets the samples
+of beats that are not valid to zero. A pulse uses the taps that the table
+holds at its allocation edge. Peaks are detected on the stage input, so a
+pulse never changes the detection or the weight of another peak of the same
+stage.
+
+Configuration changes and drain
+-------------------------------
+
+A change of a stage's enable, threshold or generator count never cuts a
+pulse that is playing. The register file raises the drain request while an
+apply is pending and the supervisor is at the safe point, as the Registers
+section gives. While the drain request is high, neither stage allocates a
+peak, and peaks whose allocation edge falls in that time are dropped and
+counted. Every pulse that is playing runs to its end.
+
+The unit reports drained in a cycle when no peak of either stage was
+allocated at any of the 31 edges before it. The register file takes the
+apply at the first edge at which the drain request is high, the unit reports
+drained and the supervisor is still at the safe point. Because the drain
+request stops allocation at the edge after it rises, an apply waits at most
+32 cycles for the CFR, and allocation is never stopped for longer. Every
+generator has read its last taps by the apply edge, but those taps can reach
+the output after it, with the weight and taps that the pulse started with.
+
+After the apply, the new stage enable and generator count govern the
+allocation edges that follow, and the new threshold the beats loaded after
+it. A peak of a beat loaded before an apply that disables the stage is
+therefore dropped, and a beat loaded before an apply that enables the stage
+has no peaks. A stage that an apply disables has no busy generator from the
+apply edge on, so its pulse table can be written at once.
 
 Hard clip
 ---------
@@ -133,9 +280,9 @@ Reciprocal square root
 ----------------------
 
 The reciprocal square root takes an unsigned input s of width B bits
-(B = 32 in the clip), with s greater than zero, and returns W and e such
-that W 2^e / 2^(B/2 + 16) approximates 1 / sqrt(s). It is defined exactly as
-follows.
+(B = 32 in the clip and B = 34 in the cancellation weight), with s greater
+than zero, and returns W and e such that W 2^e / 2^(B/2 + 16) approximates
+1 / sqrt(s). It is defined exactly as follows.
 
 1. Let b be the bit index of the most significant one of s,
    e = (B - 1 - b) >> 1 and N = s << 2e, so N lies in [2^(B-2), 2^B).
@@ -150,39 +297,81 @@ The table parameters are A = 9, R = 8 and F = 16, so W is an unsigned
 ``rtl/common/gen_rsqrt_table.py``. Its relative error against
 1 / sqrt(s) lies between -2.2e-5 and +2.3e-5.
 
-Drain handshake
----------------
-
-The unit reports that it is drained whenever no pulse generator is active.
-With peak cancellation not implemented it reports drained at all times, so
-an apply is never held back by the CFR.
-
 Register window
 ---------------
 
 The CFR window is at APB base 0x20000. Its words are listed in the table
-below, by offset from the base. A write to a counter clears it, whatever
-the data and byte strobes, and a read returns it. A read request seen in a
-given cycle returns the counts added at earlier edges. A write clears the
-counts added at earlier edges and keeps those added at the same edge, so no
-sample is lost to a clear. Words that are not listed, and the reserved
-pulse-table ranges, complete with ``pslverr`` high, read as zero and ignore
-writes.
+below, by offset from the base. Words that are not listed complete with
+``pslverr`` high, read as zero and ignore writes.
 
-=================  ================  ======  ==================================
-Offset             Name              Access  Function
-=================  ================  ======  ==================================
-0x0000             CFR_CLIP_COUNT    RC      Clipped samples
-0x0004             CFR_A_OVER_COUNT  RC      Stage A samples over threshold
-0x0008             CFR_B_OVER_COUNT  RC      Stage B samples over threshold
-0x1000 to 0x13FC   CFR_A_PULSE       \-      Stage A pulse table, reserved
-0x2000 to 0x23FC   CFR_B_PULSE       \-      Stage B pulse table, reserved
-=================  ================  ======  ==================================
+=================  =======================  ======  ==================================
+Offset             Name                     Access  Function
+=================  =======================  ======  ==================================
+0x0000             ``CFR_CLIP_COUNT``       RC      Clipped samples
+0x0004             ``CFR_A_OVER_COUNT``     RC      Stage A samples over threshold
+0x0008             ``CFR_B_OVER_COUNT``     RC      Stage B samples over threshold
+0x000C             ``CFR_A_PEAK_COUNT``     RC      Stage A peaks found
+0x0010             ``CFR_A_CANCEL_COUNT``   RC      Stage A peaks cancelled
+0x0014             ``CFR_A_DROP_COUNT``     RC      Stage A peaks dropped
+0x0018             ``CFR_B_PEAK_COUNT``     RC      Stage B peaks found
+0x001C             ``CFR_B_CANCEL_COUNT``   RC      Stage B peaks cancelled
+0x0020             ``CFR_B_DROP_COUNT``     RC      Stage B peaks dropped
+0x1000 to 0x13FC   ``CFR_A_PULSE``          RW      Stage A pulse table, tap t at 0x1000 + 4t
+0x2000 to 0x23FC   ``CFR_B_PULSE``          RW      Stage B pulse table, tap t at 0x2000 + 4t
+=================  =======================  ======  ==================================
 
-The unit also drives event lines to the register file. An event is high for
-one cycle, in the cycle that follows the edge at which its counter counted
-one or more samples, and it is raised even when the counter is saturated.
-The events are listed in the table below. Events 3 to 7 are zero.
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide and saturates at 2^32 - 1. A write to a
+counter clears it, whatever the data and byte strobes, and a read returns
+it. A read request seen in a given cycle returns the counts added at earlier
+edges. A write clears the counts added at earlier edges and keeps those
+added at the same edge, so no count is lost to a clear. The counts of the
+beat sampled by the input register at edge t are added at the edges given
+in the table below. The cancelled and dropped counts of a stage are added
+one edge after the allocation edge.
+
+=============================  ========
+Counter                        Added at
+=============================  ========
+Stage A peaks found            t + 7
+Stage A over threshold         t + 10
+Stage A cancelled and dropped  t + 13
+Stage B peaks found            t + 40
+Stage B over threshold         t + 43
+Stage B cancelled and dropped  t + 46
+Clipped samples                t + 69
+=============================  ========
+
+Pulse-table access
+~~~~~~~~~~~~~~~~~~
+
+A pulse table can be accessed only while its stage is idle. An access is
+refused when, in the cycle in which the unit sees the request, the stage is
+enabled in the active configuration or one of its generators is busy. The
+second case cannot arise through the register file, because an apply that
+disables a stage waits for the drain. A refused access completes with
+``pslverr`` high one cycle after the request, reads as zero and changes no
+tap.
+
+An accepted write changes tap t of the stage's table. The byte lanes whose
+``pstrb`` bit is set take the written data and the other bytes keep their
+value, so a write with all strobes low changes nothing. Every copy of the
+table that the stage's generators use is written at the same edge, before
+the write completes. An accepted read returns the tap. An accepted access
+is answered two cycles after the unit sees the request, with ``pslverr``
+low, and a counter access or a refused access one cycle after it. Software
+that changes a pulse disables the stage by an apply, writes the table, and
+enables the stage by a second apply.
+
+Events
+~~~~~~
+
+The unit drives event lines to the register file. An event is high for one
+cycle, in the cycle that follows the edge at which its counter counted one
+or more, and it is raised even when the counter is saturated. The events are
+listed in the table below. Events 5 to 7 are zero.
 
 =====  ===========================================
 Event  Meaning
@@ -190,4 +379,17 @@ Event  Meaning
 0      At least one sample was clipped
 1      Stage A counted a sample over its threshold
 2      Stage B counted a sample over its threshold
+3      Stage A dropped a peak
+4      Stage B dropped a peak
 =====  ===========================================
+
+Reset
+-----
+
+A reset clears the pipeline samples, every counter, the peak search and
+allocation state and every generator, so no pulse plays after reset and
+``drained`` holds from the first cycle after reset. The pulse tables keep
+their contents. A pulse-table write that has not completed on APB when the
+reset starts may or may not have changed its tap, and changes no other tap.
+Both stages are disabled by the reset values of the configuration, so a
+pulse-table access in the first cycle after reset is accepted.
