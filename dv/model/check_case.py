@@ -10,7 +10,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from tdpd_model import checks, loopcheck  # noqa: E402
+from tdpd_model import cfrcheck, checks, loopcheck  # noqa: E402
 from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.stream import read_stream  # noqa: E402
 
@@ -48,6 +48,8 @@ def main():
             ok, message = checks.check_windows(dump, valid, data, regimes, windows, meta["context"])
         elif name == "groups":
             ok, message = checks.check_groups(dump, valid, data, regimes, windows, meta["context"])
+        elif name in cfrcheck.CHECKS:
+            ok, message = cfrcheck.run(name, meta, arrays, dump, args.outdir)
         elif name == "dbc":
             ok, message = checks.check_dbc(dump, valid, data, regimes[0])
         else:

@@ -132,6 +132,7 @@ module tdpd_tb;
   int                max_cycles = DefaultCycles;
   int                stop_cycle = 32'h7FFF_FFFF;
   bit                finished = 1'b0;
+  int                record_fd = 0;
 
   // ---------------------------------------------------------------------------
   // Per-cycle drivers, scoreboard and watchdog
@@ -310,6 +311,23 @@ module tdpd_tb;
            ));
   endtask
 
+  // Read data whose expected value the post-check decides, written to record.txt
+  task automatic do_record(input logic [31:0] addr);
+    apb_transfer(1'b0, addr, 32'h0, 4'h0);
+    if (master.aborted) return;
+    if (master.slverr !== 1'b0) begin
+      fail($sformatf("%s: pslverr is %b", where_text(), master.slverr));
+      return;
+    end
+    if (record_fd == 0) record_fd = $fopen(join_path(case_dir, "record.txt"), "w");
+    if (record_fd == 0) begin
+      fail_loud($sformatf("%s: cannot open record.txt", where_text()));
+      return;
+    end
+    $fdisplay(record_fd, "%05h %08h", addr[ApbAddrWidth-1:0], master.rdata);
+    $fflush(record_fd);
+  endtask
+
   task automatic do_poll(input logic [31:0] addr, input logic [31:0] data, input logic [31:0] mask,
                          input int limit);
     int start = cycle;
@@ -413,6 +431,9 @@ module tdpd_tb;
     end else if (word == "read_err") begin
       good = parse_args(words, "h", hex, dec, name);
       if (good) do_read(hex[0], 32'h0, 32'h0, 1'b1);
+    end else if (word == "record") begin
+      good = parse_args(words, "h", hex, dec, name);
+      if (good) do_record(hex[0]);
     end else if (word == "poll") begin
       good = parse_args(words, "hhhd", hex, dec, name);
       if (good) do_poll(hex[0], hex[1], hex[2], dec[0]);

@@ -285,10 +285,7 @@ def load_regimes(outdir):
         cfr = entry["cfr"]
         regimes.append(Regime(coef=arrays["coef%d" % index],
                               act=ActConfig(**entry["act"]),
-                              cfr=CfrConfig(stage_enable=tuple(cfr["stage_enable"]),
-                                            stage_threshold=tuple(cfr["stage_threshold"]),
-                                            clip_enable=cfr["clip_enable"],
-                                            clip_level=cfr["clip_level"]),
+                              cfr=CfrConfig.from_dict(cfr),
                               gain=entry["gain"]))
     windows = [Window(**w) for w in meta["windows"]]
     return meta, arrays, regimes, windows
