@@ -32,6 +32,22 @@ unit_cfr_random_PREP   := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/uni
 unit_cfr_random_ARGS   := +stim=$(TEST_DIR)/unit_cfr_random/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_random/case/exp.txt
 unit_cfr_random_RANDOM := tdpd_cfr
 
+# directed peak-cancellation scenarios, one per test
+CFR_SCENARIOS := close overload threshold tone drain reset
+
+define cfr_scenario
+unit_cfr_$(1)_FILES := dv/unit/cfr/tdpd_cfr_tb.f
+unit_cfr_$(1)_TOP   := tdpd_cfr_tb
+unit_cfr_$(1)_PREP  := $$(PYTHON) dv/unit/cfr/make_cfr_case.py $$(TEST_DIR)/unit_cfr_$(1)/case --scenario $(1)
+unit_cfr_$(1)_ARGS  := +stim=$$(TEST_DIR)/unit_cfr_$(1)/case/stim.txt +exp=$$(TEST_DIR)/unit_cfr_$(1)/case/exp.txt
+endef
+
+$(foreach c,$(CFR_SCENARIOS),$(eval $(call cfr_scenario,$(c))))
+UNIT_TESTS += $(foreach c,$(CFR_SCENARIOS),unit_cfr_$(c))
+
+# the reset scenario also starts from a random state of the unit
+unit_cfr_reset_RANDOM := tdpd_cfr
+
 unit_halfband_FILES := dv/unit/cfr/tdpd_cfr_halfband_tb.f
 unit_halfband_TOP   := tdpd_cfr_halfband_tb
 unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1

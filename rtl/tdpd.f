@@ -18,7 +18,10 @@ rtl/if/tdpd_trip_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/cfr/tdpd_cfr_halfband.sv
+rtl/cfr/tdpd_cfr_search.sv
 rtl/cfr/tdpd_cfr_stage.sv
+rtl/cfr/tdpd_cfr_gen.sv
+rtl/cfr/tdpd_cfr_pulses.sv
 rtl/cfr/tdpd_cfr_clip.sv
 rtl/cfr/tdpd_cfr_counter.sv
 rtl/cfr/tdpd_cfr_window.sv

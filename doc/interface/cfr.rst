@@ -390,6 +390,6 @@ A reset clears the pipeline samples, every counter, the peak search and
 allocation state and every generator, so no pulse plays after reset and
 ``drained`` holds from the first cycle after reset. The pulse tables keep
 their contents. A pulse-table write that has not completed on APB when the
-reset starts may or may not have changed its tap, and changes no other tap.
+reset starts has no effect.
 Both stages are disabled by the reset values of the configuration, so a
 pulse-table access in the first cycle after reset is accepted.

@@ -8,13 +8,13 @@
 # thresholds stay matched.
 
 [gold]
-read_slang --top tdpd_cfr_stage rtl/pkg/tdpd_pkg.sv rtl/cfr/tdpd_cfr_pkg.sv rtl/cfr/tdpd_cfr_halfband.sv rtl/cfr/tdpd_cfr_stage.sv
+read_slang --top tdpd_cfr_stage rtl/pkg/tdpd_pkg.sv rtl/cfr/tdpd_cfr_pkg.sv rtl/cfr/tdpd_cfr_halfband.sv rtl/cfr/tdpd_cfr_search.sv rtl/cfr/tdpd_cfr_stage.sv
 prep -top tdpd_cfr_stage
 memory_map
 splitnets w:tag*
 
 [gate]
-read_slang --top tdpd_cfr_stage rtl/pkg/tdpd_pkg.sv rtl/cfr/tdpd_cfr_pkg.sv rtl/cfr/tdpd_cfr_halfband.sv build/mutants/M05/rtl/cfr/tdpd_cfr_stage.sv
+read_slang --top tdpd_cfr_stage rtl/pkg/tdpd_pkg.sv rtl/cfr/tdpd_cfr_pkg.sv rtl/cfr/tdpd_cfr_halfband.sv rtl/cfr/tdpd_cfr_search.sv build/mutants/M05/rtl/cfr/tdpd_cfr_stage.sv
 prep -top tdpd_cfr_stage
 memory_map
 splitnets w:tag*

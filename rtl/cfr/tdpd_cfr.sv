@@ -17,16 +17,26 @@ module tdpd_cfr
 
   localparam int unsigned StageA = 0;
   localparam int unsigned StageB = 1;
+  localparam int unsigned Stages = 2;
 
-  logic               accept;
-  beat_t              input_q;
-  beat_t              stage_a_out;
-  beat_t              stage_b_out;
-  beat_t              clip_out;
-  logic  [Phases-1:0] over_a;
-  logic  [Phases-1:0] over_b;
-  logic  [ Lanes-1:0] clipped;
-  logic               ready_q;
+  logic                               accept;
+  beat_t                              input_q;
+  beat_t                              stage_in [Stages];
+  beat_t                              stage_out[Stages];
+  beat_t                              clip_out;
+  logic          [        Phases-1:0] over     [Stages];
+  logic          [        Phases-1:0] found    [Stages];
+  peak_t                              peak     [Stages];
+  cancel_group_t                      cancel   [Stages];
+  logic                               cancelled[Stages];
+  logic          [PeakCountWidth-1:0] dropped  [Stages];
+  logic          [    Generators-1:0] busy     [Stages];
+  logic          [    Generators-1:0] last     [Stages];
+  table_req_t                         table_req[Stages];
+  table_rsp_t                         table_rsp[Stages];
+  logic          [         Lanes-1:0] clipped;
+  logic                               ready_q;
+  logic          [        Stages-1:0] playing;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -53,25 +63,44 @@ module tdpd_cfr
   // ---------------------------------------------------------------------------
   // Cancellation stages
   // ---------------------------------------------------------------------------
-  tdpd_cfr_stage u_stage_a (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (cfg.cfg.cfr.stage[StageA].enable),
-      .threshold(cfg.cfg.cfr.stage[StageA].threshold),
-      .in       (input_q),
-      .out      (stage_a_out),
-      .over     (over_a)
-  );
+  assign stage_in[StageA] = input_q;
+  assign stage_in[StageB] = stage_out[StageA];
 
-  tdpd_cfr_stage u_stage_b (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (cfg.cfg.cfr.stage[StageB].enable),
-      .threshold(cfg.cfg.cfr.stage[StageB].threshold),
-      .in       (stage_a_out),
-      .out      (stage_b_out),
-      .over     (over_b)
-  );
+  for (genvar s = 0; s < Stages; s++) begin : g_stage
+    tdpd_cfr_stage u_stage (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .enable   (cfg.cfg.cfr.stage[s].enable),
+        .threshold(cfg.cfg.cfr.stage[s].threshold),
+        .in       (stage_in[s]),
+        .cancel   (cancel[s]),
+        .out      (stage_out[s]),
+        .over     (over[s]),
+        .found    (found[s]),
+        .peak     (peak[s])
+    );
+
+    tdpd_cfr_pulses u_pulses (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .enable    (cfg.cfg.cfr.stage[s].enable),
+        .generators(cfg.cfg.cfr.stage[s].generators),
+        .drain_req (cfg.drain_req),
+        .peak      (peak[s]),
+        .table_req (table_req[s]),
+        .table_rsp (table_rsp[s]),
+        .cancel    (cancel[s]),
+        .cancelled (cancelled[s]),
+        .dropped   (dropped[s]),
+        .busy      (busy[s]),
+        .last      (last[s])
+    );
+
+    // a generator reading its last word counts as drained
+    assign playing[s] = |(busy[s] & ~last[s]);
+  end
+
+  assign cfg.drained = !(|playing);
 
   // ---------------------------------------------------------------------------
   // Hard clip
@@ -81,27 +110,34 @@ module tdpd_cfr
       .rst_n  (rst_n),
       .enable (cfg.cfg.cfr.clip_enable),
       .level  (cfg.cfg.cfr.clip_level),
-      .in     (stage_b_out),
+      .in     (stage_out[StageB]),
       .out    (clip_out),
       .clipped(clipped)
   );
 
   assign out.valid = clip_out.valid;
-  assign out.data = clip_out.data;
-
-  // No pulse generator exists, so nothing is ever in flight.
-  assign cfg.drained = 1'b1;
+  assign out.data  = clip_out.data;
 
   // ---------------------------------------------------------------------------
   // Register window
   // ---------------------------------------------------------------------------
   tdpd_cfr_window u_window (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clipped(clipped),
-      .over_a (over_a),
-      .over_b (over_b),
-      .win    (win)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clipped    (clipped),
+      .over_a     (over[StageA]),
+      .over_b     (over[StageB]),
+      .found_a    (found[StageA]),
+      .found_b    (found[StageB]),
+      .cancelled_a(cancelled[StageA]),
+      .cancelled_b(cancelled[StageB]),
+      .dropped_a  (dropped[StageA]),
+      .dropped_b  (dropped[StageB]),
+      .table_req_a(table_req[StageA]),
+      .table_req_b(table_req[StageB]),
+      .table_rsp_a(table_rsp[StageA]),
+      .table_rsp_b(table_rsp[StageB]),
+      .win        (win)
   );
 
 endmodule

@@ -25,13 +25,11 @@ module tdpd_cfr_halfband
 
   sample_t                                window      [Window];
 
-  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_i_q;
-  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_q_q;
+  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_i;
+  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_q;
   product_t [Lanes-1:0][HalfbandTaps-1:0] product_i_q;
   product_t [Lanes-1:0][HalfbandTaps-1:0] product_q_q;
-  sum_t     [Lanes-1:0][             1:0] partial_i_q;
-  sum_t     [Lanes-1:0][             1:0] partial_q_q;
-  group_t   [      2:0]                   even_q;
+  group_t                                 even_q;
   sum_t     [Lanes-1:0]                   odd_i;
   sum_t     [Lanes-1:0]                   odd_q;
 
@@ -45,50 +43,42 @@ module tdpd_cfr_halfband
   end
 
   // symmetric pairs around each odd phase
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < HalfbandTaps; k++) begin
-        pair_i_q[l][k] <= PairWidth'(window[Lanes+l-k].i) + PairWidth'(window[Lanes+1+l+k].i);
-        pair_q_q[l][k] <= PairWidth'(window[Lanes+l-k].q) + PairWidth'(window[Lanes+1+l+k].q);
+        pair_i[l][k] = PairWidth'(window[Lanes+l-k].i) + PairWidth'(window[Lanes+1+l+k].i);
+        pair_q[l][k] = PairWidth'(window[Lanes+l-k].q) + PairWidth'(window[Lanes+1+l+k].q);
       end
     end
-    even_q[0] <= current;
   end
 
   // tap products
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < HalfbandTaps; k++) begin
-        product_i_q[l][k] <= pair_i_q[l][k] * HalfbandCoef[k];
-        product_q_q[l][k] <= pair_q_q[l][k] * HalfbandCoef[k];
+        product_i_q[l][k] <= pair_i[l][k] * HalfbandCoef[k];
+        product_q_q[l][k] <= pair_q[l][k] * HalfbandCoef[k];
       end
     end
-    even_q[1] <= even_q[0];
+    even_q <= current;
   end
 
-  // partial sums, rounding constant folded into the first
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < Lanes; l++) begin
-      partial_i_q[l][0] <= SumWidth'(product_i_q[l][0]) + SumWidth'(product_i_q[l][1]) + RoundHalf;
-      partial_q_q[l][0] <= SumWidth'(product_q_q[l][0]) + SumWidth'(product_q_q[l][1]) + RoundHalf;
-      partial_i_q[l][1] <= SumWidth'(product_i_q[l][2]) + SumWidth'(product_i_q[l][3]);
-      partial_q_q[l][1] <= SumWidth'(product_q_q[l][2]) + SumWidth'(product_q_q[l][3]);
-    end
-    even_q[2] <= even_q[1];
-  end
-
-  // final sum and interleave
+  // sum with the rounding half, then interleave
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      odd_i[l] = partial_i_q[l][0] + partial_i_q[l][1];
-      odd_q[l] = partial_q_q[l][0] + partial_q_q[l][1];
+      odd_i[l] = RoundHalf;
+      odd_q[l] = RoundHalf;
+      for (int k = 0; k < HalfbandTaps; k++) begin
+        odd_i[l] += SumWidth'(product_i_q[l][k]);
+        odd_q[l] += SumWidth'(product_q_q[l][k]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      interp[2*l].i   <= InterpWidth'(even_q[2][l].i);
-      interp[2*l].q   <= InterpWidth'(even_q[2][l].q);
+      interp[2*l].i   <= InterpWidth'(even_q[l].i);
+      interp[2*l].q   <= InterpWidth'(even_q[l].q);
       interp[2*l+1].i <= odd_i[l][HalfbandFrac+:InterpWidth];
       interp[2*l+1].q <= odd_q[l][HalfbandFrac+:InterpWidth];
     end

@@ -49,14 +49,103 @@ package tdpd_cfr_pkg;
   } beat_t;
 
   // ---------------------------------------------------------------------------
+  // Peak search
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PositionWidth = $clog2(Phases);
+  localparam int unsigned PeakCountWidth = $clog2(Phases / 2 + 1);
+  localparam int unsigned ThresholdWidth = SampleWidth;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [PeakCountWidth-1:0] found;
+    logic [PositionWidth-1:0]  position;
+    logic [ThresholdWidth-1:0] threshold;
+    mag_t                      mag;
+    interp_t sample;
+  } peak_t;
+
+  // ---------------------------------------------------------------------------
+  // Cancellation weight and pulse generators
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Generators = 8;
+  localparam int unsigned GeneratorWidth = 4;
+  localparam int unsigned FractionWidth = 18;
+  localparam int unsigned FractionBits = 17;
+  localparam int unsigned TapWidth = SampleWidth;
+  localparam int unsigned PulseTaps = 256;
+  localparam int unsigned TapIndexWidth = $clog2(PulseTaps);
+  localparam int unsigned PulseWords = PulseTaps / Lanes;
+  localparam int unsigned PhaseWords = PulseWords / 2;
+  localparam int unsigned PulseAddrWidth = $clog2(PulseWords);
+  localparam int unsigned WordIndexWidth = $clog2(PhaseWords);
+  localparam int unsigned OffsetWidth = $clog2(Lanes + 1);
+  localparam int unsigned PulseWordWidth = 2 * TapWidth * Lanes;
+  localparam int unsigned ContribWidth = InterpWidth + TapWidth + 1;
+  localparam int unsigned CancelWidth = ContribWidth + $clog2(Generators);
+
+  typedef struct packed {
+    logic signed [TapWidth-1:0] q;
+    logic signed [TapWidth-1:0] i;
+  } tap_t;
+
+  typedef tap_t [Lanes-1:0] tap_group_t;
+
+  typedef struct packed {
+    logic signed [ContribWidth-1:0] q;
+    logic signed [ContribWidth-1:0] i;
+  } contrib_t;
+
+  typedef contrib_t [Lanes-1:0] contrib_group_t;
+
+  typedef struct packed {
+    logic signed [CancelWidth-1:0] q;
+    logic signed [CancelWidth-1:0] i;
+  } cancel_t;
+
+  typedef cancel_t [Lanes-1:0] cancel_group_t;
+
+  // one pulse to start: tap phase, first lane and weight
+  typedef struct packed {
+    logic                   phase;
+    logic [OffsetWidth-1:0] offset;
+    interp_t                alpha;
+  } pulse_t;
+
+  // pulse-table access from the window
+  typedef struct packed {
+    logic                     req;
+    logic                     write;
+    logic [TapIndexWidth-1:0] tap;
+    logic [31:0]              wdata;
+    logic [3:0]               wstrb;
+  } table_req_t;
+
+  typedef struct packed {
+    logic        ack;
+    logic        err;
+    logic [31:0] rdata;
+  } table_rsp_t;
+
+  // ---------------------------------------------------------------------------
   // Window map (byte offsets)
   // ---------------------------------------------------------------------------
   localparam logic [WinAddrWidth-1:0] AddrClipCount = 16'h0000;
   localparam logic [WinAddrWidth-1:0] AddrOverCountA = 16'h0004;
   localparam logic [WinAddrWidth-1:0] AddrOverCountB = 16'h0008;
+  localparam logic [WinAddrWidth-1:0] AddrPeakCountA = 16'h000C;
+  localparam logic [WinAddrWidth-1:0] AddrCancelCountA = 16'h0010;
+  localparam logic [WinAddrWidth-1:0] AddrDropCountA = 16'h0014;
+  localparam logic [WinAddrWidth-1:0] AddrPeakCountB = 16'h0018;
+  localparam logic [WinAddrWidth-1:0] AddrCancelCountB = 16'h001C;
+  localparam logic [WinAddrWidth-1:0] AddrDropCountB = 16'h0020;
+  localparam logic [WinAddrWidth-1:0] AddrPulseA = 16'h1000;
+  localparam logic [WinAddrWidth-1:0] AddrPulseB = 16'h2000;
+  localparam int unsigned PulseRangeLsb = 10;
 
   localparam int unsigned EventClip = 0;
   localparam int unsigned EventOverA = 1;
   localparam int unsigned EventOverB = 2;
+  localparam int unsigned EventDropA = 3;
+  localparam int unsigned EventDropB = 4;
 
 endpackage

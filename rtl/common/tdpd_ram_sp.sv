@@ -42,6 +42,34 @@ module tdpd_ram_sp #(
       end
     end
 
+  end else if (Depth <= 64 && Width <= 128) begin : g_regfile_64x64
+    // shallow narrow arrays on 64 x 64 register files, used as one port
+    localparam int unsigned TileWidth = 64;
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned BusWidth = Columns * TileWidth;
+
+    logic [BusWidth-1:0] wide_wdata;
+    logic [BusWidth-1:0] wide_rdata;
+    logic [         5:0] tile_addr;
+
+    assign wide_wdata = BusWidth'(wdata);
+    assign tile_addr  = 6'(addr);
+    assign rdata      = wide_rdata[Width-1:0];
+
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (ce && !we),
+          .wen_in   (ce && we),
+          .raddr_in (tile_addr),
+          .waddr_in (tile_addr),
+          .wdata_in (wide_wdata[column*TileWidth+:TileWidth]),
+          .wmask_in ('1),
+          .rdata_out(wide_rdata[column*TileWidth+:TileWidth])
+      );
+    end
+
   end else if (Depth <= 64) begin : g_macro_64x256
     // shallow arrays on 64 x 256 macros
     localparam int unsigned TileWidth = 256;

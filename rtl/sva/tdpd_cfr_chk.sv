@@ -13,6 +13,7 @@ module tdpd_cfr_chk
     input group_t                   out_data,
     input logic                     clip_enable,
     input logic   [SampleWidth-1:0] clip_level,
+    input logic                     drain_req,
     input logic                     drained,
     input logic                     win_req,
     input logic                     win_ack,
@@ -78,15 +79,19 @@ module tdpd_cfr_chk
       out_data, $past(clip_level, ClipConfigAge)
   ));
 
-  a_drained :
-  assert property (drained);
+  // drain
+  localparam int unsigned DrainCycles = 32;
+
+  a_drain_bounded :
+  assert property ($rose(drain_req) |-> ##[0:DrainCycles-1] (drained || !drain_req));
 
   // window
+  // counters answer after one cycle and pulse tables after two
   a_ack_follows_request :
-  assert property (win_req |=> win_ack);
+  assert property (win_req |=> ##[0:1] win_ack);
 
   a_ack_only_after_request :
-  assert property (win_ack |-> $past(win_req));
+  assert property (win_ack |-> $past(win_req) || $past(win_req, 2));
 
   a_error_with_ack :
   assert property (win_err |-> win_ack);
@@ -105,6 +110,7 @@ bind tdpd_cfr tdpd_cfr_chk u_cfr_chk (
     .out_data   (out.data),
     .clip_enable(cfg.cfg.cfr.clip_enable),
     .clip_level (cfg.cfg.cfr.clip_level),
+    .drain_req  (cfg.drain_req),
     .drained    (cfg.drained),
     .win_req    (win.req),
     .win_ack    (win.ack),

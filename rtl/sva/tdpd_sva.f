@@ -7,3 +7,4 @@ rtl/sva/tdpd_pachar_chk.sv
 rtl/sva/tdpd_sup_chk.sv
 rtl/sva/tdpd_act_chk.sv
 rtl/sva/tdpd_learn_chk.sv
+rtl/sva/tdpd_cfr_pulses_chk.sv

@@ -17,8 +17,21 @@ RSQRT_F = 16
 RSQRT_V = {j: int(math.floor(2.0 ** RSQRT_F * math.sqrt(2.0 ** RSQRT_A / j) + 0.5))
            for j in range(2 ** (RSQRT_A - 2), 2 ** RSQRT_A + 1)}
 
-COUNTER_WORDS = {0x0000: "clip", 0x0004: "over_a", 0x0008: "over_b"}
-EVENT_BITS = {"clip": 0, "over_a": 1, "over_b": 2}
+COUNTER_WORDS = {0x0000: "clip", 0x0004: "over_a", 0x0008: "over_b",
+                 0x000C: "peak_a", 0x0010: "cancel_a", 0x0014: "drop_a",
+                 0x0018: "peak_b", 0x001C: "cancel_b", 0x0020: "drop_b"}
+EVENT_BITS = {"clip": 0, "over_a": 1, "over_b": 2, "drop_a": 3, "drop_b": 4}
+STAGE_NAMES = ("a", "b")
+PULSE_BASE = (0x1000, 0x2000)
+PULSE_TAPS = 256
+PULSE_CENTRE = 128
+GENERATORS = 8
+
+# edges after the load edge of beat e
+FOUND_AT = 6
+ALLOCATE_AT = 11
+BUSY_EDGES = 32
+DRAIN_EDGES = 31
 
 
 def rsqrt(s, width):
@@ -47,6 +60,21 @@ def clip_sample(i, q, enable, level):
         return saturate16((p * w + (1 << 31)) >> 32)
 
     return (scale(i), scale(q)), True
+
+
+def cancel_weight(z, s, threshold):
+    """Complex weight alpha = z (1 - T / |z|) of a peak, exact integers."""
+    w, e = rsqrt(s, 34)
+    k = threshold * w
+    r = ((k << e) + (1 << 15)) >> 16
+    c = max(0, (1 << 17) - r)
+    return tuple((v * c + (1 << 16)) >> 17 for v in z)
+
+
+def tap_of(word):
+    i = word & 0xFFFF
+    q = (word >> 16) & 0xFFFF
+    return (i - (1 << 16) if i & 0x8000 else i, q - (1 << 16) if q & 0x8000 else q)
 
 
 def halfband_odd(window):
@@ -79,6 +107,7 @@ class Beat:
     data: tuple = ZERO_GROUP
     enable: bool = False
     threshold: int = 0
+    edge: int = 0
 
 
 @dataclass
@@ -93,6 +122,10 @@ class Inputs:
     req: int = 0
     write: int = 0
     addr: int = 0
+    stage_generators: tuple = (8, 8)
+    drain_req: int = 0
+    wdata: int = 0
+    wstrb: int = 0
 
 
 @dataclass
@@ -104,50 +137,214 @@ class Outputs:
     err: int
     rdata: int
     events: int
+    drained: int
+
+
+def interpolate(previous, current, following):
+    """The eight interpolated samples of `current`, positions 0 to 7."""
+    stream = list(previous) + list(current) + list(following)
+    out = []
+    for lane in range(LANES):
+        n = LANES + lane
+        out.append(stream[n])
+        out.append(tuple(halfband_odd([stream[m][c] for m in range(n - 3, n + 5)])
+                         for c in range(2)))
+    return out
+
+
+def magnitude(z):
+    return z[0] * z[0] + z[1] * z[1]
+
+
+def search(before, current, after, threshold):
+    """Peaks of one beat: list of positions, and the largest one or None."""
+    mags = [magnitude(z) for z in current]
+    left = [before] + mags[:-1]
+    right = mags[1:] + [after]
+    peaks = [d for d in range(8)
+             if mags[d] > threshold * threshold and mags[d] > left[d] and mags[d] >= right[d]]
+    best = None
+    for d in peaks:
+        if best is None or mags[d] > mags[best]:
+            best = d
+    return peaks, best
+
+
+class StageState:
+    """Peak allocation, generators and pulse sums of one stage."""
+
+    def __init__(self):
+        self.line = [Beat() for _ in range(STAGE_CYCLES)]
+        self.over_pipe = [0] * 8
+        self.found_at = {}
+        self.winner_at = {}
+        self.counts_at = {}
+        self.allocated = [None] * GENERATORS
+        self.sums = {}
+
+    def busy(self, edge):
+        """Generators busy in the cycle before `edge`."""
+        return [a is not None and a + 1 <= edge <= a + BUSY_EDGES for a in self.allocated]
+
+    def playing(self, edge):
+        """Some generator was allocated at one of the 31 edges up to `edge`."""
+        return any(a is not None and edge - DRAIN_EDGES < a <= edge for a in self.allocated)
 
 
 @dataclass
 class CfrModel:
     tx_ready: int = 0
+    edge_count: int = 0
     in_reg: Beat = field(default_factory=Beat)
-    lines: list = field(default_factory=lambda: [[Beat() for _ in range(STAGE_CYCLES)]
-                                                 for _ in range(2)])
-    over_pipe: list = field(default_factory=lambda: [[0] * 8 for _ in range(2)])
+    stages: list = field(default_factory=lambda: [StageState(), StageState()])
     clip_pipe: list = field(default_factory=lambda: [(False, ZERO_GROUP, 0)] * CLIP_CYCLES)
-    counters: dict = field(default_factory=lambda: {k: 0 for k in EVENT_BITS})
+    counters: dict = field(default_factory=lambda: {k: 0 for k in COUNTER_WORDS.values()})
+    tables: list = field(default_factory=lambda: [[None] * PULSE_TAPS for _ in range(2)])
+    table_reply: tuple = None
     ack: int = 0
     err: int = 0
     rdata: int = 0
     events: int = 0
+    drained: int = 1
+    stats: dict = field(default_factory=lambda: {"cancelled": [0, 0], "dropped": [0, 0],
+                                                 "max_busy": [0, 0], "drain_cycles": 0,
+                                                 "refused": 0, "table_writes": 0,
+                                                 "table_reads": 0, "playing_at_reset": 0})
 
     def reset(self):
+        tables = self.tables
+        edge_count = self.edge_count
+        stats = self.stats
+        if any(any(st.busy(edge_count)) for st in self.stages):
+            stats["playing_at_reset"] += 1
         self.__init__()
+        self.tables = tables
+        self.edge_count = edge_count
+        self.stats = stats
+        # the zero beats held after reset keep their place in the sample stream
+        for st in self.stages:
+            for j, beat in enumerate(st.line):
+                beat.edge = edge_count - j
 
     def edge(self, x: Inputs) -> Outputs:
+        k = self.edge_count = self.edge_count + 1
         if not x.rst_n:
             self.reset()
             return self.outputs()
 
         # counts reaching the counters at this edge
-        inc = {"over_a": self.over_pipe[0][-1], "over_b": self.over_pipe[1][-1],
+        inc = {"over_a": self.stages[0].over_pipe[-1], "over_b": self.stages[1].over_pipe[-1],
                "clip": self.clip_pipe[1][2]}
+        for s, st in enumerate(self.stages):
+            name = STAGE_NAMES[s]
+            inc["peak_" + name] = st.found_at.pop(k, 0)
+            cancelled, dropped = st.counts_at.pop(k, (0, 0))
+            inc["cancel_" + name] = cancelled
+            inc["drop_" + name] = dropped
 
         # window access
-        word = x.addr & ~3
-        mapped = word in COUNTER_WORDS
-        self.ack = x.req
-        self.err = int(bool(x.req and not mapped))
-        self.rdata = self.counters[COUNTER_WORDS[word]] if (x.req and not x.write and mapped) else 0
-        cleared = COUNTER_WORDS[word] if (x.req and x.write and mapped) else None
+        word = x.addr & 0xFFFC
+        reply = self.table_reply
+        self.table_reply = None
+        self.ack = 0
+        self.err = 0
+        self.rdata = 0
+        cleared = None
+        if reply is not None:
+            stage, tap, write, value = reply
+            self.ack = 1
+            if write:
+                self.tables[stage][tap] = value
+            else:
+                self.rdata = value
+        if x.req:
+            table = [s for s in range(2) if PULSE_BASE[s] <= word < PULSE_BASE[s] + 4 * PULSE_TAPS]
+            if table:
+                s = table[0]
+                tap = (word - PULSE_BASE[s]) >> 2
+                if x.stage_enable[s] or any(self.stages[s].busy(k)):
+                    self.ack = 1
+                    self.err = 1
+                    self.stats["refused"] += 1
+                else:
+                    old = self.tables[s][tap]
+                    if x.write:
+                        base = 0 if old is None else old
+                        merged = 0
+                        for b in range(4):
+                            src = x.wdata if (x.wstrb >> b) & 1 else base
+                            merged |= src & (0xFF << (8 * b))
+                        if old is None and x.wstrb != 0xF:
+                            raise ValueError("partial write to an unwritten tap")
+                        self.table_reply = (s, tap, True, merged)
+                        self.stats["table_writes"] += 1
+                    else:
+                        if old is None:
+                            raise ValueError("read of an unwritten tap")
+                        self.table_reply = (s, tap, False, old)
+                        self.stats["table_reads"] += 1
+            else:
+                mapped = word in COUNTER_WORDS
+                self.ack = 1
+                self.err = int(not mapped)
+                if mapped and not x.write:
+                    self.rdata = self.counters[COUNTER_WORDS[word]]
+                if mapped and x.write:
+                    cleared = COUNTER_WORDS[word]
         self.events = 0
         for name, value in inc.items():
             base = 0 if name == cleared else self.counters[name]
             self.counters[name] = min(base + value, COUNT_MAX)
-            if value:
+            if value and name in EVENT_BITS:
                 self.events |= 1 << EVENT_BITS[name]
 
+        # allocation
+        for s, st in enumerate(self.stages):
+            winner = st.winner_at.pop(k, None)
+            if winner is None:
+                continue
+            e, d, z, mag, threshold, found = winner
+            chosen = None
+            if x.stage_enable[s] and not x.drain_req:
+                busy = st.busy(k)
+                for g in range(min(x.stage_generators[s], GENERATORS)):
+                    if not busy[g]:
+                        chosen = g
+                        break
+            if chosen is None:
+                st.counts_at[k + 1] = (0, found)
+                self.stats["dropped"][s] += found
+                continue
+            st.counts_at[k + 1] = (1, found - 1)
+            self.stats["cancelled"][s] += 1
+            self.stats["dropped"][s] += found - 1
+            st.allocated[chosen] = k
+            alpha = cancel_weight(z, mag, threshold)
+            m = 8 * e + d
+            for t in range(m % 2, PULSE_TAPS, 2):
+                tap = self.tables[s][t]
+                if tap is None:
+                    raise ValueError(f"stage {s} plays unwritten tap {t}")
+                hi, hq = tap_of(tap)
+                n = (t + m - PULSE_CENTRE) // 2
+                acc = st.sums.setdefault(n, [0, 0])
+                acc[0] += alpha[0] * hi - alpha[1] * hq
+                acc[1] += alpha[0] * hq + alpha[1] * hi
+            self.stats["max_busy"][s] = max(self.stats["max_busy"][s], sum(st.busy(k + 1)))
+
         # clip, computed when the beat enters it
-        leaving_b = self.lines[1][-1]
+        leaving = []
+        for st in self.stages:
+            beat = st.line[-1]
+            group = []
+            for lane, (i, q) in enumerate(beat.data):
+                acc = st.sums.pop(4 * beat.edge + lane, None)
+                if acc is not None:
+                    i = saturate16(((i << 15) - acc[0] + (1 << 14)) >> 15)
+                    q = saturate16(((q << 15) - acc[1] + (1 << 14)) >> 15)
+                group.append((i, q))
+            leaving.append(Beat(beat.valid, tuple(group)))
+        leaving_b = leaving[1]
         clipped_group = []
         clipped = 0
         for i, q in leaving_b.data:
@@ -158,18 +355,34 @@ class CfrModel:
         self.clip_pipe = [(leaving_b.valid, data, clipped)] + self.clip_pipe[:-1]
 
         # stages
-        leaving_a = self.lines[0][-1]
-        entering = [self.in_reg, leaving_a]
-        for s in range(2):
+        entering = [self.in_reg, leaving[0]]
+        for s, st in enumerate(self.stages):
             src = entering[s]
-            beat = Beat(src.valid, src.data, bool(x.stage_enable[s]), x.stage_threshold[s])
-            self.lines[s] = [beat] + self.lines[s][:-1]
-            line = self.lines[s]
+            beat = Beat(src.valid, src.data, bool(x.stage_enable[s]), x.stage_threshold[s], k)
+            st.line = [beat] + st.line[:-1]
+            line = st.line
             probe = line[1]
             count = 0
             if probe.valid and probe.enable:
                 count = over_count(line[2].data, probe.data, line[0].data, probe.threshold)
-            self.over_pipe[s] = [count] + self.over_pipe[s][:-1]
+            st.over_pipe = [count] + st.over_pipe[:-1]
+            if probe.valid and probe.enable:
+                # the last odd sample of the beat before needs this beat's samples
+                before = interpolate(line[3].data, line[2].data, probe.data)[7]
+                current = interpolate(line[2].data, probe.data, line[0].data)
+                after = line[0].data[0]
+                peaks, best = search(magnitude(before), current, magnitude(after),
+                                     probe.threshold)
+                if peaks:
+                    e = probe.edge
+                    st.found_at[e + FOUND_AT] = len(peaks)
+                    z = current[best]
+                    st.winner_at[e + ALLOCATE_AT] = (e, best, z, magnitude(z), probe.threshold,
+                                                     len(peaks))
+
+        self.drained = int(not any(st.playing(k) for st in self.stages))
+        if x.drain_req and not self.drained:
+            self.stats["drain_cycles"] += 1
 
         # input register
         accept = bool(x.valid and self.tx_ready)
@@ -180,4 +393,4 @@ class CfrModel:
     def outputs(self) -> Outputs:
         valid, data, _ = self.clip_pipe[-1]
         return Outputs(self.tx_ready, int(valid), data, self.ack, self.err, self.rdata,
-                       self.events)
+                       self.events, self.drained)

@@ -46,13 +46,18 @@ module tdpd_cfr_tb;
     logic        [BeatWidth-1:0] s_data;
     logic                        s_enable_a;
     logic        [         15:0] s_threshold_a;
+    logic        [          3:0] s_generators_a;
     logic                        s_enable_b;
     logic        [         15:0] s_threshold_b;
+    logic        [          3:0] s_generators_b;
     logic                        s_clip_enable;
     logic        [         15:0] s_clip_level;
+    logic                        s_drain_req;
     logic                        s_req;
     logic                        s_write;
     logic        [         15:0] s_addr;
+    logic        [         31:0] s_wdata;
+    logic        [          3:0] s_wstrb;
     logic                        e_ready;
     logic                        e_valid;
     logic        [BeatWidth-1:0] e_data;
@@ -60,6 +65,7 @@ module tdpd_cfr_tb;
     logic                        e_err;
     logic        [         31:0] e_rdata;
     logic        [          7:0] e_events;
+    logic                        e_drained;
 
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "missing +stim=FILE");
     if (!$value$plusargs("exp=%s", exp_path)) $fatal(1, "missing +exp=FILE");
@@ -86,62 +92,72 @@ module tdpd_cfr_tb;
     forever begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           s_rst_n,
           s_valid,
           s_data,
           s_enable_a,
           s_threshold_a,
+          s_generators_a,
           s_enable_b,
           s_threshold_b,
+          s_generators_b,
           s_clip_enable,
           s_clip_level,
+          s_drain_req,
           s_req,
           s_write,
-          s_addr
+          s_addr,
+          s_wdata,
+          s_wstrb
       );
-      if (fields != 12) break;
+      if (fields != 17) break;
 
-      rst_n                          = s_rst_n;
-      tx_in.valid                    = s_valid;
-      tx_in.data                     = group_t'(s_data);
-      cfg.cfg.cfr.stage[0].enable    = s_enable_a;
-      cfg.cfg.cfr.stage[0].threshold = s_threshold_a;
-      cfg.cfg.cfr.stage[1].enable    = s_enable_b;
-      cfg.cfg.cfr.stage[1].threshold = s_threshold_b;
-      cfg.cfg.cfr.clip_enable        = s_clip_enable;
-      cfg.cfg.cfr.clip_level         = s_clip_level;
-      win.req                        = s_req;
-      win.write                      = s_write;
-      win.addr                       = s_addr;
-      win.wdata                      = {s_addr, s_addr};
+      rst_n                           = s_rst_n;
+      tx_in.valid                     = s_valid;
+      tx_in.data                      = group_t'(s_data);
+      cfg.cfg.cfr.stage[0].enable     = s_enable_a;
+      cfg.cfg.cfr.stage[0].threshold  = s_threshold_a;
+      cfg.cfg.cfr.stage[0].generators = s_generators_a;
+      cfg.cfg.cfr.stage[1].enable     = s_enable_b;
+      cfg.cfg.cfr.stage[1].threshold  = s_threshold_b;
+      cfg.cfg.cfr.stage[1].generators = s_generators_b;
+      cfg.cfg.cfr.clip_enable         = s_clip_enable;
+      cfg.cfg.cfr.clip_level          = s_clip_level;
+      cfg.drain_req                   = s_drain_req;
+      win.req                         = s_req;
+      win.write                       = s_write;
+      win.addr                        = s_addr;
+      win.wdata                       = s_wdata;
+      win.wstrb                       = s_wstrb;
 
       @(posedge clk);
       @(negedge clk);
 
       fields = $fscanf(
           exp_file,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h\n",
           e_ready,
           e_valid,
           e_data,
           e_ack,
           e_err,
           e_rdata,
-          e_events
+          e_events,
+          e_drained
       );
-      if (fields != 7) $fatal(1, "expected file ends before the stimulus at cycle %0d", cycle);
+      if (fields != 8) $fatal(1, "expected file ends before the stimulus at cycle %0d", cycle);
 
       if (tx_ready !== e_ready || tx_out.valid !== e_valid || BeatWidth'(tx_out.data) !== e_data ||
           win.ack !== e_ack || win.err !== e_err || win.rdata !== e_rdata ||
-          win.events !== e_events) begin
+          win.events !== e_events || cfg.drained !== e_drained) begin
         errors++;
         if (errors <= MaxReports) begin
-          $display("cycle %0d: got ready %b valid %b data %h ack %b err %b rdata %h events %h",
+          $display("cycle %0d: got ready %b valid %b data %h ack %b err %b rdata %h events %h %b",
                    cycle, tx_ready, tx_out.valid, BeatWidth'(tx_out.data), win.ack, win.err,
-                   win.rdata, win.events);
-          $display("cycle %0d: exp ready %b valid %b data %h ack %b err %b rdata %h events %h",
-                   cycle, e_ready, e_valid, e_data, e_ack, e_err, e_rdata, e_events);
+                   win.rdata, win.events, cfg.drained);
+          $display("cycle %0d: exp ready %b valid %b data %h ack %b err %b rdata %h events %h %b",
+                   cycle, e_ready, e_valid, e_data, e_ack, e_err, e_rdata, e_events, e_drained);
         end
       end
       compared++;
