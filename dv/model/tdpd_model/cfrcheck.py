@@ -3,12 +3,12 @@
 # =============================================================================
 
 import os
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 from . import actuator, measure
-from .cfr import CfrConfig, Schedule, apply_edge, cfr_front
+from .cfr import CfrConfig, CfrResult, Schedule, apply_edge, cfr_front
 from .stream import LANES
 from .transmit import LATENCY, gap_zeroed
 
@@ -19,6 +19,8 @@ CHECKS = {"cfr_path", "cfr_papr"}
 # allocation edge.
 EFFECT_BEFORE = 64
 EFFECT_AFTER = 100
+# lines without tvalid ahead of a segment, over the 16-beat pulse pre-cursor
+PRE_ROLL = 20
 # drain edges tried below the first line that the apply changes
 SEARCH_SPAN = 256
 
@@ -67,19 +69,37 @@ def counter(front, valid, kind):
 # Block output of a plan
 # -----------------------------------------------------------------------------
 def segment_front(valid, data, segment, drains):
-    """CFR output of a segment for the given drain edges (global line numbers)."""
+    """CFR output of a segment for the given drain edges (global line numbers).
+
+    The segment is run after PRE_ROLL lines without tvalid, because stage A
+    subtracts the pre-cursors of the first pulses from the zero samples that
+    precede the segment, and stage B interpolates and compares across them.
+    Counts, outputs and allocations of the pre-roll are dropped.
+    """
     lo, hi = segment.start, segment.stop
-    seg_valid = valid[lo:hi]
-    x = gap_zeroed(seg_valid, data[lo:hi]).ravel()
+    origin = lo - PRE_ROLL
+    seg_valid = np.concatenate([np.zeros(PRE_ROLL, bool), valid[lo:hi]])
+    x = np.concatenate([np.zeros(PRE_ROLL * LANES, complex), gap_zeroed(valid[lo:hi], data[lo:hi]).ravel()])
     schedule = Schedule(configs=list(segment.configs[:1]))
     front = cfr_front(x, seg_valid, schedule)
     for index, drain in enumerate(drains):
-        local = drain - lo
+        local = drain - origin
         edge = apply_edge(front.allocations, local)
         schedule = Schedule(configs=list(segment.configs[:index + 2]),
                             drain=schedule.drain + [local], apply=schedule.apply + [edge])
         front = cfr_front(x, seg_valid, schedule)
-    return front, schedule
+    trimmed = CfrResult(u=front.u[PRE_ROLL * LANES:], clipped=front.clipped[PRE_ROLL:],
+                        over=tuple(c[PRE_ROLL:] for c in front.over),
+                        peaks=tuple(c[PRE_ROLL:] for c in front.peaks),
+                        cancelled=tuple(c[PRE_ROLL:] for c in front.cancelled),
+                        dropped=tuple(c[PRE_ROLL:] for c in front.dropped),
+                        allocations=[replace(a, line=a.line - PRE_ROLL, edge=a.edge - PRE_ROLL,
+                                             position=a.position - 8 * PRE_ROLL)
+                                     for a in front.allocations if a.line >= PRE_ROLL],
+                        stages=front.stages)
+    local = Schedule(configs=schedule.configs, drain=[d - PRE_ROLL for d in schedule.drain],
+                     apply=[a - PRE_ROLL for a in schedule.apply])
+    return trimmed, local
 
 
 def block_output(front, seg_valid):
