@@ -139,7 +139,7 @@ Added commands
 --------------
 
 The commands below extend the command file. They serve the static cases and
-are not needed by the generated ones.
+the CFR cases.
 
 =============================  ======================================================
 Command                        Action
@@ -153,6 +153,9 @@ Command                        Action
                                low from edge k + C + 1 to edge k + C + N.
 ``obspath KEY VALUE``          Set a key of the observation path (see Observation
                                path).
+``record ADDR``                APB read that must complete without ``pslverr``. The
+                               address and data are appended to ``record.txt`` in
+                               the case folder, and the post-check judges them.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:
@@ -479,9 +482,7 @@ The reference model is a NumPy package in ``dv/model/tdpd_model``. It is
 written from the interface specification alone and is bit-exact for the
 transmit path. It takes the transmit beats of a case, enters every beat
 without ``tvalid`` as four zero samples, and forms the output beat that is
-sampled 94 cycles after each input beat. Peak cancellation is not built in
-this release, so the model passes each CFR stage through unchanged and only
-counts its interpolated samples over the threshold.
+sampled 94 cycles after each input beat.
 
 Coverage
 --------
@@ -497,7 +498,9 @@ Actuator                  Gains G_q and C as exact integers, rounding and 24-bit
                           saturation of the gains, output rounding, 16-bit
                           saturation and the per-sample saturation flag
 Output gain               Rounded product with the 17-bit gain (unity in the cases)
-CFR                       Half-band interpolator, over-threshold counts per beat,
+CFR                       Half-band interpolator, over-threshold counts, peak
+                          search, allocation to generators, cancellation weight,
+                          pulse playback and subtraction, drain and apply edges,
                           reciprocal square root and hard clip
 Coefficient banks         Active, shadow and last good bank, firmware swap, copy,
                           identity load at a structure change, write refusals
@@ -588,7 +591,9 @@ Case                       Purpose
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the
-block must take as zeros. The structure is applied before a set is loaded,
+block must take as zeros. The cases that enable a CFR stage without being CFR
+cases write zero taps into both pulse tables first, because the tables are
+undefined after power-up, so their stages count peaks and cancel none. The structure is applied before a set is loaded,
 because an apply that changes the structure puts the identity set on air.
 The write refusals for a protected shadow and for running adaptation can not
 be reached while adaptation is not built, so no case covers them.
@@ -608,7 +613,8 @@ with the cold start command. The common settings are listed below.
 ===========================  ==================================================
 Setting                      Value
 ===========================  ==================================================
-CFR                          Both stages enabled (counting only), hard clip at
+CFR                          Both stages enabled with zero pulse tables
+                             (counting only), hard clip at
                              9 dB above the RMS (``CLIP_LEVEL`` 23198)
 Observation path             175.25 samples of delay, gain 1, SNR 60 dB against
                              -12 dBFS, 14-bit ADC
@@ -933,3 +939,63 @@ samples) after the best complex gain g, the one that minimizes the sum of
 
 It is a time-domain figure, so it also counts any error outside the
 carriers, such as the spectral spread of the hard clip.
+
+Model
+-----
+
+The CFR part of the model is ``dv/model/tdpd_model/cfr.py``. It follows the
+Crest factor reduction section bit for bit and runs each stage over the
+whole stream: the interpolator, the over-threshold count, the peak search
+across beat edges, one allocation per beat at its allocation edge to the
+lowest free generator, the weight from the 34-bit reciprocal square root,
+the exact sum of the pulse products and the rounded, saturated subtraction.
+Edges are numbered like the transmit lines, so stage A loads line i at edge
+i + 1 and allocates its peak at edge i + 12, and stage B at edges i + 34 and
+i + 45.
+
+An apply is described by its drain edge D, the edge at which the drain
+request is raised. Allocation is then stopped at edges D + 1 to E, where
+E = max(D + 1, A + 32) and A is the last allocation of either stage at or
+before D, and the new settings are active from edge E + 1. The testbench
+cannot place D exactly, because it depends on the APB transfer, the
+register pipeline and the supervisor, so the post-check ``cfr_path`` tries
+every D in the window of the apply, from the first line at which the
+output departs from the settings before it, and passes when one D explains
+every line. It reports the range of such D and E - D, which the
+specification bounds by 32. Counters read after an apply are recorded by
+the ``record`` command and compared with the model for the D found.
+
+A reset splits the stream into segments. The lines sampled in reset and in
+the first cycle after it are not taken, output lines from 93 lines before
+the reset to the first taken line are empty, and every segment starts with
+zero history and the reset settings, with the pulse tables kept. Each
+segment is run after 20 lines without ``tvalid``, because stage A subtracts
+the pre-cursors of the first pulses from the zero samples ahead of the
+segment, and stage B interpolates across them.
+
+Settings
+--------
+
+The PAPR cases use the settings of ``papr_settings`` in
+``dv/tests/cases/cfr_cases.py``, which other cases can take for their own
+carriers and drive. They are listed below, in dB above the carrier RMS of
+-12 dBFS.
+
+==========================  ==========================================================
+Setting                     Value
+==========================  ==========================================================
+Stage A threshold           7.6 dB (19,745)
+Stage B threshold           7.4 dB (19,295)
+Generators                  8 in each stage
+Hard clip level             7.5 dB (19,519), the PAPR target, as a backstop
+Pulse                       Sum over the carriers of a sinc over the occupied
+                            bandwidth (3,276 subcarriers of 30 kHz) at the carrier
+                            centre, Kaiser window with beta 6 over the 256 taps,
+                            tap 128 scaled to 0x7FFF
+==========================  ==========================================================
+
+Stage A takes the large peaks. Stage B takes the peaks that the sum of close
+pulses raises again, and the peaks that stage A dropped. The pulse keeps the
+cancellation noise inside the carriers. A pulse wider than the carriers
+lowers the EVM but spreads noise into the adjacent channels, and a narrower
+one raises the EVM by 0.1 to 0.3 %.

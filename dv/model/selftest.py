@@ -3,6 +3,7 @@
 # selftest.py : checks of the reference model against itself
 # =============================================================================
 
+import math
 import os
 import subprocess
 import sys
@@ -116,6 +117,170 @@ def clip_and_counters(rng):
     check(np.all(z_re[10:100] == 1000), "half-band gain at DC is one")
 
 
+# -----------------------------------------------------------------------------
+# Peak cancellation, one sample at a time in Python integers
+# -----------------------------------------------------------------------------
+def rsqrt_reference(s, width):
+    b = s.bit_length() - 1
+    e = (width - 1 - b) >> 1
+    n = s << (2 * e)
+    j = n >> (width - 9)
+    r = (n >> (width - 17)) % 256
+
+    def entry(index):
+        return (math.isqrt((1 << 43) // index) + 1) // 2
+
+    return entry(j) + (entry(j + 1) - entry(j)) * r // 256, e
+
+
+def stage_reference(x, valid, stage, config_at, blocked):
+    """Stage output samples, per-beat counts and allocation edges, from the specification text."""
+    count = len(x)
+    beats = count // 4
+
+    def sample(i):
+        return x[i] if 0 <= i < count else (0, 0)
+
+    def z(m):
+        if m < 0 or m >= 2 * count:
+            return (0, 0)
+        if m % 2 == 0:
+            return sample(m // 2)
+        n = (m - 1) // 2
+        parts = []
+        for part in range(2):
+            acc = sum(h * (sample(n - k)[part] + sample(n + 1 + k)[part]) for k, h in enumerate(cfr.HALFBAND))
+            parts.append((acc + (1 << 14)) >> 15)
+        return tuple(parts)
+
+    def p(m):
+        zi, zq = z(m)
+        return zi * zi + zq * zq
+
+    load = cfr.STAGE_LOAD[stage]
+    last = [None] * 8
+    total = [[0, 0] for _ in range(count)]
+    over, peaks, cancelled, edges = [0] * beats, [0] * beats, [0] * beats, []
+    for e in range(beats):
+        cfg = config_at(e + load)
+        if not (valid[e] and cfg.stage_enable[stage]):
+            continue
+        t = cfg.stage_threshold[stage]
+        found = []
+        for d in range(8):
+            m = 8 * e + d
+            over[e] += p(m) > t * t
+            if p(m) > t * t and p(m) > p(m - 1) and p(m) >= p(m + 1):
+                found.append(m)
+        peaks[e] = len(found)
+        if not found:
+            continue
+        m = found[0]
+        for candidate in found[1:]:
+            if p(candidate) > p(m):
+                m = candidate
+        edge = e + load + cfr.ALLOCATION_DELAY
+        now = config_at(edge)
+        if not now.stage_enable[stage] or blocked(edge):
+            continue
+        free = [g for g in range(now.stage_generators[stage]) if last[g] is None or edge >= last[g] + 33]
+        if not free:
+            continue
+        last[free[0]] = edge
+        cancelled[e] = 1
+        edges.append(edge)
+        w, shift = rsqrt_reference(p(m), 34)
+        r = ((t * w) * (1 << shift) + (1 << 15)) // (1 << 16)
+        c = max(0, (1 << 17) - r)
+        alpha = [(part * c + (1 << 16)) // (1 << 17) for part in z(m)]
+        words = now.pulse[stage]
+        for n in range(count):
+            tap = 2 * n - m + 128
+            if 0 <= tap <= 255:
+                word = words[tap]
+                h_i = ((word & 0xFFFF) ^ 0x8000) - 0x8000
+                h_q = (((word >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+                total[n][0] += alpha[0] * h_i - alpha[1] * h_q
+                total[n][1] += alpha[0] * h_q + alpha[1] * h_i
+    out = []
+    for n in range(count):
+        out.append(tuple(max(-32768, min(32767, (x[n][part] * (1 << 15) - total[n][part] + (1 << 14)) >> 15))
+                         for part in range(2)))
+    return out, over, peaks, cancelled, edges
+
+
+def cfr_reference(x, valid, configs, drains):
+    """Actuator input and counts; apply k raises its drain request at edge drains[k]."""
+    samples = [(int(v.real), int(v.imag)) for v in x]
+    applies = []
+
+    def config_at(edge):
+        return configs[sum(1 for a in applies if a < edge)]
+
+    def blocked(edge):
+        return any(d < edge <= a for d, a in zip(drains, applies))
+
+    for drain in drains + [None]:
+        stage_in = samples
+        results = []
+        edges = []
+        for stage in range(2):
+            result = stage_reference(stage_in, valid, stage, config_at, blocked)
+            results.append(result)
+            edges += result[4]
+            stage_in = result[0]
+        if drain is None:
+            break
+        before = [e for e in edges if e <= drain]
+        applies.append(max(drain + 1, (max(before) + 32) if before else drain + 1))
+    u = []
+    for n, (i, q) in enumerate(stage_in):
+        cfg = config_at(n // 4 + cfr.CLIP_LOAD)
+        level = min(cfg.clip_level, 32767)
+        s = i * i + q * q
+        if cfg.clip_enable and s > level * level:
+            w, e = rsqrt_reference(s, 32)
+            i, q = [max(-32768, min(32767, ((part * level << e) * w + (1 << 31)) >> 32)) for part in (i, q)]
+        u.append(complex(i, q) if valid[n // 4] else 0)
+    return np.array(u), results, applies
+
+
+def peak_cancellation(rng):
+    print("peak cancellation against a per-sample reference")
+    lines = 160
+    for trial in range(6):
+        signal = ofdm.uniform(4 * lines, rng, bits=11).astype(complex)
+        for line in range(lines):
+            if rng.random() < 0.7:
+                centre = 4 * line + int(rng.integers(0, 4))
+                width = float(rng.uniform(0.7, 2.0))
+                for n in range(max(0, centre - 6), min(4 * lines, centre + 7)):
+                    signal[n] += float(rng.uniform(8000, 26000)) * np.sinc((n - centre) / width)
+        x = np.clip(np.round(signal.real), -32768, 32767) + 1j * np.clip(np.round(signal.imag), -32768, 32767)
+        valid = rng.random(lines) > 0.1
+        x = np.where(np.repeat(valid, 4), x, 0)
+        configs = []
+        for _ in range(3):
+            pulse = tuple(cfr.pulse_words(ofdm.uniform(cfr.PULSE_TAPS, rng, bits=int(rng.integers(10, 17)))))
+            configs.append(cfr.CfrConfig(stage_enable=(bool(rng.integers(0, 4)), bool(rng.integers(0, 4))),
+                                         stage_threshold=(int(rng.integers(6000, 20000)), int(rng.integers(6000, 20000))),
+                                         clip_enable=bool(rng.integers(0, 2)), clip_level=int(rng.integers(8000, 40000)),
+                                         stage_generators=(int(rng.integers(1, 9)), int(rng.integers(1, 9))),
+                                         pulse=(pulse, tuple(cfr.pulse_words(ofdm.uniform(256, rng))))))
+        first = int(rng.integers(20, lines // 2 - 20))
+        drains = [first, first + int(rng.integers(40, lines // 2))]
+        u, results, applies = cfr_reference(x, valid, configs, drains)
+        schedule = cfr.resolve(x, valid, configs, drains)
+        front = cfr.cfr_front(x, valid, schedule)
+        same = np.array_equal(front.u, u) and schedule.apply == applies
+        for stage in range(2):
+            same &= np.array_equal(front.over[stage], results[stage][1])
+            same &= np.array_equal(front.peaks[stage], results[stage][2])
+            same &= np.array_equal(front.cancelled[stage], results[stage][3])
+        check(same, "trial %d: output, applies %s and counts equal, %d and %d peaks cancelled"
+              % (trial, applies, int(np.sum(results[0][3])), int(np.sum(results[1][3]))))
+
+
 def post_checks(rng):
     print("post-checks on synthetic dumps")
     with tempfile.TemporaryDirectory() as folder:
@@ -178,6 +343,7 @@ def main():
     actuator_reference(rng)
     actuator_float(rng)
     clip_and_counters(rng)
+    peak_cancellation(rng)
     post_checks(rng)
     print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
     return 1 if failures else 0

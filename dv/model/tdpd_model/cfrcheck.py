@@ -8,7 +8,7 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from . import actuator, measure
-from .cfr import CfrConfig, CfrResult, Schedule, apply_edge, cfr_front
+from .cfr import BUSY_EDGES, CfrConfig, CfrResult, Schedule, apply_edge, cfr_front
 from .stream import LANES
 from .transmit import LATENCY, gap_zeroed
 
@@ -219,8 +219,12 @@ def find_drains(dump, valid, data, segment, lost, lines):
         drain, edge = found[-1]
         drains.append(drain)
         span = sorted({e - d for d, e in found})
-        notes.append("%s: drain at line %d to %d, apply %s edges after the drain"
-                     % (apply.note, found[-1][0], found[0][0], "/".join(str(s) for s in span)))
+        local = drain - segment.start
+        busy = [sum(1 for a in front.allocations if a.stage == stage and local - BUSY_EDGES < a.edge <= local)
+                for stage in range(2)]
+        notes.append("%s: drain at line %d to %d, apply %s edges after the drain, %d and %d generators "
+                     "playing at line %d" % (apply.note, found[-1][0], found[0][0],
+                                             "/".join(str(s) for s in span), busy[0], busy[1], drain))
     return drains, "; ".join(notes)
 
 

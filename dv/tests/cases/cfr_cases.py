@@ -537,8 +537,13 @@ def drain_case(name, seed):
     case.end_stream()
     case.record_all()
     case.run_model()
-    busy = [a.edge for a in case.fronts[0][0].allocations if a.stage == 0 and 3000 - 40 < a.edge < 3000]
-    case.figures["stage A allocations in the 40 edges before the first apply"] = len(busy)
+
+    # drain edges of the window meet seven or eight stage A generators playing
+    front, _ = cfrcheck.segment_front(case.valid, case.data, case.segments[0], [])
+    edges = np.array([a.edge for a in front.allocations if a.stage == 0])
+    busy = [int(((edges > drain - cfr.BUSY_EDGES) & (edges <= drain)).sum()) for drain in range(3000, 3041)]
+    case.figures["busy stage A generators at the drain edges of the first window"] = (min(busy), max(busy))
+    assert max(busy) == 8 and min(busy) >= 7, busy
     return case
 
 
