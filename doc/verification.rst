@@ -999,3 +999,48 @@ pulses raises again, and the peaks that stage A dropped. The pulse keeps the
 cancellation noise inside the carriers. A pulse wider than the carriers
 lowers the EVM but spreads noise into the adjacent channels, and a narrower
 one raises the EVM by 0.1 to 0.3 %.
+
+Cases
+-----
+
+The CFR cases are defined in ``dv/tests/cases/cfr_cases.py``. Each writes
+its pulse tables while the stages are disabled, applies its settings before
+the stream and keeps the identity set, so the block output is the CFR
+output. The testbench compares every line that does not depend on the
+drain edge of an apply, and ``cfr_path`` compares every line. The cases are
+listed in the table below.
+
+=======================  ===============================================================
+Case                     Checks
+=======================  ===============================================================
+``cfr_papr_100m``        The settings above on 2^20 samples of one 100 MHz carrier at
+                         -12 dBFS. PAPR at 1e-4 of 7.5 dB or below and EVM of 3 % or
+                         below on the dump (``cfr_papr``), every counter read back
+``cfr_papr_400m``        The same on four carriers over 400 MHz
+``cfr_group_edge``       Two and three narrow peaks within 16 samples either side of
+                         439 beat edges, centred on whole and half samples so that they
+                         fall on even and odd 2x positions, with gaps and a random
+                         stage B pulse
+``cfr_drop``             Bursts of one peak in every beat and a hot OFDM stretch with 3
+                         and 5 generators, so that most peaks are dropped. Every counter
+                         and both drop events read back
+``cfr_threshold``        Lone samples with \|x\|^2 exactly T^2 (no peak, not clipped) and
+                         T^2 + 1 (a peak, clipped), stage and clip levels equal
+``cfr_tone``             Full-scale tones at 1 MHz, -200 MHz and a quarter of the sample
+                         rate, whose ripple makes peaks in every beat, and a gap
+``cfr_zero``             Zero input at thresholds and clip level of zero, with gaps
+``cfr_drain``            A peak in every beat. An apply disables stage A with eight
+                         generators playing, its table is rewritten at once under
+                         traffic, and a second apply disables stage B. The apply edge
+                         lies at most 32 edges after the drain request
+``cfr_apply_capture``    An apply written while the supervisor captures in
+                         characterize-only mode. Allocation goes on until the capture
+                         cycle ends and the apply takes new thresholds and generator
+                         counts
+``cfr_table_access``     Both tables written and read in full, byte strobes, refusals
+                         while a stage is enabled, unlisted words, reads and writes in
+                         the first cycle after resets of 3 and 1 cycles, tables kept
+                         and used after the resets
+``cfr_reset_traffic``    Resets of 3 and 1 cycles with pulses in flight and gaps, the
+                         stages enabled again by applies after each
+=======================  ===============================================================

@@ -38,7 +38,9 @@ CAP_LENGTH_K = 0x140
 CAP_POWER_LOW = 0x148
 ALIGN_WINDOW = 0x160
 SUP_STATUS = 0x70000
-STATE_MASK = 0xF
+STATE_SHIFT = 16
+STATE_FIELD = 0x1F << STATE_SHIFT
+STATE_CAPTURE = 3
 
 FULL_SCALE = 32768
 SAMPLE_RATE = 1474.56e6
@@ -568,11 +570,21 @@ def capture_apply(name, seed):
     case.obs_lines = lines + 400
     case.start_stream(valid, data)
 
-    # the capture cycle starts at line 1000; the apply comes while it captures
+    # the capture cycle starts at line 1000, and the apply is written as soon
+    # as the supervisor is seen in its capture state
+    after = CfrConfig(**{**cfg.__dict__, "stage_threshold": (0x2800, 0x3000), "stage_generators": (2, 4)})
+    case.at(900)
+    case.set_shadow(after)
     case.at(1000)
     case.write(regmap.COMMAND, regmap.CMD_START)
-    after = CfrConfig(**{**cfg.__dict__, "stage_threshold": (0x2800, 0x3000), "stage_generators": (2, 4)})
-    case.apply_traffic(1200, after, 36000, "apply in mid-capture", prepare=100, poll=200000)
+    case.poll(SUP_STATUS, STATE_CAPTURE << STATE_SHIFT, STATE_FIELD, 4000)
+    case.write(regmap.COMMAND, regmap.CMD_APPLY)
+    case.read(SUP_STATUS, STATE_CAPTURE << STATE_SHIFT, STATE_FIELD)
+    case.read(regmap.STATUS, regmap.STATUS_APPLY_PENDING, regmap.STATUS_APPLY_PENDING | regmap.STATUS_DRAINING)
+    case.active_cfr = case.shadow_cfr
+    case.segment.applies.append(Apply(lo=1000, hi=36000, note="apply in mid-capture"))
+    case.segment.configs.append(case.active_cfr)
+    case.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 200000)
     case.write(regmap.COMMAND, regmap.CMD_STOP)
     case.end_stream()
     case.record_all()

@@ -82,7 +82,7 @@ The figures below were measured on this release by the make target named.
 | The same, against the float twin with the same settings | within 1.5 dB | 3.6 dB short (twin -57.4 dB) | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.1 dB | `make test` (`loop_learn_wh`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.5 dB | `make test` (`loop_pa_step`) |
-| PAPR at 1e-4 CCDF and EVM with CFR | 7.5 dB and 3 % or below | not measured (peak cancellation not built) | none |
+| PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 
 ## Known issues
 
