@@ -6,18 +6,18 @@ module tdpd_cfr_gen
   import tdpd_pkg::*;
   import tdpd_cfr_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                start,
-    input  pulse_t                              pulse,
-    input  logic                                table_ce,
-    input  logic                                table_we,
-    input  logic           [PulseAddrWidth-1:0] table_addr,
-    input  logic           [PulseWordWidth-1:0] table_wdata,
-    output logic           [PulseWordWidth-1:0] table_rdata,
-    output logic                                busy,
-    output logic                                last,
-    output contrib_group_t                      contrib
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 start,
+    input  pulse_t                               pulse,
+    input  logic                                 table_ce,
+    input  logic                                 table_we,
+    input  logic            [PulseAddrWidth-1:0] table_addr,
+    input  logic            [PulseWordWidth-1:0] table_wdata,
+    output logic            [PulseWordWidth-1:0] table_rdata,
+    output logic                                 busy,
+    output logic                                 last,
+    output weighted_group_t                      products
 );
 
   localparam int unsigned Staged = 2 * Lanes;
@@ -120,15 +120,17 @@ module tdpd_cfr_gen
   // ---------------------------------------------------------------------------
   // Weighted taps
   // ---------------------------------------------------------------------------
+  // The four real products are kept apart here and summed with those of the
+  // other generators, which keeps the multiply and the adds in separate cycles.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      contrib <= '0;
+      products <= '0;
     end else begin
       for (int l = 0; l < Lanes; l++) begin
-        contrib[l].i <= ContribWidth'(alpha_q.i * tap_q[l].i) -
-            ContribWidth'(alpha_q.q * tap_q[l].q);
-        contrib[l].q <= ContribWidth'(alpha_q.i * tap_q[l].q) +
-            ContribWidth'(alpha_q.q * tap_q[l].i);
+        products[l].ii <= alpha_q.i * tap_q[l].i;
+        products[l].qq <= alpha_q.q * tap_q[l].q;
+        products[l].iq <= alpha_q.i * tap_q[l].q;
+        products[l].qi <= alpha_q.q * tap_q[l].i;
       end
     end
   end

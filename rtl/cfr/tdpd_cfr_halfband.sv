@@ -25,11 +25,11 @@ module tdpd_cfr_halfband
 
   sample_t                                window      [Window];
 
-  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_i;
-  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_q;
+  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_i_q;
+  pair_t    [Lanes-1:0][HalfbandTaps-1:0] pair_q_q;
   product_t [Lanes-1:0][HalfbandTaps-1:0] product_i_q;
   product_t [Lanes-1:0][HalfbandTaps-1:0] product_q_q;
-  group_t                                 even_q;
+  group_t   [      1:0]                   even_q;
   sum_t     [Lanes-1:0]                   odd_i;
   sum_t     [Lanes-1:0]                   odd_q;
 
@@ -43,24 +43,25 @@ module tdpd_cfr_halfband
   end
 
   // symmetric pairs around each odd phase
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < HalfbandTaps; k++) begin
-        pair_i[l][k] = PairWidth'(window[Lanes+l-k].i) + PairWidth'(window[Lanes+1+l+k].i);
-        pair_q[l][k] = PairWidth'(window[Lanes+l-k].q) + PairWidth'(window[Lanes+1+l+k].q);
+        pair_i_q[l][k] <= PairWidth'(window[Lanes+l-k].i) + PairWidth'(window[Lanes+1+l+k].i);
+        pair_q_q[l][k] <= PairWidth'(window[Lanes+l-k].q) + PairWidth'(window[Lanes+1+l+k].q);
       end
     end
+    even_q[0] <= current;
   end
 
   // tap products
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < HalfbandTaps; k++) begin
-        product_i_q[l][k] <= pair_i[l][k] * HalfbandCoef[k];
-        product_q_q[l][k] <= pair_q[l][k] * HalfbandCoef[k];
+        product_i_q[l][k] <= pair_i_q[l][k] * HalfbandCoef[k];
+        product_q_q[l][k] <= pair_q_q[l][k] * HalfbandCoef[k];
       end
     end
-    even_q <= current;
+    even_q[1] <= even_q[0];
   end
 
   // sum with the rounding half, then interleave
@@ -77,8 +78,8 @@ module tdpd_cfr_halfband
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      interp[2*l].i   <= InterpWidth'(even_q[l].i);
-      interp[2*l].q   <= InterpWidth'(even_q[l].q);
+      interp[2*l].i   <= InterpWidth'(even_q[1][l].i);
+      interp[2*l].q   <= InterpWidth'(even_q[1][l].q);
       interp[2*l+1].i <= odd_i[l][HalfbandFrac+:InterpWidth];
       interp[2*l+1].q <= odd_q[l][HalfbandFrac+:InterpWidth];
     end

@@ -80,8 +80,8 @@ package tdpd_cfr_pkg;
   localparam int unsigned WordIndexWidth = $clog2(PhaseWords);
   localparam int unsigned OffsetWidth = $clog2(Lanes + 1);
   localparam int unsigned PulseWordWidth = 2 * TapWidth * Lanes;
-  localparam int unsigned ContribWidth = InterpWidth + TapWidth + 1;
-  localparam int unsigned CancelWidth = ContribWidth + $clog2(Generators);
+  localparam int unsigned WeightedWidth = InterpWidth + TapWidth;
+  localparam int unsigned CancelWidth = WeightedWidth + 1 + $clog2(Generators);
 
   typedef struct packed {
     logic signed [TapWidth-1:0] q;
@@ -90,12 +90,15 @@ package tdpd_cfr_pkg;
 
   typedef tap_t [Lanes-1:0] tap_group_t;
 
+  // real products of weight and tap, I times I, Q times Q, I times Q, Q times I
   typedef struct packed {
-    logic signed [ContribWidth-1:0] q;
-    logic signed [ContribWidth-1:0] i;
-  } contrib_t;
+    logic signed [WeightedWidth-1:0] ii;
+    logic signed [WeightedWidth-1:0] qq;
+    logic signed [WeightedWidth-1:0] iq;
+    logic signed [WeightedWidth-1:0] qi;
+  } weighted_t;
 
-  typedef contrib_t [Lanes-1:0] contrib_group_t;
+  typedef weighted_t [Lanes-1:0] weighted_group_t;
 
   typedef struct packed {
     logic signed [CancelWidth-1:0] q;

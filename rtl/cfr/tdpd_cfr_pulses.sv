@@ -42,37 +42,37 @@ module tdpd_cfr_pulses
     interp_t sample;
   } weight_stage_t;
 
-  weight_stage_t                       stage_q     [WeightDepth];
-  logic           [    ShiftWidth-1:0] shift;
-  logic           [     RootWidth-1:0] root;
-  logic           [    ShiftWidth-1:0] shift_q     [          2];
-  logic           [    RatioWidth-1:0] ratio_q;
-  logic           [  ShiftedWidth-1:0] shifted;
-  logic           [  ShiftedWidth-1:0] rounded;
-  logic           [ FractionWidth-1:0] fraction_q;
-  logic signed    [   InterpWidth-1:0] weight_i;
-  logic signed    [   InterpWidth-1:0] weight_q;
+  weight_stage_t                        stage_q     [WeightDepth];
+  logic            [    ShiftWidth-1:0] shift;
+  logic            [     RootWidth-1:0] root;
+  logic            [    ShiftWidth-1:0] shift_q     [          2];
+  logic            [    RatioWidth-1:0] ratio_q;
+  logic            [  ShiftedWidth-1:0] shifted;
+  logic            [  ShiftedWidth-1:0] rounded;
+  logic            [ FractionWidth-1:0] fraction_q;
+  logic signed     [   InterpWidth-1:0] weight_i;
+  logic signed     [   InterpWidth-1:0] weight_q;
 
-  logic           [    Generators-1:0] eligible;
-  logic           [    Generators-1:0] start;
-  logic                                allocate;
-  pulse_t                              pulse;
+  logic            [    Generators-1:0] eligible;
+  logic            [    Generators-1:0] start;
+  logic                                 allocate;
+  pulse_t                               pulse;
 
-  logic           [    Generators-1:0] table_ce;
-  logic                                table_we;
-  logic           [PulseAddrWidth-1:0] table_addr;
-  logic           [PulseWordWidth-1:0] table_wdata;
-  logic           [PulseWordWidth-1:0] table_rdata [ Generators];
-  contrib_group_t                      contrib     [ Generators];
-  cancel_group_t                       total;
+  logic            [    Generators-1:0] table_ce;
+  logic                                 table_we;
+  logic            [PulseAddrWidth-1:0] table_addr;
+  logic            [PulseWordWidth-1:0] table_wdata;
+  logic            [PulseWordWidth-1:0] table_rdata [ Generators];
+  weighted_group_t                      products    [ Generators];
+  cancel_group_t                        total;
 
-  logic                                accept;
-  table_req_t                          access_q;
-  logic                                pending;
-  tap_group_t                          old_word;
-  tap_t                                old_tap;
-  tap_t                                new_tap;
-  tap_group_t                          new_word;
+  logic                                 accept;
+  table_req_t                           access_q;
+  logic                                 pending;
+  tap_group_t                           old_word;
+  tap_t                                 old_tap;
+  tap_t                                 new_tap;
+  tap_group_t                           new_word;
 
   // ---------------------------------------------------------------------------
   // Reciprocal root of the peak magnitude
@@ -178,7 +178,7 @@ module tdpd_cfr_pulses
         .table_rdata(table_rdata[g]),
         .busy       (busy[g]),
         .last       (last[g]),
-        .contrib    (contrib[g])
+        .products   (products[g])
     );
   end
 
@@ -186,8 +186,8 @@ module tdpd_cfr_pulses
     for (int l = 0; l < Lanes; l++) begin
       total[l] = '0;
       for (int g = 0; g < Generators; g++) begin
-        total[l].i += CancelWidth'(contrib[g][l].i);
-        total[l].q += CancelWidth'(contrib[g][l].q);
+        total[l].i += CancelWidth'(products[g][l].ii) - CancelWidth'(products[g][l].qq);
+        total[l].q += CancelWidth'(products[g][l].iq) + CancelWidth'(products[g][l].qi);
       end
     end
   end

@@ -37,23 +37,21 @@ module tdpd_cfr_stage
     logic [ThresholdSqWidth-1:0] threshold_sq;
   } tag_t;
 
-  beat_t                                         delay       [LatCfrStage];
-  logic                                          valid_q;
-  logic                                          enable_q;
-  logic          [SampleWidth-1:0]               threshold_q;
-  tag_t                                          tag         [   TagDepth];
+  beat_t                           delay       [LatCfrStage];
+  logic                            valid_q;
+  logic                            enable_q;
+  logic          [SampleWidth-1:0] threshold_q;
+  tag_t                            tag         [   TagDepth];
 
-  interp_group_t                                 interp;
-  interp_group_t                                 interp_q    [          2];
-  logic          [     Phases-1:0][MagWidth-1:0] square_i_q;
-  logic          [     Phases-1:0][MagWidth-1:0] square_q_q;
-  mag_group_t                                    mag_q;
-  logic          [   MagWidth-1:0]               after_i_q;
-  logic          [   MagWidth-1:0]               after_q_q;
-  mag_t                                          after_q;
-  mag_t                                          before_q;
-  logic          [     Phases-1:0]               over_q      [  OverDelay];
-  group_t                                        corrected;
+  interp_group_t                   interp;
+  interp_group_t                   interp_q;
+  mag_group_t                      mag_q;
+  logic          [   MagWidth-1:0] after_i_q;
+  logic          [   MagWidth-1:0] after_q_q;
+  mag_t                            after_q;
+  mag_t                            before_q;
+  logic          [     Phases-1:0] over_q      [  OverDelay];
+  group_t                          corrected;
 
   // ---------------------------------------------------------------------------
   // Main path
@@ -103,17 +101,12 @@ module tdpd_cfr_stage
       .interp  (interp)
   );
 
+  // both squares and their sum in one cycle, as one tree of partial products
   always_ff @(posedge clk) begin
     for (int p = 0; p < Phases; p++) begin
-      square_i_q[p] <= MagWidth'(interp[p].i * interp[p].i);
-      square_q_q[p] <= MagWidth'(interp[p].q * interp[p].q);
+      mag_q[p] <= MagWidth'(interp[p].i * interp[p].i) + MagWidth'(interp[p].q * interp[p].q);
     end
-    interp_q[0] <= interp;
-    interp_q[1] <= interp_q[0];
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < Phases; p++) mag_q[p] <= square_i_q[p] + square_q_q[p];
+    interp_q <= interp;
     before_q <= mag_q[Phases-1];
   end
 
@@ -153,7 +146,7 @@ module tdpd_cfr_stage
       .mag         (mag_q),
       .mag_before  (before_q),
       .mag_after   (after_q),
-      .samples     (interp_q[1]),
+      .samples     (interp_q),
       .found       (found),
       .peak        (peak)
   );

@@ -7,7 +7,7 @@ module tdpd_cfr_halfband_tb;
   import tdpd_cfr_pkg::*;
 
   // pipeline edges from the current group register to the output
-  localparam int unsigned Depth = 2;
+  localparam int unsigned Depth = 3;
   localparam int unsigned MaxReports = 10;
 
   logic          clk;
