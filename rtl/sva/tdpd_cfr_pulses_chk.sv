@@ -20,8 +20,22 @@ module tdpd_cfr_pulses_chk
     input logic [PeakCountWidth-1:0] dropped
 );
 
+  localparam int unsigned AgeWidth = $clog2(PhaseWords + 1);
+
+  logic [AgeWidth-1:0] age[Generators];
+
   default clocking cb @(posedge clk);
   endclocking
+
+  // cycles since each generator was started, cleared by reset like the generators
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < Generators; g++) begin
+      if (!rst_n) age[g] <= '0;
+      else if (start[g]) age[g] <= AgeWidth'(1);
+      else if (age[g] != '0 && age[g] < AgeWidth'(PhaseWords)) age[g] <= age[g] + 1'b1;
+      else age[g] <= '0;
+    end
+  end
 
   default disable iff (!rst_n);
 
@@ -35,8 +49,9 @@ module tdpd_cfr_pulses_chk
   a_no_start_while_disabled :
   assert property (!enable |-> start == '0);
 
+  // a reset clears the count flag at the edge that cancels the allocation
   a_cancel_follows_start :
-  assert property (cancelled == $past(|start));
+  assert property ($past(rst_n) |-> cancelled == $past(|start));
 
   a_drops_bounded :
   assert property (int'(dropped) <= Phases / 2);
@@ -53,7 +68,7 @@ module tdpd_cfr_pulses_chk
 
     // every pulse reads its 32 words without a break
     a_pulse_length :
-    assert property (start[g] |=> busy[g] [* PhaseWords] ##1 !busy[g]);
+    assert property (busy[g] == (age[g] != '0));
 
     a_last_word :
     assert property (last[g] |=> !busy[g]);

@@ -367,9 +367,14 @@ def scenario_reset(case):
     reset(case, settings, 3)
     quiet = replace(settings, stage_enable=(0, 0))
     fill_tables(case, settings, [band_pulse(0.1), band_pulse(0.14)])
-    for burst in range(3):
-        run_stream(case, settings, [random_group(rng, 9000.0) for _ in range(60)])
-        reset(case, settings, 1 + burst)
+    for burst in range(4):
+        if burst % 2:
+            run_stream(case, settings, [random_group(rng, 9000.0) for _ in range(60)])
+        else:
+            # a peak in every beat, so the reset meets an allocation
+            run_stream(case, settings, impulses(60, [(4 * g + g % 4, "even", 0x5000)
+                                                     for g in range(60)]))
+        reset(case, settings, 1 + burst % 3)
         # the stages come out of reset disabled, as the configuration does
         case.step(replace(idle(quiet), req=1, write=1, addr=PULSE_BASE[burst % 2] + 4 * 5,
                           wdata=0x12345678, wstrb=0x5))
@@ -386,7 +391,7 @@ def scenario_reset(case):
     flush(case, settings)
     read_counters(case, settings)
     stats = case.model.stats
-    assert stats["playing_at_reset"] >= 3 and stats["table_reads"] >= 3, stats
+    assert stats["playing_at_reset"] >= 4 and stats["table_reads"] >= 4, stats
 
 
 SCENARIOS = {
