@@ -33,7 +33,7 @@ unit_cfr_random_ARGS   := +stim=$(TEST_DIR)/unit_cfr_random/case/stim.txt +exp=$
 unit_cfr_random_RANDOM := tdpd_cfr
 
 # directed peak-cancellation scenarios, one per test
-CFR_SCENARIOS := close overload threshold tone drain reset
+CFR_SCENARIOS := close overload threshold tone drain reset blank
 
 define cfr_scenario
 unit_cfr_$(1)_FILES := dv/unit/cfr/tdpd_cfr_tb.f

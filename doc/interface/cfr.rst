@@ -187,8 +187,8 @@ one 32-bit word with I in bits [15:0] and Q in bits [31:16], each a signed
 integer of weight 2^-15. The unit does not scale or check the pulse, so a
 pulse whose tap 128 is 0x00007FFF reduces a lone peak to the threshold,
 within the rounding given here. The table is written and read over APB as
-Section "Pulse-table access" gives. After power-up its contents are
-undefined until written, and a reset keeps them.
+Section "Pulse-table access" gives. A reset sets every tap of both tables
+to zero, and a stage with a zero table subtracts nothing.
 
 Pulse playback and subtraction
 ------------------------------
@@ -388,8 +388,8 @@ Reset
 
 A reset clears the pipeline samples, every counter, the peak search and
 allocation state and every generator, so no pulse plays after reset and
-``drained`` holds from the first cycle after reset. The pulse tables keep
-their contents. A pulse-table write that has not completed on APB when the
-reset starts has no effect.
+``drained`` holds from the first cycle after reset. A reset also sets every
+tap of both pulse tables to zero. A pulse-table write that has not
+completed on APB when the reset starts has no effect.
 Both stages are disabled by the reset values of the configuration, so a
 pulse-table access in the first cycle after reset is accepted.

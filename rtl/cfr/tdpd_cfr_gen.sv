@@ -14,6 +14,7 @@ module tdpd_cfr_gen
     input  logic                                 table_we,
     input  logic            [PulseAddrWidth-1:0] table_addr,
     input  logic            [PulseWordWidth-1:0] table_wdata,
+    input  logic            [    PulseWords-1:0] written,
     output logic            [PulseWordWidth-1:0] table_rdata,
     output logic                                 busy,
     output logic                                 last,
@@ -28,7 +29,7 @@ module tdpd_cfr_gen
 
   logic       [WordIndexWidth-1:0] word_q;
   pulse_t                          pulse_q;
-  logic                            read_q;
+  logic                            live_q;
   logic       [   OffsetWidth-1:0] play_offset_q;
   interp_t                         play_alpha_q;
   tap_group_t                      carry_q;
@@ -84,12 +85,12 @@ module tdpd_cfr_gen
   // needs its offset and weight while a new pulse may already be allocated.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_q        <= 1'b0;
+      live_q        <= 1'b0;
       play_offset_q <= '0;
       play_alpha_q  <= '0;
       carry_q       <= '0;
     end else begin
-      read_q <= busy;
+      live_q <= busy && written[ram_addr];
       if (busy) begin
         play_offset_q <= pulse_q.offset;
         play_alpha_q  <= pulse_q.alpha;
@@ -98,7 +99,8 @@ module tdpd_cfr_gen
     end
   end
 
-  assign fresh = read_q ? tap_group_t'(ram_rdata) : '0;
+  // a word never written since reset plays as zero taps
+  assign fresh = live_q ? tap_group_t'(ram_rdata) : '0;
 
   always_comb begin
     for (int s = 0; s < Lanes; s++) begin

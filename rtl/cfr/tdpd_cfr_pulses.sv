@@ -42,10 +42,10 @@ module tdpd_cfr_pulses
     interp_t sample;
   } weight_stage_t;
 
-  weight_stage_t                        stage_q     [WeightDepth];
+  weight_stage_t                        stage_q       [WeightDepth];
   logic            [    ShiftWidth-1:0] shift;
   logic            [     RootWidth-1:0] root;
-  logic            [    ShiftWidth-1:0] shift_q     [          2];
+  logic            [    ShiftWidth-1:0] shift_q       [          2];
   logic            [    RatioWidth-1:0] ratio_q;
   logic            [  ShiftedWidth-1:0] shifted;
   logic            [  ShiftedWidth-1:0] rounded;
@@ -62,13 +62,15 @@ module tdpd_cfr_pulses
   logic                                 table_we;
   logic            [PulseAddrWidth-1:0] table_addr;
   logic            [PulseWordWidth-1:0] table_wdata;
-  logic            [PulseWordWidth-1:0] table_rdata [ Generators];
-  weighted_group_t                      products    [ Generators];
+  logic            [PulseWordWidth-1:0] table_rdata   [ Generators];
+  weighted_group_t                      products      [ Generators];
   cancel_group_t                        total;
 
   logic                                 accept;
   table_req_t                           access_q;
   logic                                 pending;
+  logic            [    PulseWords-1:0] written_q;
+  logic                                 old_written_q;
   tap_group_t                           old_word;
   tap_t                                 old_tap;
   tap_t                                 new_tap;
@@ -175,6 +177,7 @@ module tdpd_cfr_pulses
         .table_we   (table_we),
         .table_addr (table_addr),
         .table_wdata(table_wdata),
+        .written    (written_q),
         .table_rdata(table_rdata[g]),
         .busy       (busy[g]),
         .last       (last[g]),
@@ -215,7 +218,21 @@ module tdpd_cfr_pulses
     end
   end
 
-  assign old_word = tap_group_t'(table_rdata[0]);
+  // words not written since reset hold zero taps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (table_we) begin
+      written_q[table_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) old_written_q <= 1'b0;
+    else old_written_q <= written_q[table_addr];
+  end
+
+  assign old_word = old_written_q ? tap_group_t'(table_rdata[0]) : '0;
   assign old_tap  = old_word[access_q.tap[WordLsb-1:SlotLsb]];
 
   always_comb begin

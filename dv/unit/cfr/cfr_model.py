@@ -199,7 +199,7 @@ class CfrModel:
     stages: list = field(default_factory=lambda: [StageState(), StageState()])
     clip_pipe: list = field(default_factory=lambda: [(False, ZERO_GROUP, 0)] * CLIP_CYCLES)
     counters: dict = field(default_factory=lambda: {k: 0 for k in COUNTER_WORDS.values()})
-    tables: list = field(default_factory=lambda: [[None] * PULSE_TAPS for _ in range(2)])
+    tables: list = field(default_factory=lambda: [[0] * PULSE_TAPS for _ in range(2)])
     table_reply: tuple = None
     ack: int = 0
     err: int = 0
@@ -212,13 +212,11 @@ class CfrModel:
                                                  "table_reads": 0, "playing_at_reset": 0})
 
     def reset(self):
-        tables = self.tables
         edge_count = self.edge_count
         stats = self.stats
         if any(any(st.busy(edge_count)) for st in self.stages):
             stats["playing_at_reset"] += 1
         self.__init__()
-        self.tables = tables
         self.edge_count = edge_count
         self.stats = stats
         # the zero beats held after reset keep their place in the sample stream
@@ -269,18 +267,13 @@ class CfrModel:
                 else:
                     old = self.tables[s][tap]
                     if x.write:
-                        base = 0 if old is None else old
                         merged = 0
                         for b in range(4):
-                            src = x.wdata if (x.wstrb >> b) & 1 else base
+                            src = x.wdata if (x.wstrb >> b) & 1 else old
                             merged |= src & (0xFF << (8 * b))
-                        if old is None and x.wstrb != 0xF:
-                            raise ValueError("partial write to an unwritten tap")
                         self.table_reply = (s, tap, True, merged)
                         self.stats["table_writes"] += 1
                     else:
-                        if old is None:
-                            raise ValueError("read of an unwritten tap")
                         self.table_reply = (s, tap, False, old)
                         self.stats["table_reads"] += 1
             else:
@@ -322,10 +315,7 @@ class CfrModel:
             alpha = cancel_weight(z, mag, threshold)
             m = 8 * e + d
             for t in range(m % 2, PULSE_TAPS, 2):
-                tap = self.tables[s][t]
-                if tap is None:
-                    raise ValueError(f"stage {s} plays unwritten tap {t}")
-                hi, hq = tap_of(tap)
+                hi, hq = tap_of(self.tables[s][t])
                 n = (t + m - PULSE_CENTRE) // 2
                 acc = st.sums.setdefault(n, [0, 0])
                 acc[0] += alpha[0] * hi - alpha[1] * hq

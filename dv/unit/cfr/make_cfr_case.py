@@ -366,7 +366,8 @@ def scenario_reset(case):
     rng = np.random.default_rng(7)
     reset(case, settings, 3)
     quiet = replace(settings, stage_enable=(0, 0))
-    fill_tables(case, settings, [band_pulse(0.1), band_pulse(0.14)])
+    pulses = [band_pulse(0.1), band_pulse(0.14)]
+    fill_tables(case, settings, pulses)
     for burst in range(4):
         if burst % 2:
             run_stream(case, settings, [random_group(rng, 9000.0) for _ in range(60)])
@@ -375,26 +376,51 @@ def scenario_reset(case):
             run_stream(case, settings, impulses(60, [(4 * g + g % 4, "even", 0x5000)
                                                      for g in range(60)]))
         reset(case, settings, 1 + burst % 3)
-        # the stages come out of reset disabled, as the configuration does
-        case.step(replace(idle(quiet), req=1, write=1, addr=PULSE_BASE[burst % 2] + 4 * 5,
+        # the stages come out of reset disabled, as the configuration does,
+        # and the reset has cleared both tables
+        stage = burst % 2
+        case.step(replace(idle(quiet), req=1, write=1, addr=PULSE_BASE[stage] + 4 * 5,
                           wdata=0x12345678, wstrb=0x5))
         case.step(idle(quiet))
         case.step(idle(quiet))
-        case.step(replace(idle(quiet), req=1, addr=PULSE_BASE[burst % 2] + 4 * 5))
+        case.step(replace(idle(quiet), req=1, addr=PULSE_BASE[stage] + 4 * 5))
         case.step(idle(quiet))
         case.step(idle(quiet))
-        case.step(replace(idle(quiet), req=1, write=1, addr=PULSE_BASE[burst % 2] + 4 * 5,
-                          wdata=[band_pulse(0.1), band_pulse(0.14)][burst % 2][5], wstrb=0xF))
+        case.step(replace(idle(quiet), req=1, addr=PULSE_BASE[1 - stage] + 4 * 128))
         case.step(idle(quiet))
         case.step(idle(quiet))
+        for s in range(2):
+            for t in range(112, 145):
+                case.step(replace(idle(quiet), req=1, write=1, addr=PULSE_BASE[s] + 4 * t,
+                                  wdata=pulses[s][t], wstrb=0xF))
+                case.step(idle(quiet))
+                case.step(idle(quiet))
     run_stream(case, settings, [random_group(rng, 9000.0) for _ in range(60)])
     flush(case, settings)
     read_counters(case, settings)
     stats = case.model.stats
-    assert stats["playing_at_reset"] >= 4 and stats["table_reads"] >= 4, stats
+    assert stats["playing_at_reset"] >= 4 and stats["table_reads"] >= 8, stats
+
+
+def scenario_blank(case):
+    """Stages on with the tables as reset leaves them, so nothing is subtracted."""
+    settings = base_settings(stage_enable=(1, 1), stage_threshold=(0x2000, 0x2000),
+                             stage_generators=(8, 8))
+    rng = np.random.default_rng(11)
+    reset(case, settings, 3)
+    flush(case, settings, 2)
+    groups = [random_group(rng, 9000.0) for _ in range(400)]
+    run_stream(case, settings, groups)
+    flush(case, settings)
+    read_counters(case, settings)
+    stats = case.model.stats
+    assert min(stats["cancelled"]) > 0, stats
+    seen = [y.out_data for x, y in case.lines if y.out_valid]
+    assert seen == groups, "a zero table changed the samples"
 
 
 SCENARIOS = {
+    "blank": scenario_blank,
     "close": scenario_close,
     "overload": scenario_overload,
     "threshold": scenario_threshold,
