@@ -184,9 +184,9 @@ Pulse table
 Each stage has one cancellation pulse h(t) of 256 complex taps, t = 0 to
 255, at the interpolated rate. The centre of the pulse is tap 128. A tap is
 one 32-bit word with I in bits [15:0] and Q in bits [31:16], each a signed
-integer of weight 2^-15. The unit does not scale or check the pulse, so a
-pulse whose tap 128 is 0x00007FFF reduces a lone peak to the threshold,
-within the rounding given here. The table is written and read over APB as
+integer of weight 2^-15. The unit does not scale or check the pulse. A
+band-limited pulse whose tap 128 is 0x00007FFF brings a lone peak down to
+about the threshold. The table is written and read over APB as
 Section "Pulse-table access" gives. A reset sets every tap of both tables
 to zero, and a stage with a zero table subtracts nothing.
 
@@ -249,8 +249,8 @@ After the apply, the new stage enable and generator count govern the
 allocation edges that follow, and the new threshold the beats loaded after
 it. A peak of a beat loaded before an apply that disables the stage is
 therefore dropped, and a beat loaded before an apply that enables the stage
-has no peaks. A stage that an apply disables has no busy generator from the
-apply edge on, so its pulse table can be written at once.
+has no peaks. A stage that an apply disables has no busy generator after the
+apply edge, so its pulse table can be written at once.
 
 Hard clip
 ---------
@@ -347,11 +347,11 @@ Clipped samples                t + 69
 Pulse-table access
 ~~~~~~~~~~~~~~~~~~
 
-A pulse table can be accessed only while its stage is idle. An access is
-refused when, in the cycle in which the unit sees the request, the stage is
-enabled in the active configuration or one of its generators is busy. The
-second case cannot arise through the register file, because an apply that
-disables a stage waits for the drain. A refused access completes with
+A pulse table can be accessed only while its stage is idle. An access whose
+request the unit samples at edge k is refused when the stage is enabled in
+the active configuration at edge k or one of its generators is busy at edge
+k. The second case cannot arise through the register file, because an apply
+that disables a stage waits for the drain. A refused access completes with
 ``pslverr`` high one cycle after the request, reads as zero and changes no
 tap.
 
