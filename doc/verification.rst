@@ -591,9 +591,10 @@ Case                       Purpose
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the
-block must take as zeros. The cases that enable a CFR stage without being CFR
-cases write zero taps into both pulse tables first, because the tables are
-undefined after power-up, so their stages count peaks and cancel none. The structure is applied before a set is loaded,
+block must take as zeros.
+The cases that enable a CFR stage without being CFR cases leave the pulse
+tables at their reset value of zero, so their stages count peaks and cancel
+none. The structure is applied before a set is loaded,
 because an apply that changes the structure puts the identity set on air.
 The write refusals for a protected shadow and for running adaptation can not
 be reached while adaptation is not built, so no case covers them.
@@ -614,7 +615,7 @@ with the cold start command. The common settings are listed below.
 Setting                      Value
 ===========================  ==================================================
 CFR                          Both stages enabled with zero pulse tables
-                             (counting only), hard clip at
+                             (the reset value, counting only), hard clip at
                              9 dB above the RMS (``CLIP_LEVEL`` 23198)
 Observation path             175.25 samples of delay, gain 1, SNR 60 dB against
                              -12 dBFS, 14-bit ADC

@@ -107,16 +107,6 @@ class Case:
         self.write(regmap.CLIP_LEVEL, cfg.clip_level)
         self.shadow_cfr = cfg
 
-    def clear_pulse_tables(self):
-        """Zero taps in both pulse tables, so that an enabled stage only counts.
-
-        The tables are undefined after power-up and an enabled stage plays
-        them, so every case that enables a stage writes them first.
-        """
-        for base in (regmap.CFR_A_PULSE, regmap.CFR_B_PULSE):
-            for tap in range(regmap.PULSE_TAPS):
-                self.write(base + 4 * tap, 0)
-
     def _commit_apply(self):
         structure = self.shadow_act != self.active_act
         self.active_act = self.shadow_act

@@ -136,7 +136,8 @@ class CfrCase(Case):
         super().__init__(name, seed, description)
         self.read(regmap.ID, 0x54445044)
         self.read(regmap.LATENCY, 94)
-        self.tables = [None, None]
+        # a reset sets both tables to zero
+        self.tables = [cfr.ZERO_PULSE, cfr.ZERO_PULSE]
         self.segments = [Segment(start=0, stop=0, configs=[CfrConfig()])]
         self.records = []
         self.checks = ["expect", "cfr_path"]
@@ -150,7 +151,7 @@ class CfrCase(Case):
     # pulse tables and settings
     def write_pulse(self, stage, words, strobes=None):
         assert not self.active_cfr.stage_enable[stage], "table written while the stage is enabled"
-        table = list(self.tables[stage] or cfr.ZERO_PULSE)
+        table = list(self.tables[stage])
         for tap, word in enumerate(words):
             if strobes is None:
                 self.write(PULSE_BASE[stage] + 4 * tap, word)
@@ -164,7 +165,7 @@ class CfrCase(Case):
         self._set_tables()
 
     def _set_tables(self):
-        pulse = tuple(t if t is not None else cfr.ZERO_PULSE for t in self.tables)
+        pulse = tuple(self.tables)
         self.shadow_cfr = CfrConfig(**{**self.shadow_cfr.__dict__, "pulse": pulse})
         self.active_cfr = CfrConfig(**{**self.active_cfr.__dict__, "pulse": pulse})
         self.segment.configs[-1] = self.active_cfr
@@ -174,14 +175,10 @@ class CfrCase(Case):
             self.read(PULSE_BASE[stage] + 4 * tap, self.tables[stage][tap])
 
     def set_shadow(self, cfg):
-        for stage, base in ((0, regmap.CFR_A_ENABLE), (1, regmap.CFR_B_ENABLE)):
-            if cfg.stage_enable[stage]:
-                assert self.tables[stage] is not None, "stage enabled with an unwritten pulse table"
         self.set_cfr(cfg)
         self.write(regmap.CFR_A_GENERATORS, cfg.stage_generators[0])
         self.write(regmap.CFR_B_GENERATORS, cfg.stage_generators[1])
-        pulse = tuple(t if t is not None else cfr.ZERO_PULSE for t in self.tables)
-        self.shadow_cfr = CfrConfig(**{**cfg.__dict__, "pulse": pulse})
+        self.shadow_cfr = CfrConfig(**{**cfg.__dict__, "pulse": tuple(self.tables)})
 
     def configure(self, cfg):
         """Settings applied before the stream starts."""
@@ -212,9 +209,19 @@ class CfrCase(Case):
         self.at(line)
         self.commands.append("reset %d" % cycles)
         self.segment.stop = line
+        self.segments.append(Segment(start=line + cycles + 1, stop=0, configs=[CfrConfig()]))
+        self._after_reset()
+
+    def reset_now(self, cycles):
+        """Reset outside the stream; the next command is in the first cycle after it."""
+        assert not self.streaming
+        self.commands.append("reset %d" % cycles)
+        self._after_reset()
+
+    def _after_reset(self):
+        self.tables = [cfr.ZERO_PULSE, cfr.ZERO_PULSE]
         self.shadow_cfr = CfrConfig()
         self.active_cfr = CfrConfig()
-        self.segments.append(Segment(start=line + cycles + 1, stop=0, configs=[CfrConfig()]))
         self._set_tables()
 
     def record(self, kind):
@@ -621,25 +628,26 @@ def table_access(name, seed):
         case.read_err(regmap.CFR_BASE + offset)
         case.write_err(regmap.CFR_BASE + offset, 0xFFFFFFFF)
 
-    # reset, then a read and a write in the first cycle after it
-    case.commands.append("reset 3")
-    case.shadow_cfr = CfrConfig()
-    case.active_cfr = CfrConfig()
-    case._set_tables()
+    # reset, then a read and a write in the first cycle after it; the reset
+    # sets both tables to zero
+    case.reset_now(3)
     case.read_pulse(0, [7])
     case.write(PULSE_BASE[0] + 4 * 7, 0x7FFF8001)
     case.tables[0] = case.tables[0][:7] + (0x7FFF8001,) + case.tables[0][8:]
     case._set_tables()
     case.read_pulse(0, range(cfr.PULSE_TAPS))
     case.read_pulse(1, range(cfr.PULSE_TAPS))
-    case.commands.append("reset 1")
+    case.reset_now(1)
     case.write(PULSE_BASE[1] + 4 * 200, 0x00017FFF)
     case.tables[1] = case.tables[1][:200] + (0x00017FFF,) + case.tables[1][201:]
     case._set_tables()
     case.read_pulse(1, [199, 200, 201])
+    case.read_pulse(0, [6, 7, 8])
     case.read(regmap.ACTIVE_OFFSET + regmap.CFR_A_ENABLE, 0)
 
-    # the kept tables cancel peaks after the reset
+    # new tables cancel peaks after the resets
+    for stage in range(2):
+        case.write_pulse(stage, random_pulse(rng, centre=0x6000, bits=13))
     cfg = CfrConfig(stage_enable=(True, True), stage_threshold=(0x3000, 0x3800), clip_enable=True,
                     clip_level=0x6000, stage_generators=(4, 8))
     case.configure(cfg)
@@ -655,7 +663,7 @@ def table_access(name, seed):
 def reset_traffic(name, seed):
     case = CfrCase(name, seed, "resets in mid-traffic with pulses in flight, stages enabled again after them")
     rng = case.rng
-    lines = 12000
+    lines = 14000
     case.write_pulse(0, cancellation_pulse(stimulus.FOUR_CARRIERS))
     case.write_pulse(1, random_pulse(rng, centre=0x5000, bits=13))
     cfg = CfrConfig(stage_enable=(True, True), stage_threshold=(0x2400, 0x2C00),
@@ -667,12 +675,17 @@ def reset_traffic(name, seed):
     data = stimulus.with_garbage(rng, valid, data)
     case.start_stream(valid, data)
 
+    # the first access after each reset reads a table that the reset cleared,
+    # and new tables are written under traffic before the stages return
     case.reset_at(3000, 3)
-    # the first access after the reset reads the kept table
     case.read_pulse(0, [128])
-    case.apply_traffic(5000, cfg, 60, "stages enabled after the first reset")
-    case.reset_at(8000, 1)
-    case.apply_traffic(10000, cfg, 60, "stages enabled after the second reset")
+    case.write_pulse(0, random_pulse(rng, centre=0x7000, bits=14))
+    case.write_pulse(1, cancellation_pulse(stimulus.FOUR_CARRIERS))
+    case.apply_traffic(6000, cfg, 60, "stages enabled after the first reset")
+    case.reset_at(9000, 1)
+    case.read_pulse(1, [128])
+    case.write_pulse(1, random_pulse(rng, centre=0x5000, bits=13))
+    case.apply_traffic(12000, cfg, 60, "stages enabled after the second reset, stage A table zero")
     case.end_stream()
     case.record_all()
     return case

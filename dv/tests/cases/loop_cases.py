@@ -281,10 +281,7 @@ class LoopCase:
     # configuration
     def configure(self, mode):
         s = self.settings
-        self.comment("loop configuration, pulse tables zero so that the stages only count")
-        for base in (regmap.CFR_A_PULSE, regmap.CFR_B_PULSE):
-            for tap in range(regmap.PULSE_TAPS):
-                self.write(base + 4 * tap, 0)
+        self.comment("loop configuration")
         self.write(regmap.ACT_ORDER, s.act.order)
         self.write(regmap.ACT_MEMORY, s.act.memory)
         self.write(regmap.CFR_A_ENABLE, int(LOOP_CFR.stage_enable[0]))

@@ -14,7 +14,6 @@ def mode_changes(name, seed):
     case = new_case(name, seed, "modes, swaps and CFR settings changed under traffic")
     rng = case.rng
     lines = 20000
-    case.clear_pulse_tables()
     install(case, ActConfig(5, 2, 1, 1, 3), coefsets.random_small(rng))
     case.checks += ["windows", "groups"]
 
@@ -48,7 +47,6 @@ def cfr_static(name, seed):
     lines = 20000
     cfr = CfrConfig(stage_enable=(True, True), stage_threshold=(0x4000, 0x3400),
                     clip_enable=True, clip_level=0x4800)
-    case.clear_pulse_tables()
     case.set_cfr(cfr)
     install(case, ActConfig(7, 3, 2, 2, 4), coefsets.random_small(rng))
     for addr in (regmap.CFR_CLIP_COUNT, regmap.CFR_A_OVER_COUNT, regmap.CFR_B_OVER_COUNT):
