@@ -193,12 +193,20 @@ class CfrCase(Case):
         for address in COUNTER_ADDRESS.values():
             self.write(address, 0)
 
-    def apply_traffic(self, line, cfg, window, note, prepare=200, poll=2000):
-        """Apply under traffic; the drain edge lies in lines line to line + window."""
+    def apply_traffic(self, line, cfg, window, note, prepare=200, poll=2000, draining=False):
+        """Apply under traffic; the drain edge lies in lines line to line + window.
+
+        With `draining`, the status read that follows the command must find
+        the apply waiting for the drain, which the case makes last about 30
+        cycles by keeping every generator busy.
+        """
         self.at(line - prepare)
         self.set_shadow(cfg)
         self.at(line)
         self.write(regmap.COMMAND, regmap.CMD_APPLY)
+        if draining:
+            both = regmap.STATUS_APPLY_PENDING | regmap.STATUS_DRAINING
+            self.read(regmap.STATUS, both, both)
         self.active_cfr = self.shadow_cfr
         self.segment.applies.append(Apply(lo=line, hi=line + window, note=note))
         self.segment.configs.append(self.active_cfr)
@@ -374,11 +382,14 @@ def group_edge(name, seed):
     for edge_line in edges:
         beats = front.peaks[0][edge_line - 4:edge_line + 4]
         near += int(beats[:4].sum() > 0 and beats[4:].sum() > 0)
+    triple = sum(int(front.peaks[0][edge_line - 4:edge_line + 4].sum() >= 3) for edge_line in edges)
+    case.figures["edges with three or more stage A peaks within 16 samples"] = triple
     case.figures["edges"] = len(edges)
     case.figures["edges with stage A peaks on both sides"] = near
     case.figures["stage A allocations at even and odd 2x positions"] = (
         int((positions % 2 == 0).sum()), int((positions % 2 == 1).sum()))
-    assert near > 0.8 * len(edges) and (positions % 2 == 0).sum() > 50 and (positions % 2 == 1).sum() > 50
+    assert near > 0.8 * len(edges) and triple > 0.2 * len(edges)
+    assert (positions % 2 == 0).sum() > 50 and (positions % 2 == 1).sum() > 50
     return case
 
 
@@ -537,7 +548,7 @@ def drain_case(name, seed):
     case.start_stream(valid, data)
 
     only_b = CfrConfig(**{**both.__dict__, "stage_enable": (False, True)})
-    case.apply_traffic(3000, only_b, 60, "stage A disable")
+    case.apply_traffic(3000, only_b, 60, "stage A disable", draining=True)
     # the disabled stage's table can be written at once, under traffic
     case.write_pulse(0, random_pulse(rng, centre=0x7000, bits=14))
     case.read_pulse(0, range(120, 136))
@@ -553,6 +564,31 @@ def drain_case(name, seed):
     busy = [int(((edges > drain - cfr.BUSY_EDGES) & (edges <= drain)).sum()) for drain in range(3000, 3041)]
     case.figures["busy stage A generators at the drain edges of the first window"] = (min(busy), max(busy))
     assert max(busy) == 8 and min(busy) >= 7, busy
+    return case
+
+
+def generators_case(name, seed):
+    """Generator counts from 1 to 8 changed by applies with every generator playing."""
+    case = CfrCase(name, seed, "generator counts changed under traffic with pulses in flight")
+    rng = case.rng
+    counts = [(1, 8), (8, 1), (2, 7), (7, 3), (4, 4), (6, 2), (3, 6), (5, 5)]
+    spacing = 1500
+    lines = spacing * (len(counts) + 1)
+    case.write_pulse(0, random_pulse(rng, centre=0x6000, bits=13))
+    case.write_pulse(1, cancellation_pulse(stimulus.FOUR_CARRIERS))
+    cfg = CfrConfig(stage_enable=(True, True), stage_threshold=(0x2400, 0x2C00),
+                    clip_enable=True, clip_level=0x6000, stage_generators=counts[0])
+    case.configure(cfg)
+    case.clear_counters()
+    data = dense_peaks(rng, lines)
+    valid = stimulus.gap_pattern(rng, lines, gap_probability=0.0005)
+    data = stimulus.with_garbage(rng, valid, data)
+    case.start_stream(valid, data)
+    for index, pair in enumerate(counts[1:], start=1):
+        cfg = CfrConfig(**{**cfg.__dict__, "stage_generators": pair})
+        case.apply_traffic(spacing * index, cfg, 60, "generators %d and %d" % pair)
+    case.end_stream()
+    case.record_all()
     return case
 
 
@@ -702,6 +738,7 @@ CASES = {
     "cfr_tone": Entry(tone_case, 4006, "full-scale tones"),
     "cfr_zero": Entry(zero_case, 4007, "zero input at zero thresholds"),
     "cfr_drain": Entry(drain_case, 4008, "stage disables with pulses in flight"),
+    "cfr_generators": Entry(generators_case, 4012, "generator counts changed under traffic"),
     "cfr_apply_capture": Entry(capture_apply, 4009, "apply in mid-capture"),
     "cfr_table_access": Entry(table_access, 4010, "pulse-table access and reset"),
     "cfr_reset_traffic": Entry(reset_traffic, 4011, "resets with pulses in flight"),
