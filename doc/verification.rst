@@ -969,7 +969,7 @@ the ``record`` command and compared with the model for the D found.
 A reset splits the stream into segments. The lines sampled in reset and in
 the first cycle after it are not taken, output lines from 93 lines before
 the reset to the first taken line are empty, and every segment starts with
-zero history and the reset settings, with the pulse tables kept. Each
+zero history, the reset settings and zero pulse tables. Each
 segment is run after 20 lines without ``tvalid``, because stage A subtracts
 the pre-cursors of the first pulses from the zero samples ahead of the
 segment, and stage B interpolates across them.
@@ -1031,17 +1031,22 @@ Case                     Checks
                          rate, whose ripple makes peaks in every beat, and a gap
 ``cfr_zero``             Zero input at thresholds and clip level of zero, with gaps
 ``cfr_drain``            A peak in every beat. An apply disables stage A with eight
-                         generators playing, its table is rewritten at once under
-                         traffic, and a second apply disables stage B. The apply edge
-                         lies at most 32 edges after the drain request
+                         generators playing and ``STATUS`` shows it draining, the
+                         table is rewritten at once under traffic, and a second apply
+                         disables stage B. The apply edge lies at most 32 edges after
+                         the drain request
+``cfr_generators``       A peak in every beat and gaps. Seven applies change the
+                         generator counts of both stages through 1 to 8 with every
+                         generator playing
 ``cfr_apply_capture``    An apply written while the supervisor captures in
                          characterize-only mode. Allocation goes on until the capture
                          cycle ends and the apply takes new thresholds and generator
                          counts
 ``cfr_table_access``     Both tables written and read in full, byte strobes, refusals
                          while a stage is enabled, unlisted words, reads and writes in
-                         the first cycle after resets of 3 and 1 cycles, tables kept
-                         and used after the resets
-``cfr_reset_traffic``    Resets of 3 and 1 cycles with pulses in flight and gaps, the
-                         stages enabled again by applies after each
+                         the first cycle after resets of 3 and 1 cycles, tables zero
+                         after each reset, new tables used after the resets
+``cfr_reset_traffic``    Resets of 3 and 1 cycles with pulses in flight and gaps,
+                         tables zero after each reset and written again under
+                         traffic, the stages enabled again by applies after each
 =======================  ===============================================================

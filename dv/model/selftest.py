@@ -14,7 +14,7 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from tdpd_model import actuator, cfr, coefsets, measure, ofdm, powtab, stimulus  # noqa: E402
+from tdpd_model import actuator, cfr, cfrcheck, coefsets, measure, ofdm, powtab, stimulus  # noqa: E402
 from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.emulate import synthetic_dump, write_dump  # noqa: E402
 
@@ -337,6 +337,32 @@ def post_checks(rng):
             check(bad.returncode == 1, "%s fails a dump that switches back inside a window" % name)
 
 
+def cfr_post_check(rng):
+    print("CFR post-check on synthetic dumps")
+    with tempfile.TemporaryDirectory() as folder:
+        outdir = os.path.join(folder, "cfr_drain")
+        subprocess.run([sys.executable, os.path.join(HERE, "make_case.py"), "cfr_drain", outdir],
+                       check=True, stdout=subprocess.DEVNULL)
+        meta, arrays, _, _ = load_regimes(outdir)
+        segments, records = cfrcheck.load_plan(meta)
+        valid, data = arrays["valid"], arrays["data"]
+        segment = segments[0]
+        first, second = [a.lo + int(rng.integers(1, 8)) for a in segment.applies]
+        _, schedule = cfrcheck.segment_front(valid, data, segment, [first])
+        for label, delay, want in (("passes a drain of the specified length", schedule.apply[0] - first, 0),
+                                   ("fails a drain 8 edges too long", schedule.apply[0] - first + 8, 1)):
+            front, _ = cfrcheck.segment_front(valid, data, segment, [first], [first + delay])
+            edge = cfr.apply_edge(front.allocations, second)
+            front, _ = cfrcheck.segment_front(valid, data, segment, [first, second], [first + delay, edge])
+            write_dump(os.path.join(outdir, "dump.txt"), valid, cfrcheck.block_output(front, valid))
+            with open(os.path.join(outdir, "record.txt"), "w") as handle:
+                for record in records:
+                    handle.write("%05x %08x\n" % (0, cfrcheck.counter(front, valid, record.kind)))
+            run = subprocess.run([sys.executable, os.path.join(HERE, "check_case.py"), "cfr_drain", outdir],
+                                 stdout=subprocess.PIPE, text=True)
+            check(run.returncode == want, "cfr_drain %s" % label)
+
+
 def main():
     rng = np.random.default_rng(7)
     power_table(rng)
@@ -345,6 +371,7 @@ def main():
     clip_and_counters(rng)
     peak_cancellation(rng)
     post_checks(rng)
+    cfr_post_check(rng)
     print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
     return 1 if failures else 0
 

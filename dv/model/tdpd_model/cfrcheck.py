@@ -68,26 +68,35 @@ def counter(front, valid, kind):
 # -----------------------------------------------------------------------------
 # Block output of a plan
 # -----------------------------------------------------------------------------
-def segment_front(valid, data, segment, drains):
+def segment_front(valid, data, segment, drains, applies=None, stop=None):
     """CFR output of a segment for the given drain edges (global line numbers).
 
     The segment is run after PRE_ROLL lines without tvalid, because stage A
     subtracts the pre-cursors of the first pulses from the zero samples that
     precede the segment, and stage B interpolates and compares across them.
-    Counts, outputs and allocations of the pre-roll are dropped.
+    Counts, outputs and allocations of the pre-roll are dropped. Apply edges
+    are found from the allocations unless given (global), and `stop` ends
+    the run early for a search that needs only the lines before it.
     """
-    lo, hi = segment.start, segment.stop
+    lo = segment.start
+    hi = segment.stop if stop is None else max(lo, min(segment.stop, stop))
     origin = lo - PRE_ROLL
     seg_valid = np.concatenate([np.zeros(PRE_ROLL, bool), valid[lo:hi]])
     x = np.concatenate([np.zeros(PRE_ROLL * LANES, complex), gap_zeroed(valid[lo:hi], data[lo:hi]).ravel()])
-    schedule = Schedule(configs=list(segment.configs[:1]))
-    front = cfr_front(x, seg_valid, schedule)
-    for index, drain in enumerate(drains):
-        local = drain - origin
-        edge = apply_edge(front.allocations, local)
-        schedule = Schedule(configs=list(segment.configs[:index + 2]),
-                            drain=schedule.drain + [local], apply=schedule.apply + [edge])
+    configs = list(segment.configs[:len(drains) + 1])
+    if applies is not None:
+        schedule = Schedule(configs=configs, drain=[d - origin for d in drains],
+                            apply=[a - origin for a in applies])
         front = cfr_front(x, seg_valid, schedule)
+    else:
+        schedule = Schedule(configs=configs[:1])
+        front = cfr_front(x, seg_valid, schedule)
+        for index, drain in enumerate(drains):
+            local = drain - origin
+            edge = apply_edge(front.allocations, local)
+            schedule = Schedule(configs=configs[:index + 2],
+                                drain=schedule.drain + [local], apply=schedule.apply + [edge])
+            front = cfr_front(x, seg_valid, schedule)
     trimmed = CfrResult(u=front.u[PRE_ROLL * LANES:], clipped=front.clipped[PRE_ROLL:],
                         over=tuple(c[PRE_ROLL:] for c in front.over),
                         peaks=tuple(c[PRE_ROLL:] for c in front.peaks),
@@ -179,7 +188,8 @@ def _match(dump, out_valid, out_data, lo, hi):
 
 def _segment_match(dump, valid, segment, front, lost, lines, until=None):
     """Per line of the segment, dump equal to the front's output; lines from `until` on count as equal."""
-    lo, hi = segment.start, segment.stop
+    lo = segment.start
+    hi = lo + front.clipped.shape[0]
     y = block_output(front, valid[lo:hi])
     same = _match(dump, valid, np.pad(y, ((lo, lines - hi), (0, 0))), lo, hi) | lost[lo:hi]
     if until is not None:
@@ -190,11 +200,14 @@ def _segment_match(dump, valid, segment, front, lost, lines, until=None):
 def find_drains(dump, valid, data, segment, lost, lines):
     """Drain edges of the applies of a segment that explain the dump, in order."""
     drains = []
+    applies = []
     notes = []
     for index, apply in enumerate(segment.applies):
         following = segment.applies[index + 1:]
         until = following[0].lo - EFFECT_BEFORE if following else None
-        front, _ = segment_front(valid, data, segment, drains)
+        # the output of a line depends on input lines up to 20 later
+        stop = None if until is None else until + EFFECT_BEFORE
+        front, _ = segment_front(valid, data, segment, drains, applies, stop)
         same = _segment_match(dump, valid, segment, front, lost, lines, until)
         first = segment.start + int(np.argmin(same)) if not same.all() else segment.stop
         if first < apply.lo - EFFECT_BEFORE:
@@ -203,10 +216,11 @@ def find_drains(dump, valid, data, segment, lost, lines):
         found = []
         best = (-1, None)
         for drain in range(top, max(apply.lo, top - SEARCH_SPAN) - 1, -1):
-            trial, schedule = segment_front(valid, data, segment, drains + [drain])
+            edge = apply_edge(front.allocations, drain - segment.start) + segment.start
+            trial, _ = segment_front(valid, data, segment, drains + [drain], applies + [edge], stop)
             ok = _segment_match(dump, valid, segment, trial, lost, lines, until)
             if ok.all():
-                found.append((drain, schedule.apply[-1] + segment.start))
+                found.append((drain, edge))
                 continue
             if found:
                 break
@@ -218,6 +232,7 @@ def find_drains(dump, valid, data, segment, lost, lines):
                           "matches up to line %d" % (apply.lo, top, apply.note, best[1], segment.start + best[0]))
         drain, edge = found[-1]
         drains.append(drain)
+        applies.append(edge)
         span = sorted({e - d for d, e in found})
         local = drain - segment.start
         busy = [sum(1 for a in front.allocations if a.stage == stage and local - BUSY_EDGES < a.edge <= local)
