@@ -527,11 +527,15 @@ Before the design runs, the model is checked against itself by
 and actuator with a slow per-sample implementation in Python integers, bounds
 the power table against float \|x\|^k, checks the clip, the interpolator and
 the reciprocal square root, measures the actuator error of the realistic set
-and checks that the set linearizes the PA. It then writes ideal dumps for
-cases with transitions and checks that ``check_case.py`` passes them and
-fails a dump with one group that mixes two sets, a dump that switches back
-inside a window, and a dump off by one LSB. The figures of the last run are
-given below.
+and checks that the set linearizes the PA. It compares the CFR model with a
+per-sample implementation of the peak cancellation in Python integers,
+written again from the specification text, on six short streams of dense
+peaks with gaps, random settings, random pulses and two applies each. It
+then writes ideal dumps for cases with transitions and checks that
+``check_case.py`` passes them and fails a dump with one group that mixes two
+sets, a dump that switches back inside a window, and a dump off by one LSB,
+and that the CFR post-check passes a drain of the specified length and fails
+one that is 8 edges too long. The figures of the last run are given below.
 
 =============================================  ==============================
 Figure                                         Value
@@ -1050,3 +1054,43 @@ Case                     Checks
                          tables zero after each reset and written again under
                          traffic, the stages enabled again by applies after each
 =======================  ===============================================================
+
+Results
+-------
+
+Every CFR case passes against the design, with every output line equal to
+the model. The figures of the last run are listed below. The run times
+are those of the make target ``$(BUILD)/test/CASE/result`` (generator,
+simulation and post-check) with three cases in parallel on a shared
+machine with eight cores.
+
+=======================  ===================================================================  ========
+Case                     Figures                                                              Run time
+=======================  ===================================================================  ========
+``cfr_papr_100m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.44 dB) from 9.62 dB,   95 s
+                         EVM 2.66 %, 521 and 656 peaks cancelled, none dropped, no sample
+                         clipped
+``cfr_papr_400m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.45 dB) from 9.62 dB,   100 s
+                         EVM 2.75 %, 2,196 and 2,758 peaks cancelled, one dropped by stage
+                         B, no sample clipped
+``cfr_group_edge``       439 edges, 429 with peaks on both sides and 187 with three or more   24 s
+                         within 16 samples, 486 and 540 stage A allocations at even and odd
+                         2x positions
+``cfr_drop``             4,240 of 5,225 stage A peaks and 5,486 of 7,083 stage B peaks        42 s
+                         dropped
+``cfr_threshold``        49 samples at the threshold and 50 one LSB of power above it, 50     29 s
+                         stage A peaks, 19 samples clipped
+``cfr_tone``             39,894 and 14,582 peaks, of which 36,990 and 11,696 dropped, 39,211  32 s
+                         samples clipped
+``cfr_zero``             Every counter zero                                                   25 s
+``cfr_drain``            Stage A disabled with 8 generators playing, apply 32 edges after     23 s
+                         the drain. Stage B disabled 30 to 32 edges after its drain
+``cfr_generators``       Seven applies over 1 to 8 generators, each apply edge 8 to 32 edges  37 s
+                         after its drain over the drain edges that explain the output
+``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     108 s
+                         1,000, drain at line 10,828 after the capture cycle, 8 and 8
+                         generators playing
+``cfr_table_access``     2,643 commands, every APB outcome as specified                       26 s
+``cfr_reset_traffic``    Output empty from 93 lines before each reset, zero history and zero  33 s
+                         tables after it
+=======================  ===================================================================  ========
