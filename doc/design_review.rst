@@ -76,7 +76,7 @@ exists for the case at this time.
      - One shared pulse table could not serve eight generators.
      - high
      - Each generator has its own 64-word copy behind the RAM wrapper with a carry register for the lane offset.
-     - Not covered yet (peak cancellation not built)
+     - ``cfr_table_access``, ``cfr_drain``, ``cfr_generators``, ``cfr_papr_100m``, ``cfr_papr_400m`` (tables written and read over APB, all eight generators playing them, output equal to the model)
    * - DR-12
      - Pulse tables and FFT arrays exceed 4,096 bits.
      - low
@@ -96,7 +96,7 @@ exists for the case at this time.
      - Disabling a CFR stage cut pulses in flight.
      - low
      - An apply stops new allocations and waits until the generators are idle.
-     - Not covered yet (pulse generators not built)
+     - ``cfr_drain``, ``cfr_generators``, ``cfr_apply_capture`` (no truncated pulse, apply at most 32 edges after the drain request)
 
 Second reading
 ==============
