@@ -1087,7 +1087,7 @@ Case                     Figures                                                
                          the drain. Stage B disabled 30 to 32 edges after its drain
 ``cfr_generators``       Seven applies over 1 to 8 generators, each apply edge 8 to 32 edges  37 s
                          after its drain over the drain edges that explain the output
-``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     108 s
+``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     26 s
                          1,000, drain at line 10,828 after the capture cycle, 8 and 8
                          generators playing
 ``cfr_table_access``     2,643 commands, every APB outcome as specified                       26 s
