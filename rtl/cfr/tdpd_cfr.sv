@@ -27,7 +27,7 @@ module tdpd_cfr
   logic          [        Phases-1:0] over     [Stages];
   logic          [        Phases-1:0] found    [Stages];
   peak_t                              peak     [Stages];
-  cancel_group_t                      cancel   [Stages];
+  cancel_parts_t                      cancel   [Stages];
   logic                               cancelled[Stages];
   logic          [PeakCountWidth-1:0] dropped  [Stages];
   logic          [    Generators-1:0] busy     [Stages];

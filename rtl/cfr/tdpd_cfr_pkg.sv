@@ -107,6 +107,11 @@ package tdpd_cfr_pkg;
 
   typedef cancel_t [Lanes-1:0] cancel_group_t;
 
+  // the generator sum leaves in two halves, added with the main path
+  localparam int unsigned CancelParts = 2;
+
+  typedef cancel_group_t [CancelParts-1:0] cancel_parts_t;
+
   // one pulse to start: tap phase, first lane and weight
   typedef struct packed {
     logic                   phase;

@@ -14,7 +14,7 @@ module tdpd_cfr_pulses
     input  peak_t                              peak,
     input  table_req_t                         table_req,
     output table_rsp_t                         table_rsp,
-    output cancel_group_t                      cancel,
+    output cancel_parts_t                      cancel,
     output logic                               cancelled,
     output logic          [PeakCountWidth-1:0] dropped,
     output logic          [    Generators-1:0] busy,
@@ -64,7 +64,7 @@ module tdpd_cfr_pulses
   logic            [PulseWordWidth-1:0] table_wdata;
   logic            [PulseWordWidth-1:0] table_rdata   [ Generators];
   weighted_group_t                      products      [ Generators];
-  cancel_group_t                        total;
+  cancel_parts_t                        total;
 
   logic                                 accept;
   table_req_t                           access_q;
@@ -186,11 +186,15 @@ module tdpd_cfr_pulses
   end
 
   always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      total[l] = '0;
-      for (int g = 0; g < Generators; g++) begin
-        total[l].i += CancelWidth'(products[g][l].ii) - CancelWidth'(products[g][l].qq);
-        total[l].q += CancelWidth'(products[g][l].iq) + CancelWidth'(products[g][l].qi);
+    for (int p = 0; p < CancelParts; p++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        total[p][l] = '0;
+        for (
+            int g = p * Generators / CancelParts; g < (p + 1) * Generators / CancelParts; g++
+        ) begin
+          total[p][l].i += CancelWidth'(products[g][l].ii) - CancelWidth'(products[g][l].qq);
+          total[p][l].q += CancelWidth'(products[g][l].iq) + CancelWidth'(products[g][l].qi);
+        end
       end
     end
   end

@@ -11,7 +11,7 @@ module tdpd_cfr_stage
     input  logic                            enable,
     input  logic          [SampleWidth-1:0] threshold,
     input  beat_t                           in,
-    input  cancel_group_t                   cancel,
+    input  cancel_parts_t                   cancel,
     output beat_t                           out,
     output logic          [     Phases-1:0] over,
     output logic          [     Phases-1:0] found,
@@ -155,10 +155,12 @@ module tdpd_cfr_stage
   // Subtract the pulses, round and saturate
   // ---------------------------------------------------------------------------
   function automatic logic signed [SampleWidth-1:0] subtract(
-      input logic signed [SampleWidth-1:0] sample, input logic signed [CancelWidth-1:0] pulse);
+      input logic signed [SampleWidth-1:0] sample, input logic signed [CancelWidth-1:0] first,
+      input logic signed [CancelWidth-1:0] second);
     logic signed [ScaledWidth-1:0] scaled;
     logic signed [ScaledWidth-1:0] rounded;
-    scaled  = (ScaledWidth'(sample) <<< (SampleWidth - 1)) - ScaledWidth'(pulse) + RoundHalf;
+    scaled = (ScaledWidth'(sample) <<< (SampleWidth - 1)) - ScaledWidth'(first) -
+        ScaledWidth'(second) + RoundHalf;
     rounded = scaled >>> (SampleWidth - 1);
     if (rounded > ScaledWidth'(SampleMax)) return SampleMax;
     if (rounded < ScaledWidth'(SampleMin)) return SampleMin;
@@ -167,8 +169,8 @@ module tdpd_cfr_stage
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      corrected[l].i = subtract(delay[LatCfrStage-2].data[l].i, cancel[l].i);
-      corrected[l].q = subtract(delay[LatCfrStage-2].data[l].q, cancel[l].q);
+      corrected[l].i = subtract(delay[LatCfrStage-2].data[l].i, cancel[0][l].i, cancel[1][l].i);
+      corrected[l].q = subtract(delay[LatCfrStage-2].data[l].q, cancel[0][l].q, cancel[1][l].q);
     end
   end
 
