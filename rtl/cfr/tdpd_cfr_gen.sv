@@ -124,16 +124,15 @@ module tdpd_cfr_gen
   // ---------------------------------------------------------------------------
   // The four real products are kept apart here and summed with those of the
   // other generators, which keeps the multiply and the adds in separate cycles.
+  // They have no reset, which keeps the reset off the multiplier path. The
+  // sum ignores them in the first cycle after reset, and from then on the
+  // reset weight makes them zero.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      products <= '0;
-    end else begin
-      for (int l = 0; l < Lanes; l++) begin
-        products[l].ii <= alpha_q.i * tap_q[l].i;
-        products[l].qq <= alpha_q.q * tap_q[l].q;
-        products[l].iq <= alpha_q.i * tap_q[l].q;
-        products[l].qi <= alpha_q.q * tap_q[l].i;
-      end
+    for (int l = 0; l < Lanes; l++) begin
+      products[l].ii <= alpha_q.i * tap_q[l].i;
+      products[l].qq <= alpha_q.q * tap_q[l].q;
+      products[l].iq <= alpha_q.i * tap_q[l].q;
+      products[l].qi <= alpha_q.q * tap_q[l].i;
     end
   end
 

@@ -65,6 +65,7 @@ module tdpd_cfr_pulses
   logic            [PulseWordWidth-1:0] table_rdata   [ Generators];
   weighted_group_t                      products      [ Generators];
   cancel_parts_t                        total;
+  logic                                 awake_q;
 
   logic                                 accept;
   table_req_t                           access_q;
@@ -200,7 +201,12 @@ module tdpd_cfr_pulses
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) cancel <= '0;
+    if (!rst_n) awake_q <= 1'b0;
+    else awake_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !awake_q) cancel <= '0;
     else cancel <= total;
   end
 
