@@ -48,6 +48,13 @@ UNIT_TESTS += $(foreach c,$(CFR_SCENARIOS),unit_cfr_$(c))
 # the reset scenario also starts from a random state of the unit
 unit_cfr_reset_RANDOM := tdpd_cfr
 
+# pulse tables on the ASAP7 register-file models
+unit_cfr_macros_FILES := dv/unit/cfr/tdpd_cfr_tb.f syn/macros/macros.f
+unit_cfr_macros_TOP   := tdpd_cfr_tb
+unit_cfr_macros_PREP  := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/unit_cfr_macros/case --seed 3 --cycles 6000
+unit_cfr_macros_ARGS  := +define+TDPD_ASAP7_MACROS +stim=$(TEST_DIR)/unit_cfr_macros/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_macros/case/exp.txt
+UNIT_TESTS += unit_cfr_macros
+
 unit_halfband_FILES := dv/unit/cfr/tdpd_cfr_halfband_tb.f
 unit_halfband_TOP   := tdpd_cfr_halfband_tb
 unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1
