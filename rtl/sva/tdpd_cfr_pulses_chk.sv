@@ -81,6 +81,19 @@ module tdpd_cfr_pulses_chk
   a_access_idle :
   assert property (pending |-> busy == '0);
 
+  // cover points
+  c_all_busy :
+  cover property (busy == '1);
+
+  c_drop_with_free_generator :
+  cover property (dropped != '0 && busy != '1);
+
+  c_start_while_one_ends :
+  cover property (|start && |last);
+
+  c_table_access :
+  cover property (pending);
+
 endmodule
 
 bind tdpd_cfr_pulses tdpd_cfr_pulses_chk u_pulses_chk (
