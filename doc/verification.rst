@@ -1000,7 +1000,11 @@ Pulse                       Sum over the carriers of a sinc over the occupied
 ==========================  ==========================================================
 
 Stage A takes the large peaks. Stage B takes the peaks that the sum of close
-pulses raises again, and the peaks that stage A dropped. The pulse keeps the
+pulses raises again, and the peaks that stage A dropped. The model with these
+settings gives, over the seeds 1 to 6 of the stimulus, a PAPR of 7.44 to
+7.45 dB on both signals, and an EVM of 2.45 to 2.82 % on the 100 MHz
+carrier and 2.73 to 2.86 % on the four carriers. The margins to both
+targets are therefore small. The pulse keeps the
 cancellation noise inside the carriers. A pulse wider than the carriers
 lowers the EVM but spreads noise into the adjacent channels, and a narrower
 one raises the EVM by 0.1 to 0.3 %.
@@ -1067,30 +1071,30 @@ machine with eight cores.
 =======================  ===================================================================  ========
 Case                     Figures                                                              Run time
 =======================  ===================================================================  ========
-``cfr_papr_100m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.44 dB) from 9.62 dB,   95 s
+``cfr_papr_100m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.44 dB) from 9.62 dB,   72 s
                          EVM 2.66 %, 521 and 656 peaks cancelled, none dropped, no sample
                          clipped
-``cfr_papr_400m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.45 dB) from 9.62 dB,   100 s
+``cfr_papr_400m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.45 dB) from 9.62 dB,   79 s
                          EVM 2.75 %, 2,196 and 2,758 peaks cancelled, one dropped by stage
                          B, no sample clipped
-``cfr_group_edge``       439 edges, 429 with peaks on both sides and 187 with three or more   24 s
+``cfr_group_edge``       439 edges, 429 with peaks on both sides and 187 with three or more   32 s
                          within 16 samples, 486 and 540 stage A allocations at even and odd
                          2x positions
-``cfr_drop``             4,240 of 5,225 stage A peaks and 5,486 of 7,083 stage B peaks        42 s
+``cfr_drop``             4,240 of 5,225 stage A peaks and 5,486 of 7,083 stage B peaks        23 s
                          dropped
-``cfr_threshold``        49 samples at the threshold and 50 one LSB of power above it, 50     29 s
+``cfr_threshold``        49 samples at the threshold and 50 one LSB of power above it, 50     27 s
                          stage A peaks, 19 samples clipped
-``cfr_tone``             39,894 and 14,582 peaks, of which 36,990 and 11,696 dropped, 39,211  32 s
+``cfr_tone``             39,894 and 14,582 peaks, of which 36,990 and 11,696 dropped, 39,211  23 s
                          samples clipped
-``cfr_zero``             Every counter zero                                                   25 s
-``cfr_drain``            Stage A disabled with 8 generators playing, apply 32 edges after     23 s
+``cfr_zero``             Every counter zero                                                   21 s
+``cfr_drain``            Stage A disabled with 8 generators playing, apply 32 edges after     24 s
                          the drain. Stage B disabled 30 to 32 edges after its drain
-``cfr_generators``       Seven applies over 1 to 8 generators, each apply edge 8 to 32 edges  37 s
+``cfr_generators``       Seven applies over 1 to 8 generators, each apply edge 8 to 32 edges  58 s
                          after its drain over the drain edges that explain the output
-``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     26 s
+``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     50 s
                          1,000, drain at line 10,828 after the capture cycle, 8 and 8
                          generators playing
-``cfr_table_access``     2,643 commands, every APB outcome as specified                       26 s
-``cfr_reset_traffic``    Output empty from 93 lines before each reset, zero history and zero  33 s
+``cfr_table_access``     2,643 commands, every APB outcome as specified                       20 s
+``cfr_reset_traffic``    Output empty from 93 lines before each reset, zero history and zero  21 s
                          tables after it
 =======================  ===================================================================  ========

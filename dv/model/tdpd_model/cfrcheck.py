@@ -34,7 +34,6 @@ class Apply:
     lo: int
     hi: int
     note: str
-    drain: int = -1
 
 
 @dataclass

@@ -248,8 +248,6 @@ class CfrCase(Case):
     def run_model(self):
         lines = len(self.valid)
         self.segments[-1].stop = lines
-        for segment in self.segments:
-            segment.configs = [c for c in segment.configs]
         drains = [[a.lo for a in s.applies] for s in self.segments]
         out_valid, out_data, fronts = cfrcheck.model_lines(self.valid, self.data, self.segments, drains)
         # After an apply the allocations of a busy stage depend on the drain
@@ -271,6 +269,8 @@ class CfrCase(Case):
         for command in self.commands:
             if command.startswith("@counters"):
                 segment = len(self.segments) - 1
+                assert not self.segments[segment].applies, "counters after an apply are recorded"
+
                 front = self.fronts[segment][0]
                 part = self.segments[segment]
                 for kind in command.split()[1:]:
