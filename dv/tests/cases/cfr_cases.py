@@ -7,7 +7,7 @@ import os
 
 import numpy as np
 
-from tdpd_model import cfr, cfrcheck, measure, ofdm, regmap, stimulus
+from tdpd_model import cfr, cfrcheck, ofdm, regmap, stimulus
 from tdpd_model.case import Case
 from tdpd_model.cfr import CfrConfig
 from tdpd_model.cfrcheck import Apply, Record, Segment
@@ -19,17 +19,17 @@ from .common import Entry
 # Registers
 # -----------------------------------------------------------------------------
 COUNTER_ADDRESS = {
-    "clip": regmap.CFR_BASE + 0x00,
-    "over_a": regmap.CFR_BASE + 0x04,
-    "over_b": regmap.CFR_BASE + 0x08,
-    "peaks_a": regmap.CFR_BASE + 0x0C,
-    "cancel_a": regmap.CFR_BASE + 0x10,
-    "drop_a": regmap.CFR_BASE + 0x14,
-    "peaks_b": regmap.CFR_BASE + 0x18,
-    "cancel_b": regmap.CFR_BASE + 0x1C,
-    "drop_b": regmap.CFR_BASE + 0x20,
+    "clip": regmap.CFR_CLIP_COUNT,
+    "over_a": regmap.CFR_A_OVER_COUNT,
+    "over_b": regmap.CFR_B_OVER_COUNT,
+    "peaks_a": regmap.CFR_A_PEAK_COUNT,
+    "cancel_a": regmap.CFR_A_CANCEL_COUNT,
+    "drop_a": regmap.CFR_A_DROP_COUNT,
+    "peaks_b": regmap.CFR_B_PEAK_COUNT,
+    "cancel_b": regmap.CFR_B_CANCEL_COUNT,
+    "drop_b": regmap.CFR_B_DROP_COUNT,
 }
-PULSE_BASE = (regmap.CFR_BASE + 0x1000, regmap.CFR_BASE + 0x2000)
+PULSE_BASE = (regmap.CFR_A_PULSE, regmap.CFR_B_PULSE)
 IRQ_CFR_DROP_A = 1 << 19
 IRQ_CFR_DROP_B = 1 << 20
 
@@ -270,7 +270,6 @@ class CfrCase(Case):
             if command.startswith("@counters"):
                 segment = len(self.segments) - 1
                 assert not self.segments[segment].applies, "counters after an apply are recorded"
-
                 front = self.fronts[segment][0]
                 part = self.segments[segment]
                 for kind in command.split()[1:]:
