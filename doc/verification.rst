@@ -1034,7 +1034,9 @@ Case                     Checks
                          and 5 generators, so that most peaks are dropped. Every counter
                          and both drop events read back
 ``cfr_threshold``        Lone samples with \|x\|^2 exactly T^2 (no peak, not clipped) and
-                         T^2 + 1 (a peak, clipped), stage and clip levels equal
+                         T^2 + 1 (a peak, clipped), and pairs of equal samples whose odd
+                         2x sample lands exactly at T^2 and just above it, stage and clip
+                         levels equal
 ``cfr_tone``             Full-scale tones at 1 MHz, -200 MHz and a quarter of the sample
                          rate, whose ripple makes peaks in every beat, and a gap
 ``cfr_zero``             Zero input at thresholds and clip level of zero, with gaps
@@ -1082,8 +1084,8 @@ Case                     Figures                                                
                          2x positions
 ``cfr_drop``             4,240 of 5,225 stage A peaks and 5,486 of 7,083 stage B peaks        23 s
                          dropped
-``cfr_threshold``        49 samples at the threshold and 50 one LSB of power above it, 50     27 s
-                         stage A peaks, 19 samples clipped
+``cfr_threshold``        21 and 30 samples at the threshold at even and odd 2x positions, 21  27 s
+                         and 34 just above it, 55 stage A peaks, 12 samples clipped
 ``cfr_tone``             39,894 and 14,582 peaks, of which 36,990 and 11,696 dropped, 39,211  23 s
                          samples clipped
 ``cfr_zero``             Every counter zero                                                   21 s

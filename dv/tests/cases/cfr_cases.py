@@ -451,16 +451,23 @@ def threshold_case(name, seed):
     # |x|^2 = T^2 from the 3-4-5 triangle, and T^2 + 1 on the axes
     at = [15000 + 20000j, -20000 + 15000j, 7000 - 24000j, -25000 + 0j]
     above = [25000 + 1j, 1 - 25000j, 15000 + 20001j, -20001 - 15000j]
+    # Two equal samples between zeros interpolate to floor((2 h_0 a + 2^14) / 2^15),
+    # which is (15000, 20000) for a = (12295, 16393) and (15000, 20001) for
+    # a = (12295, 16394), so the odd 2x position lands at T^2 and at T^2 + 40001.
+    odd = {2: 12295 + 16393j, 3: 12295 + 16394j}
     signal = np.zeros(4 * lines, complex)
     index = 400
     kinds = []
     while index < signal.size - 400:
-        kind = int(rng.integers(0, 2))
-        value = (at if kind == 0 else above)[int(rng.integers(0, 4))]
-        # a lone sample over small neighbours keeps the interpolated samples low
-        signal[index] = value
-        signal[index - 1] = value * 0.05
-        signal[index + 1] = value * 0.05
+        kind = int(rng.integers(0, 4))
+        if kind < 2:
+            value = (at if kind == 0 else above)[int(rng.integers(0, 4))]
+            # a lone sample over small neighbours keeps the interpolated samples low
+            signal[index] = value
+            signal[index - 1] = value * 0.05
+            signal[index + 1] = value * 0.05
+        else:
+            signal[index] = signal[index + 1] = odd[kind]
         kinds.append(kind)
         index += int(rng.integers(40, 400))
     data = quantize(signal).reshape(lines, LANES)
@@ -470,8 +477,11 @@ def threshold_case(name, seed):
     case.read_counters()
     case.run_model()
     front = case.fronts[0][0]
-    assert front.peaks[0].sum() == kinds.count(1)
-    case.figures["samples at and above the threshold"] = (kinds.count(0), kinds.count(1))
+    assert front.peaks[0].sum() == kinds.count(1) + kinds.count(3)
+    odd_peaks = [a.position % 2 for a in front.allocations if a.stage == 0]
+    assert sum(odd_peaks) == kinds.count(3)
+    case.figures["even samples at and above the threshold"] = (kinds.count(0), kinds.count(1))
+    case.figures["odd 2x samples at and above the threshold"] = (kinds.count(2), kinds.count(3))
     return case
 
 
