@@ -76,12 +76,12 @@ exists for the case at this time.
      - One shared pulse table could not serve eight generators.
      - high
      - Each generator has its own 64-word copy behind the RAM wrapper with a carry register for the lane offset.
-     - Not covered yet (peak cancellation not built)
+     - ``unit_cfr_close``, ``unit_cfr_overload``, ``unit_cfr`` and ``unit_cfr_random`` (bit-exact against the unit model)
    * - DR-12
      - Pulse tables and FFT arrays exceed 4,096 bits.
      - low
      - They are wrapper RAMs mapped to macros.
-     - make lint, macro build (capture buffers only)
+     - make lint, macro build (capture buffers and pulse tables), ``unit_cap_macros``, ``unit_cfr_macros``
    * - DR-13
      - The learning engine missed its cycle budget per sample.
      - low
@@ -96,7 +96,7 @@ exists for the case at this time.
      - Disabling a CFR stage cut pulses in flight.
      - low
      - An apply stops new allocations and waits until the generators are idle.
-     - Not covered yet (pulse generators not built)
+     - ``unit_cfr_drain`` (eight pulses in flight, drain of at most 32 cycles), checker ``a_drain_bounded``
 
 Second reading
 ==============
