@@ -138,9 +138,9 @@ driver unless the observation path is enabled.
 Added commands
 --------------
 
-The commands below extend the command file. They serve the static cases,
-and ``log`` and ``logw`` serve the cases whose expected values depend on the
-exact cycle of a transfer.
+The commands below extend the command file. They serve the static cases
+and the CFR cases, and ``log`` and ``logw`` serve the cases whose expected
+values depend on the exact cycle of a transfer.
 
 =============================  ======================================================
 Command                        Action
@@ -163,6 +163,9 @@ Command                        Action
                                the edge that sampled transmit line 0 (-1 before the
                                ``tx`` command).
 ``logw ADDR DATA``             The same for a write, logged with ``w``.
+``record ADDR``                APB read that must complete without ``pslverr``. The
+                               address and data are appended to ``record.txt`` in
+                               the case folder, and the post-check judges them.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:
@@ -599,9 +602,7 @@ The reference model is a NumPy package in ``dv/model/tdpd_model``. It is
 written from the interface specification alone and is bit-exact for the
 transmit path. It takes the transmit beats of a case, enters every beat
 without ``tvalid`` as four zero samples, and forms the output beat that is
-sampled 94 cycles after each input beat. Peak cancellation is not built in
-this release, so the model passes each CFR stage through unchanged and only
-counts its interpolated samples over the threshold.
+sampled 94 cycles after each input beat.
 
 Coverage
 --------
@@ -617,7 +618,9 @@ Actuator                  Gains G_q and C as exact integers, rounding and 24-bit
                           saturation of the gains, output rounding, 16-bit
                           saturation and the per-sample saturation flag
 Output gain               Rounded product with the 17-bit gain (unity in the cases)
-CFR                       Half-band interpolator, over-threshold counts per beat,
+CFR                       Half-band interpolator, over-threshold counts, peak
+                          search, allocation to generators, cancellation weight,
+                          pulse playback and subtraction, drain and apply edges,
                           reciprocal square root and hard clip
 Coefficient banks         Active, shadow and last good bank, firmware swap, copy,
                           identity load at a structure change, write refusals
@@ -652,11 +655,15 @@ Before the design runs, the model is checked against itself by
 and actuator with a slow per-sample implementation in Python integers, bounds
 the power table against float \|x\|^k, checks the clip, the interpolator and
 the reciprocal square root, measures the actuator error of the realistic set
-and checks that the set linearizes the PA. It then writes ideal dumps for
-cases with transitions and checks that ``check_case.py`` passes them and
-fails a dump with one group that mixes two sets, a dump that switches back
-inside a window, and a dump off by one LSB. The figures of the last run are
-given below.
+and checks that the set linearizes the PA. It compares the CFR model with a
+per-sample implementation of the peak cancellation in Python integers,
+written again from the specification text, on six short streams of dense
+peaks with gaps, random settings, random pulses and two applies each. It
+then writes ideal dumps for cases with transitions and checks that
+``check_case.py`` passes them and fails a dump with one group that mixes two
+sets, a dump that switches back inside a window, and a dump off by one LSB,
+and that the CFR post-check passes a drain of the specified length and fails
+one that is 8 edges too long. The figures of the last run are given below.
 
 =============================================  ==============================
 Figure                                         Value
@@ -716,7 +723,10 @@ Case                       Purpose
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the
-block must take as zeros. The structure is applied before a set is loaded,
+block must take as zeros.
+The cases that enable a CFR stage without being CFR cases leave the pulse
+tables at their reset value of zero, so their stages count peaks and cancel
+none. The structure is applied before a set is loaded,
 because an apply that changes the structure puts the identity set on air.
 The write refusals for a protected shadow and for running adaptation can not
 be reached while adaptation is not built, so no case covers them.
@@ -736,7 +746,8 @@ with the cold start command. The common settings are listed below.
 ===========================  ==================================================
 Setting                      Value
 ===========================  ==================================================
-CFR                          Both stages enabled (counting only), hard clip at
+CFR                          Both stages enabled with zero pulse tables
+                             (the reset value, counting only), hard clip at
                              9 dB above the RMS (``CLIP_LEVEL`` 23198)
 Observation path             175.25 samples of delay, gain 1, SNR 60 dB against
                              -12 dBFS, 14-bit ADC
@@ -1111,3 +1122,193 @@ Command                                            Run
 ``python3 dv/model/run_twin.py --pa arctan``       Arctangent PA, seed 1
 ``python3 dv/model/run_twin.py --pa drift``        Drifting PA, step at capture 12
 =================================================  ====================================
+
+Crest factor reduction
+======================
+
+Measurements
+------------
+
+The CFR cases measure the peak-to-average power ratio (PAPR) at a CCDF
+probability of 1e-4 and the error vector magnitude (EVM) on the block
+output of the valid beats, with the identity set in the active bank. Both
+are computed in ``dv/model/tdpd_model/measure.py`` from the dump and from
+the model output, and are reported for the input as well.
+
+The CCDF at a level is the fraction of the N samples whose power
+\|y\|^2 exceeds that level times the mean power of the N samples. The PAPR
+at probability q is the smallest level that no more than k = floor(q N)
+samples exceed, that is 10 log10 of the power of the sample of rank k + 1
+from the top over the mean power. The case also reports a 95 % interval,
+the levels of the ranks k -+ d with d = ceil(1.96 sqrt(k c)). The factor c
+is the size-weighted mean length of the runs of consecutive samples above
+the level, because the samples over a level come in runs at 15 times
+oversampling and are not independent.
+
+The EVM is measured against the CFR input x (the gap-zeroed transmit
+samples) after the best complex gain g, the one that minimizes the sum of
+\|y - g x\|^2 over the valid samples:
+
+.. math::
+
+   \mathrm{EVM} = \sqrt{\frac{\sum |y - g x|^2}{\sum |g x|^2}},
+   \qquad g = \frac{\sum x^* y}{\sum |x|^2}
+
+It is a time-domain figure, so it also counts any error outside the
+carriers, such as the spectral spread of the hard clip.
+
+Model
+-----
+
+The CFR part of the model is ``dv/model/tdpd_model/cfr.py``. It follows the
+Crest factor reduction section bit for bit and runs each stage over the
+whole stream: the interpolator, the over-threshold count, the peak search
+across beat edges, one allocation per beat at its allocation edge to the
+lowest free generator, the weight from the 34-bit reciprocal square root,
+the exact sum of the pulse products and the rounded, saturated subtraction.
+Edges are numbered like the transmit lines, so stage A loads line i at edge
+i + 1 and allocates its peak at edge i + 12, and stage B at edges i + 34 and
+i + 45.
+
+An apply is described by its drain edge D, the edge at which the drain
+request is raised. Allocation is then stopped at edges D + 1 to E, where
+E = max(D + 1, A + 32) and A is the last allocation of either stage at or
+before D, and the new settings are active from edge E + 1. The testbench
+cannot place D exactly, because it depends on the APB transfer, the
+register pipeline and the supervisor, so the post-check ``cfr_path`` tries
+every D in the window of the apply, from the first line at which the
+output departs from the settings before it, and passes when one D explains
+every line. It reports the range of such D and E - D, which the
+specification bounds by 32. Counters read after an apply are recorded by
+the ``record`` command and compared with the model for the D found.
+
+A reset splits the stream into segments. The lines sampled in reset and in
+the first cycle after it are not taken, output lines from 93 lines before
+the reset to the first taken line are empty, and every segment starts with
+zero history, the reset settings and zero pulse tables. Each
+segment is run after 20 lines without ``tvalid``, because stage A subtracts
+the pre-cursors of the first pulses from the zero samples ahead of the
+segment, and stage B interpolates across them.
+
+Settings
+--------
+
+The PAPR cases use the settings of ``papr_settings`` in
+``dv/tests/cases/cfr_cases.py``, which other cases can take for their own
+carriers and drive. They are listed below, in dB above the carrier RMS of
+-12 dBFS.
+
+==========================  ==========================================================
+Setting                     Value
+==========================  ==========================================================
+Stage A threshold           7.6 dB (19,745)
+Stage B threshold           7.4 dB (19,295)
+Generators                  8 in each stage
+Hard clip level             7.5 dB (19,519), the PAPR target, as a backstop
+Pulse                       Sum over the carriers of a sinc over the occupied
+                            bandwidth (3,276 subcarriers of 30 kHz) at the carrier
+                            centre, Kaiser window with beta 6 over the 256 taps,
+                            tap 128 scaled to 0x7FFF
+==========================  ==========================================================
+
+Stage A takes the large peaks. Stage B takes the peaks that the sum of close
+pulses raises again, and the peaks that stage A dropped. The model with these
+settings gives, over the seeds 1 to 6 of the stimulus, a PAPR of 7.44 to
+7.45 dB on both signals, and an EVM of 2.45 to 2.82 % on the 100 MHz
+carrier and 2.73 to 2.86 % on the four carriers. The margins to both
+targets are therefore small. The pulse keeps the
+cancellation noise inside the carriers. A pulse wider than the carriers
+lowers the EVM but spreads noise into the adjacent channels, and a narrower
+one raises the EVM by 0.1 to 0.3 %.
+
+Cases
+-----
+
+The CFR cases are defined in ``dv/tests/cases/cfr_cases.py``. Each writes
+its pulse tables while the stages are disabled, applies its settings before
+the stream and keeps the identity set, so the block output is the CFR
+output. The testbench compares every line that does not depend on the
+drain edge of an apply, and ``cfr_path`` compares every line. The cases are
+listed in the table below.
+
+=======================  ===============================================================
+Case                     Checks
+=======================  ===============================================================
+``cfr_papr_100m``        The settings above on 2^20 samples of one 100 MHz carrier at
+                         -12 dBFS. PAPR at 1e-4 of 7.5 dB or below and EVM of 3 % or
+                         below on the dump (``cfr_papr``), every counter read back
+``cfr_papr_400m``        The same on four carriers over 400 MHz
+``cfr_group_edge``       Two and three narrow peaks within 16 samples either side of
+                         439 beat edges, centred on whole and half samples so that they
+                         fall on even and odd 2x positions, with gaps and a random
+                         stage B pulse
+``cfr_drop``             Bursts of one peak in every beat and a hot OFDM stretch with 3
+                         and 5 generators, so that most peaks are dropped. Every counter
+                         and both drop events read back
+``cfr_threshold``        Lone samples with \|x\|^2 exactly T^2 (no peak, not clipped) and
+                         T^2 + 1 (a peak, clipped), and pairs of equal samples whose odd
+                         2x sample lands exactly at T^2 and just above it, stage and clip
+                         levels equal
+``cfr_tone``             Full-scale tones at 1 MHz, -200 MHz and a quarter of the sample
+                         rate, whose ripple makes peaks in every beat, and a gap
+``cfr_zero``             Zero input at thresholds and clip level of zero, with gaps
+``cfr_drain``            A peak in every beat. An apply disables stage A with eight
+                         generators playing and ``STATUS`` shows it draining, the
+                         table is rewritten at once under traffic, and a second apply
+                         disables stage B. The apply edge lies at most 32 edges after
+                         the drain request
+``cfr_generators``       A peak in every beat and gaps. Seven applies change the
+                         generator counts of both stages through 1 to 8 with every
+                         generator playing
+``cfr_apply_capture``    An apply written while the supervisor captures in
+                         characterize-only mode. Allocation goes on until the capture
+                         cycle ends and the apply takes new thresholds and generator
+                         counts
+``cfr_table_access``     Both tables written and read in full, byte strobes, refusals
+                         while a stage is enabled, unlisted words, reads and writes in
+                         the first cycle after resets of 3 and 1 cycles, tables zero
+                         after each reset, new tables used after the resets
+``cfr_reset_traffic``    Resets of 3 and 1 cycles with pulses in flight and gaps,
+                         tables zero after each reset and written again under
+                         traffic, the stages enabled again by applies after each
+=======================  ===============================================================
+
+Results
+-------
+
+Every CFR case passes against the design, with every output line equal to
+the model. The figures of the last run are listed below. The run times
+are those of the make target ``$(BUILD)/test/CASE/result`` (generator,
+simulation and post-check) with three cases in parallel on a shared
+machine with eight cores.
+
+=======================  ===================================================================  ========
+Case                     Figures                                                              Run time
+=======================  ===================================================================  ========
+``cfr_papr_100m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.44 dB) from 9.62 dB,   72 s
+                         EVM 2.66 %, 521 and 656 peaks cancelled, none dropped, no sample
+                         clipped
+``cfr_papr_400m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.45 dB) from 9.62 dB,   79 s
+                         EVM 2.75 %, 2,196 and 2,758 peaks cancelled, one dropped by stage
+                         B, no sample clipped
+``cfr_group_edge``       439 edges, 429 with peaks on both sides and 187 with three or more   32 s
+                         within 16 samples, 486 and 540 stage A allocations at even and odd
+                         2x positions
+``cfr_drop``             4,240 of 5,225 stage A peaks and 5,486 of 7,083 stage B peaks        23 s
+                         dropped
+``cfr_threshold``        21 and 30 samples at the threshold at even and odd 2x positions, 21  27 s
+                         and 34 just above it, 55 stage A peaks, 12 samples clipped
+``cfr_tone``             39,894 and 14,582 peaks, of which 36,990 and 11,696 dropped, 39,211  23 s
+                         samples clipped
+``cfr_zero``             Every counter zero                                                   21 s
+``cfr_drain``            Stage A disabled with 8 generators playing, apply 32 edges after     24 s
+                         the drain. Stage B disabled 30 to 32 edges after its drain
+``cfr_generators``       Seven applies over 1 to 8 generators, each apply edge 8 to 32 edges  58 s
+                         after its drain over the drain edges that explain the output
+``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     50 s
+                         1,000, drain at line 10,828 after the capture cycle, 8 and 8
+                         generators playing
+``cfr_table_access``     2,643 commands, every APB outcome as specified                       20 s
+``cfr_reset_traffic``    Output empty from 93 lines before each reset, zero history and zero  21 s
+                         tables after it
+=======================  ===================================================================  ========

@@ -21,7 +21,10 @@ rtl/if/tdpd_stat_ev_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/cfr/tdpd_cfr_halfband.sv
+rtl/cfr/tdpd_cfr_search.sv
 rtl/cfr/tdpd_cfr_stage.sv
+rtl/cfr/tdpd_cfr_gen.sv
+rtl/cfr/tdpd_cfr_pulses.sv
 rtl/cfr/tdpd_cfr_clip.sv
 rtl/cfr/tdpd_cfr_counter.sv
 rtl/cfr/tdpd_cfr_window.sv

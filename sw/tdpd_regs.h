@@ -360,16 +360,38 @@
 #define TDPD_CFR_B_OVER_COUNT               0x008u        /* Stage B samples over threshold, a write clears */
 #define TDPD_CFR_B_OVER_COUNT_RESET         0u
 
-#define TDPD_CFR_A_PULSE(n)                 (0x1000u + 4u * (n)) /* Stage A pulse table, reserved */
-#define TDPD_CFR_A_PULSE_ENTRIES            256u
+#define TDPD_CFR_A_PEAK_COUNT               0x00Cu        /* Stage A peaks found, a write clears */
+#define TDPD_CFR_A_PEAK_COUNT_RESET         0u
 
-#define TDPD_CFR_B_PULSE(n)                 (0x2000u + 4u * (n)) /* Stage B pulse table, reserved */
+#define TDPD_CFR_A_CANCEL_COUNT             0x010u        /* Stage A peaks cancelled, a write clears */
+#define TDPD_CFR_A_CANCEL_COUNT_RESET       0u
+
+#define TDPD_CFR_A_DROP_COUNT               0x014u        /* Stage A peaks dropped, a write clears */
+#define TDPD_CFR_A_DROP_COUNT_RESET         0u
+
+#define TDPD_CFR_B_PEAK_COUNT               0x018u        /* Stage B peaks found, a write clears */
+#define TDPD_CFR_B_PEAK_COUNT_RESET         0u
+
+#define TDPD_CFR_B_CANCEL_COUNT             0x01Cu        /* Stage B peaks cancelled, a write clears */
+#define TDPD_CFR_B_CANCEL_COUNT_RESET       0u
+
+#define TDPD_CFR_B_DROP_COUNT               0x020u        /* Stage B peaks dropped, a write clears */
+#define TDPD_CFR_B_DROP_COUNT_RESET         0u
+
+#define TDPD_CFR_A_PULSE(n)                 (0x1000u + 4u * (n)) /* Stage A pulse table, tap t at 0x1000 + 4t */
+#define TDPD_CFR_A_PULSE_ENTRIES            256u
+#define TDPD_CFR_A_PULSE_RESET              0u
+
+#define TDPD_CFR_B_PULSE(n)                 (0x2000u + 4u * (n)) /* Stage B pulse table, tap t at 0x2000 + 4t */
 #define TDPD_CFR_B_PULSE_ENTRIES            256u
+#define TDPD_CFR_B_PULSE_RESET              0u
 
 /* events of window 2, in IRQ_STATUS0 */
 #define TDPD_EVENT_CFR_CLIPPED              0u            /* At least one sample was clipped */
 #define TDPD_EVENT_CFR_A_OVER               1u            /* Stage A counted a sample over its threshold */
 #define TDPD_EVENT_CFR_B_OVER               2u            /* Stage B counted a sample over its threshold */
+#define TDPD_EVENT_CFR_A_DROPPED            3u            /* Stage A dropped a peak */
+#define TDPD_EVENT_CFR_B_DROPPED            4u            /* Stage B dropped a peak */
 
 /* ----------------------------------------------------------------------------
  * Coefficient bank window (offsets from TDPD_WIN_COEF)

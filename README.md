@@ -85,7 +85,7 @@ The figures below were measured on this release by the make target named.
 | Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.1 dB | `make test` (`loop_learn_wh`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.5 dB | `make test` (`loop_pa_step`) |
 | System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.1 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
-| PAPR at 1e-4 CCDF and EVM with CFR | 7.5 dB and 3 % or below | not measured (peak cancellation not built) | none |
+| PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 
 ## Known issues
 
