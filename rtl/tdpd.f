@@ -68,12 +68,14 @@ rtl/learn/tdpd_learn_grad.sv
 rtl/learn/tdpd_learn_input.sv
 rtl/learn/tdpd_learn_win.sv
 rtl/learn/tdpd_learn.sv
+rtl/sup/tdpd_sup_pkg.sv
 rtl/sup/tdpd_sup_log_table.sv
 rtl/sup/tdpd_sup_log.sv
 rtl/sup/tdpd_sup_nmse.sv
 rtl/sup/tdpd_sup_win.sv
 rtl/sup/tdpd_sup_state.sv
 rtl/sup/tdpd_sup_pass.sv
+rtl/sup/tdpd_sup_seq.sv
 rtl/sup/tdpd_sup.sv
 rtl/stat/tdpd_stat.sv
 rtl/regs/tdpd_regs_cfg.sv

@@ -4,6 +4,7 @@
 
 module tdpd_sup
   import tdpd_pkg::*;
+  import tdpd_sup_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,68 +21,14 @@ module tdpd_sup
 );
 
   // ---------------------------------------------------------------------------
-  // Wait bounds in cycles
+  // Sequencer state
   // ---------------------------------------------------------------------------
-  localparam int unsigned TimerWidth = 33;
-  localparam int unsigned CaptureTail = 32768;
-  localparam int unsigned CaptureOpen = 1 << 24;
-  localparam int unsigned AlignBound = 1 << 17;
-  localparam int unsigned BankBound = 1024;
-  localparam int unsigned HaltBound = 256;
-
-  typedef logic [TimerWidth-1:0] timer_t;
-
-  // ---------------------------------------------------------------------------
-  // States and reasons
-  // ---------------------------------------------------------------------------
-  typedef enum logic [4:0] {
-    ST_STOPPED     = 5'd0,
-    ST_IDLE        = 5'd1,
-    ST_ARM         = 5'd2,
-    ST_CAPTURE     = 5'd3,
-    ST_ALIGN_START = 5'd4,
-    ST_ALIGN       = 5'd5,
-    ST_EVALUATE    = 5'd6,
-    ST_VERDICT     = 5'd7,
-    ST_CHAR_START  = 5'd8,
-    ST_CHAR        = 5'd9,
-    ST_COPY        = 5'd10,
-    ST_COPY_WAIT   = 5'd11,
-    ST_LEARN_START = 5'd12,
-    ST_LEARN       = 5'd13,
-    ST_PA_EVALUATE = 5'd14,
-    ST_COMMIT      = 5'd15,
-    ST_ROLLBACK    = 5'd16,
-    ST_BANK_WAIT   = 5'd17,
-    ST_HALT        = 5'd18,
-    ST_HALT_WAIT   = 5'd19
-  } state_e;
-
-  typedef enum logic [2:0] {
-    TIMEOUT_NONE    = 3'd0,
-    TIMEOUT_CAPTURE = 3'd1,
-    TIMEOUT_ALIGN   = 3'd2,
-    TIMEOUT_PACHAR  = 3'd3,
-    TIMEOUT_LEARN   = 3'd4,
-    TIMEOUT_BANK    = 3'd5
-  } timeout_e;
-
-  // where a bank sequence or a halt ends
-  typedef enum logic {
-    FINISH_IDLE    = 1'b0,
-    FINISH_STOPPED = 1'b1
-  } finish_e;
-
-  state_e         state_q;
-  state_e         state_d;
-  logic    [31:0] pass_timeout;
-  finish_e        finish_q;
-  finish_e        finish_d;
-  timer_t         timer_q;
-  timer_t         timer_d;
-  logic           expired;
-
-  assign expired = (timer_q == '0);
+  state_e                       state_q;
+  state_e                       state_d;
+  logic        [          31:0] pass_timeout;
+  finish_e                      finish_q;
+  timer_t                       timer_q;
+  logic                         expired;
 
   // ---------------------------------------------------------------------------
   // Adaptation state registers
@@ -194,7 +141,6 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  logic     abortable;
   logic     halt_stop;
   logic     halt_trip;
   logic     unusable;
@@ -205,7 +151,6 @@ module tdpd_sup
   logic     verdict_accept;
   logic     rollback_limit_hit;
   logic     units_idle;
-  logic     idle_leave;
   logic     finish;
 
   // one-cycle outputs
@@ -220,326 +165,71 @@ module tdpd_sup
   logic     confirm_d;
   logic     baseline_d;
 
-  assign abortable = !(state_q inside {ST_STOPPED, ST_ROLLBACK, ST_BANK_WAIT, ST_HALT,
-      ST_HALT_WAIT});
-  assign halt_stop = abortable && stop_req_q;
-  assign halt_trip = abortable && !stop_req_q && trip_req_q;
-  assign units_idle = !capctl.busy && !alignctl.busy && !pachar_ctl.busy && !learn_ctl.busy;
-  assign idle_leave = expired && !(ctl.apply_pending && safe) && !cfg.apply && !tripped_q &&
-      gain.at_unity && !bankctl.busy && !swap_pending_q;
-  assign rollback_limit_hit = (cfg.cfg.sup.rollback_limit != '0) &&
-      ({1'b0, consecutive_q} + 9'd1 >= {1'b0, cfg.cfg.sup.rollback_limit});
-
-  // unusable captures, in order of the checks
-  always_comb begin
-    unusable        = 1'b0;
-    unusable_reason = FREEZE_NONE;
-    case (state_q)
-      ST_CAPTURE: begin
-        if (capctl.done && capctl.reason != CAP_OK) begin
-          unusable        = 1'b1;
-          unusable_reason = FREEZE_ABORT;
-        end else if (capctl.done && capctl.overrange_count != '0) begin
-          unusable        = 1'b1;
-          unusable_reason = FREEZE_OVERRANGE;
-        end
-      end
-      ST_ALIGN: begin
-        if (alignctl.done && alignctl.fail) begin
-          unusable        = 1'b1;
-          unusable_reason = FREEZE_ALIGN;
-        end
-      end
-      ST_EVALUATE: begin
-        if (nmse_valid && power_low) begin
-          unusable        = 1'b1;
-          unusable_reason = FREEZE_LOW_POWER;
-        end
-      end
-      ST_CHAR, ST_LEARN: begin
-        if (align_done_q && align_fail_q) begin
-          unusable        = 1'b1;
-          unusable_reason = FREEZE_ALIGN;
-        end
-      end
-      default: begin
-        unusable        = 1'b0;
-        unusable_reason = FREEZE_NONE;
-      end
-    endcase
-  end
-
-  // expired waits on other units
-  always_comb begin
-    timeout      = 1'b0;
-    timeout_unit = TIMEOUT_NONE;
-    case (state_q)
-      ST_ARM, ST_CAPTURE: begin
-        timeout      = expired && !capctl.done;
-        timeout_unit = TIMEOUT_CAPTURE;
-      end
-      ST_ALIGN_START, ST_ALIGN: begin
-        timeout      = expired && !alignctl.done;
-        timeout_unit = TIMEOUT_ALIGN;
-      end
-      ST_CHAR, ST_LEARN: begin
-        timeout = expired && !(align_done_q && (align_fail_q || (pachar_done_q &&
-            (learn_done_q || state_q == ST_CHAR))));
-        if (state_q == ST_LEARN && !learn_done_q) begin
-          timeout_unit = TIMEOUT_LEARN;
-        end else if (!pachar_done_q) begin
-          timeout_unit = TIMEOUT_PACHAR;
-        end else begin
-          timeout_unit = TIMEOUT_ALIGN;
-        end
-      end
-      ST_COPY, ST_COPY_WAIT, ST_COMMIT: begin
-        timeout      = expired && bankctl.busy;
-        timeout_unit = TIMEOUT_BANK;
-      end
-      default: begin
-        timeout      = 1'b0;
-        timeout_unit = TIMEOUT_NONE;
-      end
-    endcase
-  end
-
-  assign verdict_accept = (state_q == ST_VERDICT) && !bankctl.verified && within_margin;
-  assign verdict_reject = (state_q == ST_VERDICT) && !bankctl.verified && !within_margin;
-
-  // end of a bank sequence or a halt
-  assign finish = ((state_q == ST_BANK_WAIT) && (!bankctl.busy || expired)) ||
-      ((state_q == ST_ROLLBACK) && expired && bankctl.busy);
-
-  always_comb begin
-    state_d        = state_q;
-    finish_d       = finish_q;
-    timer_d        = expired ? timer_q : timer_q - 1'b1;
-    arm_d          = 1'b0;
-    align_start_d  = 1'b0;
-    pachar_start_d = 1'b0;
-    learn_start_d  = 1'b0;
-    stop_units_d   = 1'b0;
-    copy_d         = 1'b0;
-    commit_d       = 1'b0;
-    rollback_d     = 1'b0;
-    confirm_d      = 1'b0;
-    baseline_d     = 1'b0;
-    nmse_start     = 1'b0;
-
-    if ((halt_stop || halt_trip) && state_q == ST_IDLE && bankctl.verified) begin
-      // nothing runs between cycles, so the safe point is kept
-      state_d = halt_stop ? ST_STOPPED : ST_IDLE;
-      timer_d = timer_t'(cfg.cfg.sup.retry_interval);
-    end else if (halt_stop || halt_trip || timeout) begin
-      // fault or stop: stop every unit, then reach the safe state
-      state_d  = ST_HALT;
-      finish_d = halt_stop ? FINISH_STOPPED : FINISH_IDLE;
-    end else if (unusable) begin
-      if (state_q inside {ST_CHAR, ST_LEARN}) begin
-        // engines may still run on a failed stream
-        state_d  = ST_HALT;
-        finish_d = FINISH_IDLE;
-      end else if (!bankctl.verified) begin
-        state_d  = ST_ROLLBACK;
-        finish_d = rollback_limit_hit ? FINISH_STOPPED : FINISH_IDLE;
-        timer_d  = timer_t'(BankBound);
-      end else begin
-        state_d = ST_IDLE;
-        timer_d = timer_t'(cfg.cfg.sup.retry_interval);
-      end
-    end else begin
-      case (state_q)
-        ST_STOPPED: begin
-          if (start_taken) begin
-            state_d = ST_IDLE;
-            timer_d = '0;
-          end
-        end
-
-        ST_IDLE: begin
-          if (idle_leave) begin
-            state_d = ST_ARM;
-            timer_d = (cfg.cfg.cap.timeout == '0) ? timer_t'(CaptureOpen + CaptureTail) :
-                timer_t'(cfg.cfg.cap.timeout) + timer_t'(CaptureTail);
-          end
-        end
-
-        ST_ARM: begin
-          if (!capctl.busy) begin
-            arm_d   = 1'b1;
-            state_d = ST_CAPTURE;
-          end
-        end
-
-        ST_CAPTURE: begin
-          if (capctl.done) begin
-            state_d = ST_ALIGN_START;
-            timer_d = timer_t'(AlignBound);
-          end
-        end
-
-        ST_ALIGN_START: begin
-          if (!alignctl.busy) begin
-            align_start_d = 1'b1;
-            state_d       = ST_ALIGN;
-          end
-        end
-
-        ST_ALIGN: begin
-          if (alignctl.done) begin
-            nmse_start = 1'b1;
-            state_d    = ST_EVALUATE;
-          end
-        end
-
-        ST_EVALUATE: begin
-          if (nmse_valid) begin
-            state_d = ST_VERDICT;
-          end
-        end
-
-        ST_VERDICT: begin
-          if (verdict_reject) begin
-            state_d  = ST_ROLLBACK;
-            finish_d = rollback_limit_hit ? FINISH_STOPPED : FINISH_IDLE;
-            timer_d  = timer_t'(BankBound);
-          end else begin
-            confirm_d  = verdict_accept;
-            baseline_d = bankctl.verified && baseline_q;
-            if (ctl.apply_pending || mode_q == MODE_FROZEN) begin
-              state_d = ST_IDLE;
-              timer_d = '0;
-            end else if (mode_q == MODE_LEARN && pa_ready_q) begin
-              state_d = ST_COPY;
-              timer_d = timer_t'(BankBound);
-            end else begin
-              state_d = ST_CHAR_START;
-            end
-          end
-        end
-
-        ST_CHAR_START: begin
-          align_start_d  = 1'b1;
-          pachar_start_d = 1'b1;
-          state_d        = ST_CHAR;
-          timer_d        = timer_t'(pass_timeout);
-        end
-
-        ST_COPY: begin
-          if (!bankctl.busy) begin
-            copy_d  = 1'b1;
-            state_d = ST_COPY_WAIT;
-          end
-        end
-
-        ST_COPY_WAIT: begin
-          if (!bankctl.busy) begin
-            state_d = ST_LEARN_START;
-          end
-        end
-
-        ST_LEARN_START: begin
-          align_start_d  = 1'b1;
-          pachar_start_d = 1'b1;
-          learn_start_d  = 1'b1;
-          state_d        = ST_LEARN;
-          timer_d        = timer_t'(pass_timeout);
-        end
-
-        ST_CHAR, ST_LEARN: begin
-          if (align_done_q && pachar_done_q && (learn_done_q || state_q == ST_CHAR)) begin
-            nmse_start = 1'b1;
-            state_d    = ST_PA_EVALUATE;
-          end
-        end
-
-        ST_PA_EVALUATE: begin
-          if (nmse_valid) begin
-            if (commit_next_q && !ctl.apply_pending) begin
-              state_d = ST_COMMIT;
-              timer_d = timer_t'(BankBound);
-            end else begin
-              state_d = ST_IDLE;
-              timer_d = '0;
-            end
-          end
-        end
-
-        ST_COMMIT: begin
-          if (!bankctl.busy) begin
-            commit_d = 1'b1;
-            state_d  = ST_BANK_WAIT;
-            finish_d = FINISH_IDLE;
-            timer_d  = timer_t'(BankBound);
-          end
-        end
-
-        ST_ROLLBACK: begin
-          if (!bankctl.busy) begin
-            rollback_d = !bankctl.verified;
-            state_d    = ST_BANK_WAIT;
-            timer_d    = timer_t'(BankBound);
-          end
-        end
-
-        ST_HALT: begin
-          stop_units_d = 1'b1;
-          state_d      = ST_HALT_WAIT;
-          timer_d      = timer_t'(HaltBound);
-        end
-
-        ST_HALT_WAIT: begin
-          if (units_idle || expired) begin
-            // A held commit can still change the active set, so a held operation
-            // is waited for in the rollback state and the set checked after it.
-            state_d = (bankctl.verified && !bankctl.busy) ? ST_BANK_WAIT : ST_ROLLBACK;
-            timer_d = timer_t'(BankBound);
-          end
-        end
-
-        default: begin
-          state_d = state_q;
-        end
-      endcase
-
-      // A trip on the way to the idle state ends a bank wait at once, so that a
-      // held bank operation can not defer the halt by a whole wait.
-      if ((state_q inside {ST_ROLLBACK, ST_BANK_WAIT}) && (finish_q == FINISH_IDLE) &&
-          trip_req_q && !stop_req_q) begin
-        state_d = ST_HALT;
-      end else if (finish) begin
-        // bank sequence done
-        if (stop_req_q || finish_q == FINISH_STOPPED) begin
-          finish_d = FINISH_STOPPED;
-          if (stop_req_q && !bankctl.verified && !bankctl.busy) begin
-            state_d = ST_ROLLBACK;
-            timer_d = timer_t'(BankBound);
-          end else begin
-            state_d = ST_STOPPED;
-          end
-        end else begin
-          state_d = ST_IDLE;
-          timer_d = frozen_q ? timer_t'(cfg.cfg.sup.retry_interval) : '0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sequencer registers
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q  <= ST_STOPPED;
-      finish_q <= FINISH_IDLE;
-      timer_q  <= '0;
-    end else begin
-      state_q  <= state_d;
-      finish_q <= finish_d;
-      timer_q  <= timer_d;
-    end
-  end
+  tdpd_sup_seq u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .apply_pending     (ctl.apply_pending),
+      .pass_timeout      (pass_timeout),
+      .safe              (safe),
+      .stop_req_q        (stop_req_q),
+      .trip_req_q        (trip_req_q),
+      .tripped_q         (tripped_q),
+      .frozen_q          (frozen_q),
+      .pa_ready_q        (pa_ready_q),
+      .baseline_q        (baseline_q),
+      .consecutive_q     (consecutive_q),
+      .swap_pending_q    (swap_pending_q),
+      .mode_q            (mode_q),
+      .start_taken       (start_taken),
+      .at_unity          (gain.at_unity),
+      .bank_busy         (bankctl.busy),
+      .verified          (bankctl.verified),
+      .cap_busy          (capctl.busy),
+      .cap_done          (capctl.done),
+      .cap_reason        (capctl.reason),
+      .overrange_count   (capctl.overrange_count),
+      .align_busy        (alignctl.busy),
+      .align_done        (alignctl.done),
+      .align_fail        (alignctl.fail),
+      .pachar_busy       (pachar_ctl.busy),
+      .learn_busy        (learn_ctl.busy),
+      .nmse_valid        (nmse_valid),
+      .power_low         (power_low),
+      .within_margin     (within_margin),
+      .align_done_q      (align_done_q),
+      .align_fail_q      (align_fail_q),
+      .pachar_done_q     (pachar_done_q),
+      .learn_done_q      (learn_done_q),
+      .commit_next_q     (commit_next_q),
+      .state_q           (state_q),
+      .state_d           (state_d),
+      .finish_q          (finish_q),
+      .timer_q           (timer_q),
+      .expired           (expired),
+      .halt_stop         (halt_stop),
+      .halt_trip         (halt_trip),
+      .units_idle        (units_idle),
+      .unusable          (unusable),
+      .unusable_reason   (unusable_reason),
+      .timeout           (timeout),
+      .timeout_unit      (timeout_unit),
+      .verdict_accept    (verdict_accept),
+      .verdict_reject    (verdict_reject),
+      .rollback_limit_hit(rollback_limit_hit),
+      .finish            (finish),
+      .nmse_start        (nmse_start),
+      .arm_d             (arm_d),
+      .align_start_d     (align_start_d),
+      .pachar_start_d    (pachar_start_d),
+      .learn_start_d     (learn_start_d),
+      .stop_units_d      (stop_units_d),
+      .copy_d            (copy_d),
+      .commit_d          (commit_d),
+      .rollback_d        (rollback_d),
+      .confirm_d         (confirm_d),
+      .baseline_d        (baseline_d)
+  );
 
   // ---------------------------------------------------------------------------
   // Adaptation state

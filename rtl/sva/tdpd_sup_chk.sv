@@ -173,7 +173,7 @@ bind tdpd_sup tdpd_sup_chk u_sup_chk (
     .units_idle    (units_idle),
     .stop_req      (stop_req_q),
     .trip_req      (trip_req_q),
-    .finish_stopped(finish_q == FINISH_STOPPED),
+    .finish_stopped(finish_q == tdpd_sup_pkg::FINISH_STOPPED),
     .copy          (bankctl.copy),
     .swap          (bankctl.swap),
     .commit        (bankctl.commit),
@@ -188,5 +188,5 @@ bind tdpd_sup tdpd_sup_chk u_sup_chk (
     .align_start   (alignctl.start),
     .pachar_start  (pachar_ctl.start),
     .learn_start   (learn_ctl.start),
-    .timeout_bank  (timeout_q == TIMEOUT_BANK)
+    .timeout_bank  (timeout_q == tdpd_sup_pkg::TIMEOUT_BANK)
 );
