@@ -79,25 +79,36 @@ Verification and baseline
 -------------------------
 
 Every usable capture measures the active set. When the active set is not the
-last good bank (``verified`` low), the capture verifies it. The set is
-accepted when its NMSE is at most the best accepted NMSE since the last
-baseline plus ``SUP_DIVERGENCE_MARGIN``. An accepted set is confirmed with
-its NMSE, the best accepted NMSE becomes the lower of the two, and the count
-of consecutive rollbacks clears. A set that fails is rolled back, the PA
-model is made not ready, and the cycle ends. Comparing with the best accepted
-value, and not with the previous set, stops a slow divergence from being
-accepted one small step at a time. With a 1 dB margin, sets at -30.0,
--29.2 and -28.4 dB accept the second and reject the third.
+last good bank (``verified`` low), the capture verifies it against two
+references, the best accepted NMSE since the last baseline (N_best) and the
+verdict level (N_level), which follows the accepted NMSEs. The set is
+accepted when its NMSE is at most N_level plus ``SUP_DIVERGENCE_MARGIN`` and
+at most N_best plus twice the margin. An accepted set is confirmed with its
+NMSE, N_best becomes the lower of the two, N_level moves a quarter of the way
+toward the new NMSE, and the count of consecutive rollbacks clears. A set
+that fails is rolled back, the PA model is made not ready, and the cycle
+ends.
+
+The NMSE of one capture scatters around the NMSE of the set, because the
+error energy depends on the signal peaks of the block. The least of many
+accepted measurements is therefore lower than the set that gave it, and a
+margin counted from N_best alone rejects sets that are as good as the last
+one. N_level averages over about four accepted sets, so the margin can be
+set from the scatter of one capture. ``SUP_DIVERGENCE_MARGIN`` should be at
+least three times the standard deviation of the system NMSE of a fixed set
+from capture to capture. The bound on N_best still stops a slow divergence
+from being accepted one small step at a time. With a 1 dB margin, sets at
+-30.0, -29.2 and -28.4 dB accept the second and reject the third.
 
 A usable capture of a verified set while a baseline is pending is a baseline
 capture. It issues a bank baseline with the measured NMSE and clears the
 pending baseline. A baseline becomes pending at a cold start, at every
 rollback, at every configuration apply, and at a start while no best
 accepted NMSE is held (after reset or a firmware swap). After a cold start,
-an apply or a start the measured NMSE becomes the best accepted NMSE. After
-a rollback the best accepted NMSE is raised to the measured value only when
-the measurement exceeds it by more than the margin, which shows that the PA
-has changed. Otherwise it is kept.
+an apply or a start the measured NMSE becomes both N_best and N_level. After
+a rollback both are set to the measured value only when the measurement
+exceeds N_best by more than the margin, which shows that the PA has changed.
+Otherwise both are kept.
 
 Every supervisor rollback adds one to the count of consecutive rollbacks.
 When a rollback decided by a verification or an unusable capture brings the
@@ -172,7 +183,7 @@ Command           Effect
 Start             From the stopped state, starts adaptation in the configured mode and
                   clears the freeze. Refused while running
 Cold start        As start, and also pulses ``reset_model`` to both engines, makes the PA
-                  model not ready, clears the best accepted NMSE and the consecutive count,
+                  model not ready, clears N_best, N_level and the consecutive count,
                   and makes the next usable capture a baseline
 Stop              Ends the running cycle. The units in use are stopped, an unverified set is
                   rolled back, and the supervisor enters the stopped state
@@ -278,7 +289,8 @@ Reset
 
 Reset ends a cycle in progress without stop pulses and enters the stopped
 state. The PA model is not ready, no best accepted NMSE is held, a baseline
-is pending, every counter is zero, and every NMSE register reads 0x7FFF.
+is pending, every counter is zero, and every NMSE register reads 0x7FFF, as
+does N_level.
 
 NMSE arithmetic
 ---------------
@@ -317,9 +329,12 @@ The result is within 0.003 dB of 10 log10(E_err / E_ref) inside the
 saturation range. The unit is pipelined and gives its result eight cycles
 after its inputs.
 
-NMSE comparisons are signed. A set is accepted when
-N <= N_best + ``SUP_DIVERGENCE_MARGIN``, formed in 18 bits, and always when
-no best accepted NMSE is held. The PA model is ready when
+NMSE comparisons are signed. With M = ``SUP_DIVERGENCE_MARGIN`` a set is
+accepted when N <= min(N_level + M, N_best + 2M), formed in 19 bits, and
+always when no best accepted NMSE is held. An acceptance sets
+N_level to N_level + ((N - N_level) >> 2), the difference formed in 17 bits,
+or to N when no best accepted NMSE is held. A baseline raises the references
+when N > N_best + M. The PA model is ready when
 N_pa < ``SUP_PA_NMSE_LIMIT``. The observation power is low when
 ``obs_energy`` < ``SUP_OBS_POWER_FLOOR`` times B, a 48-bit product.
 

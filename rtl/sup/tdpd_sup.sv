@@ -45,6 +45,7 @@ module tdpd_sup
   logic                         baseline_kept_q;
   logic                         best_known_q;
   logic signed [          15:0] best_q;
+  logic signed [          15:0] level_q;
   logic signed [          15:0] system_nmse_q;
   logic signed [          15:0] pa_nmse_q;
   logic        [           7:0] consecutive_q;
@@ -95,15 +96,27 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Comparisons
   // ---------------------------------------------------------------------------
-  logic signed [17:0] reference;
-  logic               within_margin;
-  logic               beyond_margin;
-  logic               pa_below_limit;
-  logic               power_low;
+  // The bound on the best value takes the margin twice, so the references need
+  // 19 bits with the sign.
+  localparam int unsigned ReferenceWidth = 19;
 
-  assign reference      = 18'(best_q) + $signed({2'b00, cfg.cfg.sup.divergence_margin});
-  assign within_margin  = !best_known_q || (18'(nmse) <= reference);
-  assign beyond_margin  = best_known_q && (18'(nmse) > reference);
+  typedef logic signed [ReferenceWidth-1:0] reference_t;
+
+  reference_t margin;
+  reference_t best_bound;
+  reference_t level_bound;
+  reference_t reference;
+  logic       within_margin;
+  logic       beyond_margin;
+  logic       pa_below_limit;
+  logic       power_low;
+
+  assign margin         = reference_t'({1'b0, cfg.cfg.sup.divergence_margin});
+  assign best_bound     = reference_t'(best_q) + margin;
+  assign level_bound    = reference_t'(level_q) + margin;
+  assign reference      = (level_bound < best_bound + margin) ? level_bound : best_bound + margin;
+  assign within_margin  = !best_known_q || (reference_t'(nmse) <= reference);
+  assign beyond_margin  = best_known_q && (reference_t'(nmse) > best_bound);
   assign pa_below_limit = (nmse < $signed(cfg.cfg.sup.pa_nmse_limit));
   assign power_low      = (obs_energy_q < power_floor_q);
 
@@ -294,6 +307,7 @@ module tdpd_sup
       .baseline_kept_q (baseline_kept_q),
       .best_known_q    (best_known_q),
       .best_q          (best_q),
+      .level_q         (level_q),
       .system_nmse_q   (system_nmse_q),
       .pa_nmse_q       (pa_nmse_q),
       .consecutive_q   (consecutive_q),

@@ -55,6 +55,7 @@ module tdpd_sup_state
     output logic               baseline_kept_q,
     output logic               best_known_q,
     output logic signed [15:0] best_q,
+    output logic signed [15:0] level_q,
     output logic signed [15:0] system_nmse_q,
     output logic signed [15:0] pa_nmse_q,
     output logic        [ 7:0] consecutive_q,
@@ -87,6 +88,19 @@ module tdpd_sup_state
   end
 
   // ---------------------------------------------------------------------------
+  // Verdict level
+  // ---------------------------------------------------------------------------
+  // An accepted NMSE moves the level by a quarter of its distance, so that a
+  // single low measurement does not set the reference as the best value does.
+  localparam int unsigned LevelShift = 2;
+
+  logic signed [16:0] level_step;
+  logic signed [15:0] level_next;
+
+  assign level_step = (17'(nmse) - 17'(level_q)) >>> LevelShift;
+  assign level_next = 16'(17'(level_q) + level_step);
+
+  // ---------------------------------------------------------------------------
   // State registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -102,6 +116,7 @@ module tdpd_sup_state
       baseline_kept_q <= 1'b0;
       best_known_q    <= 1'b0;
       best_q          <= 16'sh7FFF;
+      level_q         <= 16'sh7FFF;
       system_nmse_q   <= 16'sh7FFF;
       pa_nmse_q       <= 16'sh7FFF;
       consecutive_q   <= '0;
@@ -160,6 +175,7 @@ module tdpd_sup_state
         baseline_kept_q <= 1'b0;
         best_known_q    <= 1'b0;
         best_q          <= 16'sh7FFF;
+        level_q         <= 16'sh7FFF;
       end else if (start_taken && !best_known_q) begin
         baseline_q      <= 1'b1;
         baseline_kept_q <= 1'b0;
@@ -170,16 +186,19 @@ module tdpd_sup_state
         baseline_q      <= 1'b1;
         baseline_kept_q <= best_known_q;
       end else if (accept) begin
-        best_q <= (nmse < best_q) ? nmse : best_q;
+        best_q  <= (nmse < best_q) ? nmse : best_q;
+        level_q <= best_known_q ? level_next : nmse;
       end else if (baseline_set) begin
         baseline_q   <= 1'b0;
         best_known_q <= 1'b1;
         if (rebase) begin
-          best_q <= nmse;
+          best_q  <= nmse;
+          level_q <= nmse;
         end
       end else if (swap_issue) begin
         best_known_q <= 1'b0;
         best_q       <= 16'sh7FFF;
+        level_q      <= 16'sh7FFF;
       end
 
       // consecutive rollbacks

@@ -742,6 +742,25 @@ module tdpd_sup_tb;
     expect_nmse(AddrBestNmse, -30.0, "best NMSE kept");
   endtask
 
+  task automatic test_verdict_level();
+    $display("test: verdict against the level and the best NMSE");
+    reset_all(MODE_LEARN);
+    set_quality[0] = -30.0;
+    // Set 2 lies 1.5 dB above the best of set 1 but within the margin of the
+    // level (-30.25 dB). Sets 2 to 6 pull the level to -29.67 dB, so set 7 at
+    // -28.7 dB is within the margin of the level and beyond twice the margin
+    // of the best.
+    plan = '{-31.0, -29.5, -29.5, -29.5, -29.5, -29.5, -28.7};
+    pulse(2);
+    wait_commits(7, 100000);
+    wait_state(5'd16, 4000, "rollback");
+    wait_cycles(4);
+    if (mon_confirms != 6) fail($sformatf("%0d sets accepted, expected 6", mon_confirms));
+    if (mon_rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", mon_rollbacks));
+    if (set_of[bankctl.active] != 6) fail("set 7 not rolled back to set 6");
+    expect_nmse(AddrBestNmse, -31.0, "best NMSE of set 1");
+  endtask
+
   task automatic test_saturation();
     int active_set;
     int commits;
@@ -951,6 +970,7 @@ module tdpd_sup_tb;
     test_pa_change();
     test_apply_pending();
     test_slow_divergence();
+    test_verdict_level();
     test_saturation();
     test_trip();
     test_stop_unverified();
