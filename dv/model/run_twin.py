@@ -52,6 +52,12 @@ def parse():
     p.add_argument("--rollback-limit", type=int, default=0, help="0 disables the limit")
     p.add_argument("--round-bank", action="store_true",
                    help="the actuator uses the 18-bit rounded set")
+    p.add_argument("--round-working", action="store_true",
+                   help="every learning block starts from the 18-bit rounded set")
+    p.add_argument("--verdict", choices=["level", "best"], default="level",
+                   help="reference of the verdict: the supervisor's level and best, or best alone")
+    p.add_argument("--spread", type=int, default=0,
+                   help="system NMSE of the final set over this many further captures")
     p.add_argument("--drift-at", type=int, default=12, help="capture at which the drifting PA steps")
     p.add_argument("--drift-gain", type=float, default=-1.0, help="gain step of the drifting PA in dB")
     p.add_argument("--drift-phase", type=float, default=20.0, help="phase step in degrees")
@@ -237,7 +243,8 @@ def main():
         structure=structure, pa_structure=pa_structure, pa_steps=pa_steps,
         learn_steps=learn_steps, block=args.block, target_updates=args.updates,
         pa_limit_db=args.pa_limit, margin_db=args.margin, rollback_limit=args.rollback_limit,
-        max_cycles=cycles, bank_rounding=args.round_bank,
+        max_cycles=cycles, bank_rounding=args.round_bank, working_rounding=args.round_working,
+        verdict=args.verdict,
         learn=twin.LearnSettings(form=args.form, delay=args.delay, tail=args.tail))
 
     print("PA %s, order %d, memory %d, drive %.1f dBFS RMS, SNR %s, ADC %s bits, block %d"
@@ -281,6 +288,12 @@ def main():
           % (final.updates, final.system_nmse, final.true_nmse))
     print("set on air after the verdict, %d further blocks: %.2f dB, worst block %.2f dB"
           % (FINAL_BLOCKS, fresh, worst))
+    if args.spread:
+        figures = loop.spread(loop.final_set, args.spread)
+        print("system NMSE of the final set over %d captures: mean %.2f dB, standard deviation "
+              "%.2f dB, range %.2f to %.2f dB" % (args.spread, np.mean(figures),
+                                                  np.std(figures, ddof=1), np.min(figures),
+                                                  np.max(figures)))
     print("run time %.1f s" % elapsed)
     if args.expect is not None:
         reached = final.true_nmse <= args.expect

@@ -20,6 +20,8 @@ SAMPLE_MIN = -1.0
 
 BLOCK_MAX = 16384 - 528
 WARM_UP = 64
+# share of a new accepted NMSE in the verdict reference, as in the supervisor
+LEVEL_WEIGHT = 0.25
 
 
 def db(value):
@@ -392,6 +394,8 @@ class LoopSettings:
     rollback_limit: int = 0
     max_cycles: int = 200
     bank_rounding: bool = False
+    working_rounding: bool = False
+    verdict: str = "level"
     learn: LearnSettings = field(default_factory=LearnSettings)
 
 
@@ -421,6 +425,7 @@ class Twin:
         updates = 0
         self.pachar.reset()
 
+        level = None
         for cycle in range(st.max_cycles):
             on_air = round_bank(active, st.structure) if st.bank_rounding else active
             cap = capture(self.stimulus, on_air, st.structure, self.pa, self.path, st.block)
@@ -431,10 +436,17 @@ class Twin:
             # verification of a committed set, then the baseline
             verdict = ""
             if not verified:
-                if best is None or system <= best + st.margin_db:
+                if best is None:
+                    accept = True
+                elif st.verdict == "best":
+                    accept = system <= best + st.margin_db
+                else:
+                    accept = system <= min(level, best + st.margin_db) + st.margin_db
+                if accept:
                     verdict = "accepted"
                     last_good = active.copy()
                     verified = True
+                    level = system if best is None else level + (system - level) * LEVEL_WEIGHT
                     best = system if best is None else min(best, system)
                     consecutive = 0
                 else:
@@ -449,6 +461,7 @@ class Twin:
                 verdict = "baseline"
                 if best is None or system > best + st.margin_db:
                     best = system
+                    level = system
                 baseline = False
 
             if updates >= st.target_updates or verdict == "rolled back":
@@ -456,7 +469,9 @@ class Twin:
                                      cap.act_saturations, cap.overrange)
                 self._log(record, report)
                 if updates >= st.target_updates:
-                    self.final_set = on_air
+                    # the set on air after the verdict, the last good one after a rollback
+                    self.final_set = round_bank(active, st.structure) if st.bank_rounding \
+                        else active
                     break
                 if st.rollback_limit and consecutive >= st.rollback_limit:
                     self.stopped = True
@@ -470,8 +485,9 @@ class Twin:
                 kind = "char"
             else:
                 snapshot = self.pachar.h.copy()
+                start = round_bank(active, st.structure) if st.working_rounding else active
                 new, count, err, ref, saturated, pa_saturated = self.learn.run_block(
-                    active, snapshot, st.pa_structure, cap.u, cap.yc, cap.z, self.pachar)
+                    start, snapshot, st.pa_structure, cap.u, cap.yc, cap.z, self.pachar)
                 pa_nmse = db(err / ref)
                 kind = "learn"
                 if saturated or pa_saturated:
@@ -500,6 +516,15 @@ class Twin:
             ref += block_ref
             worst = max(worst, db(block_err / block_ref))
         return db(err / ref), worst
+
+    def spread(self, weights, captures):
+        """System NMSE of one set on each of a number of fresh captures."""
+        st = self.settings
+        figures = []
+        for _ in range(captures):
+            cap = capture(self.stimulus, weights, st.structure, self.pa, self.path, st.block)
+            figures.append(nmse(cap.u, cap.z))
+        return figures
 
     def _log(self, record, report):
         self.records.append(record)
