@@ -56,6 +56,8 @@ def parse():
                    help="every learning block starts from the 18-bit rounded set")
     p.add_argument("--verdict", choices=["level", "best"], default="level",
                    help="reference of the verdict: the supervisor's level and best, or best alone")
+    p.add_argument("--fraction-errors",
+                   help="comma-separated alignment errors in 1/64 sample, one drawn per capture")
     p.add_argument("--spread", type=int, default=0,
                    help="system NMSE of the final set over this many further captures")
     p.add_argument("--drift-at", type=int, default=12, help="capture at which the drifting PA steps")
@@ -232,13 +234,16 @@ def main():
                                             (LEARN_STEP_FLOOR, twin.LEARN_STEP_RANGE[1]))
 
     cycles = args.max_cycles
+    errors = tuple(int(v) / 64 for v in args.fraction_errors.split(",")) \
+        if args.fraction_errors else ()
     stimulus = twin.Stimulus(args.seed, args.rms, clip)
     pa = plant.make_pa(args.pa, step_at=args.drift_at * (args.block + twin.WARM_UP),
                        gain_db=args.drift_gain, phase_deg=args.drift_phase,
                        ampm_deg=args.drift_ampm)
     path = plant.ObservationPath(gain=pa.gain, reference_power=stimulus.power,
                                  snr_db=args.snr if args.snr > 0 else None,
-                                 bits=args.adc_bits, seed=args.seed + 1000)
+                                 bits=args.adc_bits, seed=args.seed + 1000,
+                                 delay_errors=errors)
     settings = twin.LoopSettings(
         structure=structure, pa_structure=pa_structure, pa_steps=pa_steps,
         learn_steps=learn_steps, block=args.block, target_updates=args.updates,

@@ -24,6 +24,8 @@ OUTPUT_ZERO1 = -0.1
 OUTPUT_POLE = 0.2
 
 ADC_BITS = 14
+# half length of the windowed-sinc delay filter of an observation error
+DELAY_TAPS = 32
 
 # a one-pole tail below this is dropped from the scan
 SCAN_FLOOR = 1e-40
@@ -187,9 +189,24 @@ class ObservationPath:
     snr_db: float = None
     bits: int = ADC_BITS
     seed: int = 1
+    delay_errors: tuple = ()
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
+        self.delay_rng = np.random.default_rng(self.seed + 1)
+
+    def delay_error(self):
+        """Alignment error of the next capture in samples, drawn from delay_errors."""
+        if not self.delay_errors:
+            return 0.0
+        return float(self.delay_rng.choice(self.delay_errors))
+
+    @staticmethod
+    def shift(x, delta):
+        """x(n + delta) by a Kaiser-windowed sinc, DELAY_TAPS samples either side."""
+        taps = np.arange(-DELAY_TAPS, DELAY_TAPS + 1)
+        h = np.sinc(taps + delta) * np.kaiser(taps.size, 8.0)
+        return np.convolve(x, h / h.sum(), mode="same")
 
     def observe(self, d):
         z = np.asarray(d, complex) / self.gain

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import cfr, ofdm
+from . import cfr, ofdm, plant
 
 MAX_ORDER = 13
 SLOTS = 160
@@ -347,14 +347,22 @@ class Capture:
 
 
 def capture(stimulus, w, structure, pa, path, length):
-    """One aligned block: actuator with the active set, PA, observation."""
-    raw = stimulus.take(WARM_UP + length)
+    """One aligned block: actuator with the active set, PA, observation.
+
+    An alignment error of the path shifts the observation against u, and
+    the block then takes DELAY_TAPS more samples to feed the shift.
+    """
+    delta = path.delay_error()
+    extra = plant.DELAY_TAPS if delta else 0
+    raw = stimulus.take(WARM_UP + length + extra)
     pa.reset()
     y, _ = actuate(raw, w, structure)
-    _, saturations = saturate(basis(raw, structure)[WARM_UP:] @ w)
-    out = pa.run(y)[WARM_UP:]
-    z, overrange = path.observe(out)
-    return Capture(raw[WARM_UP:], y[WARM_UP:], z, out / pa.gain, saturations, overrange)
+    block = slice(WARM_UP, WARM_UP + length)
+    _, saturations = saturate(basis(raw, structure)[block] @ w)
+    out = pa.run(y)
+    seen = path.shift(out, delta) if delta else out
+    z, overrange = path.observe(seen[block])
+    return Capture(raw[block], y[block], z, out[block] / pa.gain, saturations, overrange)
 
 
 def nmse(u, out):
