@@ -726,6 +726,70 @@ observation that reads several dB high, which raises both references, so
 that worse sets are accepted afterwards. The outcome of a run therefore
 follows the alignment errors of a few captures.
 
+Convergence of ``loop_learn_wh``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gap of ``loop_learn_wh`` to the float twin was traced by one run per
+hypothesis. A frozen-mode probe put the final set of the twin (seed 14,
+-57.35 dB against G u over 8 fresh blocks) on air in the block and read
+``SUP_SYSTEM_NMSE`` and the alignment results after each of 30 captures.
+The twin runs use the settings of the case, seed 14 unless a seed is given,
+and the verdict against the best accepted NMSE, which the supervisor used
+when they were made. The hypotheses, their runs and the results are listed below.
+
+=============================  ===========================================  ==============================
+Hypothesis                     Run                                          Result
+=============================  ===========================================  ==============================
+The NMSE of one capture        Twin: final set on 40 further captures.      Twin: 0.33 dB standard
+scatters more than the         Each rollback judged by 8 fresh captures     deviation, 1.04 dB for a set
+divergence margin, so good     of the rejected and of the last good set.    in mid-run. 3 of the 5
+sets are rolled back           Block: the probe with a 2048-sample          rollbacks rejected a set at
+                               correlation window                           most 0.91 dB worse than the
+                                                                            last good one. Block: 3.33
+                                                                            dB, from -56.17 to -44.64 dB
+Working weights lose           Twin with every learning block started       -57.02 against -57.35 dB
+precision when rounded to      from the 18-bit set (``--round-working``),   (seed 14), -56.36 against
+the 18-bit bank                seeds 14 and 21                              -56.41 dB (seed 21). Not the
+                                                                            cause
+Fractional-delay error of      Fraction read after each probe capture,      Fraction 13 to 17 (units of
+the correlation parabola       the path being 16/64 of a sample. The        1/64) with W = 2048, and NMSE
+                               twin with a per-capture delay error drawn    -55.6, -52.2, -51.8, -47.8 and
+                               from the fractions read                      -44.7 dB at 16, 15, 17, 14 and
+                               (``--fraction-errors``)                      13. The twin with that error
+                                                                            and the verdict against the
+                                                                            best rolls back 17 times and
+                                                                            ends at -50.91 dB, against 3
+                                                                            and -57.66 dB without it. The
+                                                                            cause
+Rounding in the fixed-point    The bit-exact models of both engines and     Learning: the updates differ
+engines                        the twin on the same converged block of      by 0.3 to 2.2 %, and the sets
+                               the twin (learn passes 12 and 30)            measure -56.78 (bit-exact) and
+                                                                            -56.53 dB (float). PA model:
+                                                                            -44.51 dB in both. Not the
+                                                                            cause
+=============================  ===========================================  ==============================
+
+The alignment error accounts for both symptoms. A capture whose fraction is
+one step off reads 3.5 to 4 dB worse, so the verdict rejects sets that are
+as good as the last one, and a learning pass on that capture learns toward
+a shifted observation. With the window at its largest (4096 samples) the
+fraction of the probe still ranged over 15 to 17, and the system NMSE
+scattered by 2.19 dB. The twin runs above are ``run_twin.py --seed 14`` with
+the steps, block and rollback limit of the case.
+
+The verdict itself was also unsound with a clean observation, because the
+best accepted NMSE is the least of many scattered measurements. The
+supervisor now judges against a level that follows the accepted NMSEs and
+against twice the margin over the best (Supervisor section). In the twin,
+with the observation seed of the case check, this took the rollbacks from
+5, 5, 5 and 6 (the last stopped by the rollback limit at 412,256 updates) to
+2, 4, 4 and 3 on seeds 14, 21, 31 and 32.
+``run_twin.py --seed 14`` ends at -57.86 dB with one rollback. With the
+alignment errors of the probe it ends at -56.11 dB with 10 rollbacks
+(W = 2048) and at -57.27 dB with 8 rollbacks (W = 4096), so the level makes
+the loop far less sensitive to a scattered measurement, though it does not
+remove the rollbacks that the alignment causes.
+
 Float twin
 ----------
 
