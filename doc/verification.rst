@@ -735,7 +735,8 @@ hypothesis. A frozen-mode probe put the final set of the twin (seed 14,
 ``SUP_SYSTEM_NMSE`` and the alignment results after each of 30 captures.
 The twin runs use the settings of the case, seed 14 unless a seed is given,
 and the verdict against the best accepted NMSE, which the supervisor used
-when they were made. The hypotheses, their runs and the results are listed below.
+when they were made. The hypotheses, their runs and the results are listed
+below.
 
 =============================  ===========================================  ==============================
 Hypothesis                     Run                                          Result
@@ -774,8 +775,9 @@ one step off reads 3.5 to 4 dB worse, so the verdict rejects sets that are
 as good as the last one, and a learning pass on that capture learns toward
 a shifted observation. With the window at its largest (4096 samples) the
 fraction of the probe still ranged over 15 to 17, and the system NMSE
-scattered by 2.19 dB. The twin runs above are ``run_twin.py --seed 14`` with
-the steps, block and rollback limit of the case.
+scattered by 2.19 dB. The twin runs of the alignment row are
+``run_twin.py --seed 14`` with the steps, block and rollback limit of the
+case, and the others use the observation seed of the case check.
 
 The verdict itself was also unsound with a clean observation, because the
 best accepted NMSE is the least of many scattered measurements. The
