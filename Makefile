@@ -52,6 +52,11 @@ include dv/tests.mk
 test: unit top
 	@$(PYTHON) dv/summary.py $(BUILD)/test
 
+# -----------------------------------------------------------------------------
+# Line and branch coverage (after make test, whose case folders it reuses)
+# -----------------------------------------------------------------------------
+include dv/coverage.mk
+
 clean:
 	rm -rf $(BUILD)
 

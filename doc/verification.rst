@@ -899,3 +899,49 @@ Command                                            Run
 ``python3 dv/model/run_twin.py --pa arctan``       Arctangent PA, seed 1
 ``python3 dv/model/run_twin.py --pa drift``        Drifting PA, step at capture 12
 =================================================  ====================================
+
+Line and branch coverage
+========================
+
+``make coverage`` runs the unit tests and the top-level cases a second time
+under Verilator with line coverage on, after ``make test`` has prepared their
+inputs. Verilator counts a point for every line and every branch of an
+``if``, ``case`` or conditional expression. The points of every run are merged
+and summed per unit folder of ``rtl/``. The target is 90 % of lines and 90 %
+of branches in every unit. A run that fails under Verilator fails the target,
+as does a missing input.
+
+The runs in the table below are left out, for the reason given.
+
+===================  ==================================================================
+Run                  Reason
+===================  ==================================================================
+``loop_learn_wh``    About 20 million cycles, several hours under Verilator. The same
+                     units run in ``loop_char_wh``, ``learn_mode_changes`` and the
+                     engines' unit tests
+``loop_pa_step``     About 10 million cycles, for the same reason
+``unit_cap_macros``  The RTL is that of ``unit_cap``, and the macro models lie outside
+                     ``rtl/``
+===================  ==================================================================
+
+The files below are left out of the figures. The checker modules hold
+assertions, whose properties run in every test. The generated tables hold
+data, one line per entry. Their values are checked through the units that
+read them. The list is kept in ``dv/cov_exclusions.txt``, one reason a line.
+Two functions of the configuration registers are excluded in the RTL by
+Verilator's ``coverage_off`` comments, each with its reason. The reset values
+are evaluated once at elaboration for a constant, and the range check is
+called from a continuous assignment, whose function body Verilator does not
+count.
+
+=========================================  ==================================
+File                                       Content
+=========================================  ==================================
+``rtl/sva/*``                              Bound checker modules
+``rtl/common/tdpd_pow_table.sv``           Generated power table
+``rtl/common/tdpd_rsqrt_table.sv``         Generated reciprocal square root
+``rtl/sup/tdpd_sup_log_table.sv``          Generated logarithm table
+=========================================  ==================================
+
+The cover points of the test plan are not collected as covergroups. Each is
+a named case whose checks fail when its condition is not reached.

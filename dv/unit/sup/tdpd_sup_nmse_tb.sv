@@ -73,8 +73,21 @@ module tdpd_sup_nmse_tb;
       $fatal(1, "no +vectors= file");
     end
     $readmemh(path, table_words);
+
+    // count the lines, because a two-state simulator reads the unset words as zero
     count = 0;
-    while (count < MaxVectors && !$isunknown(table_words[3*count+2])) count++;
+    begin
+      int    fd;
+      string line;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", path);
+      while (!$feof(fd) && count < MaxVectors) begin
+        line = "";
+        void'($fgets(line, fd));
+        if (line.len() > 1) count++;
+      end
+      $fclose(fd);
+    end
     if (count < 100) $fatal(1, "only %0d vectors read from %s", count, path);
 
     start      = 1'b0;

@@ -1,0 +1,92 @@
+# =============================================================================
+# coverage.mk : line and branch coverage of the RTL
+# =============================================================================
+
+# Verilator counts lines and branches, so the tests run a second time under
+# it. The inputs are the case folders that make test prepared, so the
+# coverage run follows make test.
+
+COV_DIR   := $(BUILD)/cov
+COV_JOBS  ?= 2
+COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
+             --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+             -O2 -CFLAGS -O1 -j $(COV_JOBS) rtl/lint_waivers.vlt
+
+# Runs left out of the coverage run, each with its reason in
+# doc/verification.rst (Section "Coverage").
+COV_SKIP := loop_learn_wh loop_pa_step unit_cap_macros
+
+COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
+COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
+COV_RUNS := $(COV_UNIT) $(COV_TOP) $(STATIC_CASES:%=static_%) \
+            $(RANDOM_START_CASES:%=random_start_%)
+
+# one binary for every testbench top
+COV_TOPS := tdpd_tb $(sort $(foreach t,$(COV_UNIT),$($(t)_TOP)))
+
+.PHONY: coverage cov-build
+cov-build: $(COV_TOPS:%=$(COV_DIR)/bin/%/done)
+
+coverage: $(COV_RUNS:%=$(COV_DIR)/run/%/result)
+	@$(PYTHON) dv/cov_summary.py $(COV_DIR) $(COV_RUNS)
+
+$(COV_DIR)/bin/tdpd_tb/done:
+	@mkdir -p $(@D)
+	@verilator $(COV_FLAGS) --top-module tdpd_tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
+	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	   || { tail -20 $(@D)/build.log; exit 1; }
+	@touch $@
+
+# unit testbench tops, each built from the file list of its first test
+cov_unit_files = $($(firstword $(foreach t,$(COV_UNIT),$(if $(filter $(1),$($(t)_TOP)),$(t))))_FILES)
+
+$(COV_DIR)/bin/%/done:
+	@mkdir -p $(@D)
+	@verilator $(COV_FLAGS) --top-module $* $(foreach f,$(call cov_unit_files,$*),-f $(f)) \
+	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	   || { tail -20 $(@D)/build.log; exit 1; }
+	@touch $@
+
+# A run fails when its testbench fails under Verilator. The unit tests reuse
+# the inputs of make test; random start tests start from random register
+# values.
+cov_random_args = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+
+.SECONDEXPANSION:
+
+$(COV_DIR)/run/unit_%/result: $$(COV_DIR)/bin/$$(unit_$$*_TOP)/done FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@if $(COV_DIR)/bin/$(unit_$*_TOP)/sim $(unit_$*_ARGS) $(if $(unit_$*_RANDOM),$(cov_random_args)) \
+	      +verilator+coverage+file+$(abspath $(@D))/coverage.dat > $(@D)/sim.log 2>&1 \
+	    && grep -Eq '$(UNIT_PASS)' $(@D)/sim.log; then \
+	   echo PASS > $@; else echo "FAIL sim" > $@; fi
+	@echo "coverage unit_$*: $$(cat $@)"
+
+$(COV_DIR)/run/static_%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@cp -r dv/tests/cases/$*/. $(@D)/
+	@$(call cov_top_run,$(@D),)
+	@echo "coverage static_$*: $$(cat $@)"
+
+$(COV_DIR)/run/random_start_%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@cp -r dv/tests/cases/$*/. $(@D)/
+	@$(call cov_top_run,$(@D),$(cov_random_args))
+	@echo "coverage random_start_$*: $$(cat $@)"
+
+$(COV_DIR)/run/%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@test -f $(TEST_DIR)/$*/case.json || { echo "FAIL no case folder" > $@; echo "coverage $*: no case folder, run make test first"; exit 1; }
+	@cp $(TEST_DIR)/$*/*.txt $(TEST_DIR)/$*/case.json $(@D)/
+	@$(call cov_top_run,$(@D),+max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json))
+	@echo "coverage $*: $$(cat $@)"
+
+# $(call cov_top_run,DIR,PLUSARGS)
+cov_top_run = if $(COV_DIR)/bin/tdpd_tb/sim +case=$(abspath $(1)) $(2) \
+                   +verilator+coverage+file+$(abspath $(1))/coverage.dat > $(1)/sim.log 2>&1 \
+                 && grep -q "CASE .* PASS" $(1)/sim.log; then \
+                echo PASS > $(1)/result; else echo "FAIL sim" > $(1)/result; fi
