@@ -943,5 +943,5 @@ File                                       Content
 ``rtl/sup/tdpd_sup_log_table.sv``          Generated logarithm table
 =========================================  ==================================
 
-The cover points of the test plan are not collected as covergroups. Each is
-a named case whose checks fail when its condition is not reached.
+No covergroup is collected, so the test plan's cover points are not
+counted by this target.
