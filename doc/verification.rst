@@ -1413,6 +1413,8 @@ Run                  Reason
                      units run in ``loop_char_wh``, ``learn_mode_changes`` and the
                      engines' unit tests
 ``loop_pa_step``     About 10 million cycles, for the same reason
+``learn_arctan``     About 6 million cycles, for the same reason. The same units run in
+                     ``loop_char_arctan`` and ``learn_mode_changes``
 ``unit_cap_macros``  The RTL is that of ``unit_cap``, and the macro models lie outside
                      ``rtl/``
 ===================  ==================================================================

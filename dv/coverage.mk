@@ -14,7 +14,7 @@ COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
 
 # Runs left out of the coverage run, each with its reason in
 # doc/verification.rst (Section "Coverage").
-COV_SKIP := loop_learn_wh loop_pa_step unit_cap_macros
+COV_SKIP := loop_learn_wh loop_pa_step learn_arctan unit_cap_macros
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
