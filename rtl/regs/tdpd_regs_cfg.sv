@@ -198,8 +198,9 @@ module tdpd_regs_cfg
   endfunction
 
   // Fields with a range refuse values outside it. Coverage is off because the
-  // function is called from a continuous assignment, whose function body
-  // Verilator does not count. static_reg_config_rw checks the refusals.
+  // function is called from a continuous assignment, and the coverage tool
+  // counts no point in such a function body. static_reg_config_rw checks the
+  // refusals.
   // verilator coverage_off
   function automatic logic field_ok(input logic [WinAddrWidth-1:0] o, input logic [4:0] w);
     case (o)
