@@ -60,6 +60,18 @@ unit_act_reset_RANDOM := tdpd_act
 
 UNIT_TESTS += unit_act unit_act_reset
 
+# actuator error against the float GMP, measured on the dumped output
+ACT_DBC_CASES := twin_m3 twin_m7 high_order
+define act_dbc_case
+unit_act_dbc_$(1)_FILES := dv/unit/act/tdpd_act_tb.f
+unit_act_dbc_$(1)_TOP   := tdpd_act_tb
+unit_act_dbc_$(1)_PREP  := $(PYTHON) dv/unit/act/gen_act_dbc.py $(1) --out $(TEST_DIR)/unit_act_dbc_$(1)/case
+unit_act_dbc_$(1)_ARGS  := +case=$(TEST_DIR)/unit_act_dbc_$(1)/case +dump=$(TEST_DIR)/unit_act_dbc_$(1)/out.hex
+unit_act_dbc_$(1)_POST  := $(PYTHON) dv/unit/act/check_act_dbc.py $(TEST_DIR)/unit_act_dbc_$(1)/case $(TEST_DIR)/unit_act_dbc_$(1)/out.hex
+endef
+$(foreach c,$(ACT_DBC_CASES),$(eval $(call act_dbc_case,$(c))))
+UNIT_TESTS += $(ACT_DBC_CASES:%=unit_act_dbc_%)
+
 unit_cap_FILES  := dv/unit/cap/cap.f
 unit_cap_TOP    := tdpd_cap_tb
 unit_cap_RANDOM := tdpd_cap
@@ -117,6 +129,8 @@ $(TEST_DIR)/unit_%/result: FORCE
 	 if $(if $(unit_$*_RANDOM),$(call sim_run_random,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log,$(unit_$*_RANDOM)),$(call sim_run,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log)) \
 	    && grep -Eq '$(UNIT_PASS)' $(@D)/sim.log; then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
+	@$(if $(unit_$*_POST),if grep -q PASS $@; then \
+	   $(unit_$*_POST) > $(@D)/post.log 2>&1 || echo "FAIL check" > $@; fi)
 	@echo "unit_$*: $$(cat $@)"
 
 # -----------------------------------------------------------------------------

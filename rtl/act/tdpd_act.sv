@@ -33,6 +33,13 @@ module tdpd_act
   localparam int unsigned Window = Taps + MaxCross;
   localparam int unsigned GainWidth = 17;
 
+  // The actuator rounds its power rows four bits finer than the engines. With
+  // 17 fraction bits the row rounding, scaled by large coefficients of orders
+  // 10 to 13, alone costs the -70 dBc error budget.
+  localparam int unsigned RowWidth = PowWidth + 4;
+
+  typedef logic [PowOrders:1][RowWidth-1:0] row_t;
+
   // the rows of groups t - 2 to t + 1 and the samples of groups t - 2 to t
   localparam int unsigned RowGroups = 4;
   localparam int unsigned SampleGroups = 3;
@@ -57,14 +64,15 @@ module tdpd_act
   // ---------------------------------------------------------------------------
   // Power rows
   // ---------------------------------------------------------------------------
-  pow_row_t [Lanes-1:0] pow_new;
-  pow_row_t [Lanes-1:0] pow_previous;
-  pow_row_t [Lanes-1:0] pow_second;
-  pow_row_t [Lanes-1:1] pow_third;
+  row_t [Lanes-1:0] pow_new;
+  row_t [Lanes-1:0] pow_previous;
+  row_t [Lanes-1:0] pow_second;
+  row_t [Lanes-1:1] pow_third;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_pow
     tdpd_pow #(
-        .Orders(PowOrders)
+        .Orders(PowOrders),
+        .Width (RowWidth)
     ) u_pow (
         .clk   (clk),
         .enable(1'b1),
@@ -80,7 +88,7 @@ module tdpd_act
   end
 
   // sample 4 (t - 2) + j of the window at flat index j, from 1 to 15
-  pow_row_t [RowGroups*Lanes-1:1] pow_flat;
+  row_t [RowGroups*Lanes-1:1] pow_flat;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_pow_flat
     if (lane > 0) begin : g_third
@@ -151,13 +159,15 @@ module tdpd_act
   logic   [Lanes-1:0] saturated_lane;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    pow_row_t [Window-1:0] pow_window;
-    sample_t  [  Taps-1:0] sample_window;
+    row_t [Window-1:0] pow_window;
+    sample_t [Taps-1:0] sample_window;
 
     assign pow_window    = pow_flat[lane+Window:lane+1];
     assign sample_window = sample_flat[lane+Taps:lane+1];
 
-    tdpd_act_lane u_lane (
+    tdpd_act_lane #(
+        .RowWidth(RowWidth)
+    ) u_lane (
         .clk       (clk),
         .coef      (coef_set),
         .pow_window(pow_window),

@@ -9,30 +9,31 @@
 module tdpd_act_lane
   import tdpd_pkg::*;
 #(
-    localparam int unsigned Taps   = MaxMemory + 1,
-    localparam int unsigned Center = MaxMemory,
-    localparam int unsigned Window = Taps + MaxCross
+    parameter  int unsigned RowWidth = PowWidth,
+    localparam int unsigned Taps     = MaxMemory + 1,
+    localparam int unsigned Center   = MaxMemory,
+    localparam int unsigned Window   = Taps + MaxCross
 ) (
-    input  logic                   clk,
-    input  coef_set_t              coef,
-    input  pow_row_t  [Window-1:0] pow_window,
-    input  sample_t   [  Taps-1:0] x_window,
-    output sample_t                y,
-    output logic                   saturated
+    input  logic                                              clk,
+    input  coef_set_t                                         coef,
+    input  logic      [Window-1:0][PowOrders:1][RowWidth-1:0] pow_window,
+    input  sample_t   [  Taps-1:0]                            x_window,
+    output sample_t                                           y,
+    output logic                                              saturated
 );
 
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  // |c T| <= 2^34. Over the 13 orders the scales 2^s_k add up to 190, and over
-  // the 56 cross slots to 232, so a tap gain fits 43 bits and the centre gain
-  // with the cross terms (422 x 2^34) fits 44 bits, both at weight 2^-32.
-  localparam int unsigned ProductWidth = CoefWidth + PowWidth - 1;
-  localparam int unsigned TapSumWidth = 43;
-  localparam int unsigned CenterSumWidth = 44;
+  // |c T| <= 2^(RowWidth + 16). Over the 13 orders the scales 2^s_k add up to
+  // 190, and over the 56 cross slots to 232, so a tap gain fits RowWidth + 25
+  // bits and the centre gain with the cross terms (422 times) RowWidth + 26.
+  localparam int unsigned ProductWidth = CoefWidth + RowWidth - 1;
+  localparam int unsigned TapSumWidth = RowWidth + 25;
+  localparam int unsigned CenterSumWidth = RowWidth + 26;
   localparam int unsigned CenterTerms = MaxOrder + CrossSlots;
   localparam int unsigned GainWidth = 24;
-  localparam int unsigned GainShift = 12;
+  localparam int unsigned GainShift = RowWidth - 6;
   localparam int unsigned TapProductWidth = SampleWidth + GainWidth;
   localparam int unsigned OutSumWidth = 44;
   localparam int unsigned OutTerms = 2 * Taps;
@@ -41,7 +42,7 @@ module tdpd_act_lane
   localparam int unsigned TapStages = 2;
   localparam int unsigned OutStages = 2;
 
-  localparam logic [PowWidth-1:0] PowOne = PowWidth'(1) << (PowWidth - 1);
+  localparam logic [RowWidth-1:0] PowOne = RowWidth'(1) << (RowWidth - 1);
 
   // Only the real part adds ~p terms, each one short, so only its rounding
   // constant carries the Taps correction. The imaginary part rounds plainly.
@@ -61,7 +62,7 @@ module tdpd_act_lane
 
   for (genvar q = 0; q < Taps; q++) begin : g_main_tap
     for (genvar k = 0; k < MaxOrder; k++) begin : g_main_order
-      logic [PowWidth-1:0] basis;
+      logic [RowWidth-1:0] basis;
 
       if (k == 0) begin : g_constant
         assign basis = PowOne;
@@ -267,8 +268,8 @@ module tdpd_act_lane
   // |c T| <= 2^34, and rounding drops the low bits of every sum.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic product_t scale(input logic signed [CoefWidth-1:0] value,
-                                     input logic [PowWidth-1:0] basis);
-    logic signed [CoefWidth+PowWidth:0] product;
+                                     input logic [RowWidth-1:0] basis);
+    logic signed [CoefWidth+RowWidth:0] product;
     product = value * $signed({1'b0, basis});
     return product[ProductWidth-1:0];
   endfunction

@@ -8,12 +8,13 @@ module tdpd_pow
   import tdpd_pkg::*;
   import tdpd_pow_table::*;
 #(
-    parameter int unsigned Orders = PowOrders
+    parameter int unsigned Orders = PowOrders,
+    parameter int unsigned Width  = PowWidth
 ) (
-    input  logic                             clk,
-    input  logic                             enable,
-    input  sample_t                          sample,
-    output logic    [Orders:1][PowWidth-1:0] pow
+    input  logic                          clk,
+    input  logic                          enable,
+    input  sample_t                       sample,
+    output logic    [Orders:1][Width-1:0] pow
 );
 
   localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
@@ -26,15 +27,20 @@ module tdpd_pow
   localparam int unsigned OrderBits = 4;
   localparam int unsigned SlopeProdWidth = PowSlopeWidth + FracWidth;
   localparam int unsigned ShiftWidth = $clog2(PowValueWidth + 1);
-  localparam int unsigned PowFrac = PowWidth - 1;
+  localparam int unsigned PowFrac = Width - 1;
   localparam int unsigned ShiftBase = PowScaleBits - PowFrac - 1;
   localparam int unsigned ShiftMax = PowValueWidth;
   localparam int unsigned ScaledWidth = PowValueWidth - ShiftBase;
 
-  localparam logic [PowWidth-1:0] PowOne = PowWidth'(1) << (PowWidth - 1);
+  localparam logic [Width-1:0] PowOne = Width'(1) << (Width - 1);
 
   if (Orders < 1 || Orders > PowTableOrders) begin : g_orders_check
     $error("tdpd_pow: Orders must lie in 1 to PowTableOrders");
+  end
+
+  // rounding needs at least one table bit below the row
+  if (Width < 2 || Width > PowScaleBits) begin : g_width_check
+    $error("tdpd_pow: Width must lie in 2 to PowScaleBits");
   end
 
   // ---------------------------------------------------------------------------
@@ -125,7 +131,7 @@ module tdpd_pow
     logic       [ PowValueWidth-1:0] interp_s6;
     logic       [    ShiftWidth-1:0] shift_s6;
     logic       [   ScaledWidth-1:0] scaled_s7;
-    logic       [      PowWidth-1:0] pow_s8;
+    logic       [         Width-1:0] pow_s8;
     pow_entry_t                      entry;
     logic       [ PowValueWidth-1:0] interp_next;
 
@@ -162,7 +168,7 @@ module tdpd_pow
     return product;
   endfunction
 
-  // h - 1 = e k + F - 18, clipped where every interpolated value shifts out
+  // h - 1 = e k + F - Width, clipped where every interpolated value shifts out
   function automatic logic [ShiftWidth-1:0] row_shift(input logic [ExpWidth-1:0] exponent,
                                                       input int unsigned order);
     int unsigned shift;
@@ -173,12 +179,12 @@ module tdpd_pow
     return ShiftWidth'(shift);
   endfunction
 
-  function automatic logic [PowWidth-1:0] round_row(input logic [ScaledWidth-1:0] scaled,
-                                                    input logic zero, input logic full);
+  function automatic logic [Width-1:0] round_row(input logic [ScaledWidth-1:0] scaled,
+                                                 input logic zero, input logic full);
     logic [ScaledWidth:0] sum;
-    logic [ PowWidth-1:0] row;
+    logic [   Width-1:0] row;
     sum = {1'b0, scaled} + 1'b1;
-    row = PowWidth'(sum >> 1);
+    row = Width'(sum >> 1);
     if (zero) begin
       row = '0;
     end else if (full) begin

@@ -17,7 +17,10 @@ SLOTS = 160
 INDEX_BITS = 8
 FRACTION_BITS = 10
 SCALE_BITS = 24
-POW_FRACTION = 17
+POW_FRACTION = 21
+
+# gains of weight 2^-(15 + POW_FRACTION) are rounded to weight 2^-20
+GAIN_SHIFT = POW_FRACTION - 5
 
 UNITY = 1 << 16
 OUT_SHIFT = 20
@@ -119,7 +122,7 @@ def slot_mask(cfg):
 
 
 def tap_gain(rows, n, q, coef):
-    """Exact G_q of sample n, weight 2^-32, as Python ints."""
+    """Exact G_q of sample n, weight 2^-(15 + POW_FRACTION), as Python ints."""
     g_re = 0
     g_im = 0
     for k in range(ORDERS):
@@ -130,7 +133,7 @@ def tap_gain(rows, n, q, coef):
 
 
 def cross_gain(rows, n, coef):
-    """Exact C of sample n, weight 2^-32, as Python ints."""
+    """Exact C of sample n, weight 2^-(15 + POW_FRACTION), as Python ints."""
     c_re = 0
     c_im = 0
     for m in range(1, CROSS_DEPTH + 1):
@@ -143,8 +146,8 @@ def cross_gain(rows, n, coef):
 
 
 def quantize_gain(g):
-    """Half up to a multiple of 2^12, saturated to 24 bits (weight 2^-20)."""
-    return int(saturate(round_shift(np.int64(g), 12), 24))
+    """Half up to a multiple of 2^GAIN_SHIFT, saturated to 24 bits (weight 2^-20)."""
+    return int(saturate(round_shift(np.int64(g), GAIN_SHIFT), 24))
 
 
 def gmp_exact(x, rows, n, coef):

@@ -130,8 +130,8 @@ def search_ties(rng, cfg, coef, wanted):
             t = cand_rows[:, k] << model.order_shift(k)
             g0_re += coef[model.main_slot(k, 0), 0] * t
             g0_im += coef[model.main_slot(k, 0), 1] * t
-        g0_re = model.saturate(model.round_shift(g0_re, 12), 24)
-        g0_im = model.saturate(model.round_shift(g0_im, 12), 24)
+        g0_re = model.saturate(model.round_shift(g0_re, model.GAIN_SHIFT), 24)
+        g0_im = model.saturate(model.round_shift(g0_im, model.GAIN_SHIFT), 24)
         y_re = cand[:, 0] * g0_re - cand[:, 1] * g0_im + rest_re
         y_im = cand[:, 0] * g0_im + cand[:, 1] * g0_re + rest_im
 

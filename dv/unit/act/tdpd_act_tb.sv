@@ -164,6 +164,8 @@ module tdpd_act_tb;
   // ---------------------------------------------------------------------------
   initial begin
     string       case_dir;
+    string       dump_name;
+    int          dump;
     int unsigned cycles;
 
     if (!$value$plusargs("case=%s", case_dir)) begin
@@ -175,6 +177,15 @@ module tdpd_act_tb;
     $readmemh({case_dir, "/length.hex"}, length_word);
     cycles = length_word[0];
 
+    // output groups, one hex line each, for the error measurement of a case
+    dump = 0;
+    if ($value$plusargs("dump=%s", dump_name)) begin
+      dump = $fopen(dump_name, "w");
+      if (dump == 0) begin
+        $fatal(1, "tdpd_act_tb: cannot open %s", dump_name);
+      end
+    end
+
     for (int unsigned cycle = 0; cycle < ResetCycles; cycle++) begin
       drive(stim_t'(stim[0]), 1'b1);
       @(negedge clk);
@@ -185,7 +196,14 @@ module tdpd_act_tb;
       drive(stim_t'(stim[cycle]), 1'b0);
       #1;
       check(cycle, expect_t'(expected[cycle]));
+      if (dump != 0 && act_out.valid === 1'b1) begin
+        $fdisplay(dump, "%h", act_out.data);
+      end
       @(negedge clk);
+    end
+
+    if (dump != 0) begin
+      $fclose(dump);
     end
 
     $display("tdpd_act_tb: %0d cycles, %0d groups and %0d window accesses checked", cycles,
