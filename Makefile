@@ -45,6 +45,15 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # -----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner (ASAP7 macros for the large RAMs)
+# -----------------------------------------------------------------------------
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	@$(call synth_run,$(TOP),$(BUILD)/synth) || { tail -20 $(BUILD)/synth/synth.err; exit 1; }
+	@$(call synth_check,$(BUILD)/synth)
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 include dv/tests.mk
