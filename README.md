@@ -42,7 +42,7 @@ The table below lists what is built and tested in this release.
 | `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, shared read port, ASAP7 fakeram mapping | `unit_cap`, `unit_cap_macros`, `capture_*` cases |
 | `tdpd_align` | Correlation over plus or minus 257 lags, fractional delay in 1/64 sample, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align`, `align_*` cases |
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes | `unit_pachar_*`, `loop_char_*` |
-| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against the best NMSE, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*` cases |
+| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against the best NMSE, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*` and `learn_*` cases |
 | `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point, command and interrupt registers, unit windows | `unit_regs`, `static_*` cases |
 | `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_wh` |
 | `tdpd_stat` | Not built. Its window answers with an error and it never raises the trip. | none |
@@ -82,6 +82,7 @@ The figures below were measured on this release by the make target named.
 | The same, against the float twin with the same settings | within 1.5 dB | 3.6 dB short (twin -57.4 dB) | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.1 dB | `make test` (`loop_learn_wh`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.5 dB | `make test` (`loop_pa_step`) |
+| System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.1 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR | 7.5 dB and 3 % or below | not measured (peak cancellation not built) | none |
 
 ## Known issues
@@ -92,7 +93,6 @@ Each line gives an issue and its reason.
 - The statistics unit is not built. There are no power meters, spectrum, CCDF histogram or event counters, and nothing raises the output-power trip, whose handling is tested only in the supervisor's unit testbench.
 - The closed-loop case `loop_learn_wh` fails and is listed in `dv/known_issues.txt`. The block rolls back 12 learned sets where the float twin rolls back 5, so only 29 of the 34 commits needed for 2^19 updates fit the case, and its NMSE is 3.6 dB short of the twin, outside the 1.5 dB margin.
 - The fractional delay comes from the parabola through the correlation peak only. The refinement by balanced Farrow correlations is not built, and the 1/64-sample step limits the evaluate NMSE to about -42 dB on 400 MHz signals at fractional delays.
-- The engines' bit-exact reference models (`dv/unit/pachar/pachar_model.py`, `dv/unit/learn/learn_model.py`) were written by the engines' designers from their specification sections, so they are not independent of the RTL's authors.
 - No synthesis, timing or layout target is built yet (`make synth`, `make pnr`). Paths suspected to miss 368.64 MHz are the alignment divider's 69-bit compare, a 26 by 26 multiply in the alignment solver, and several multiply-and-add stages of the learning engine.
 - The actuator meets -70 dBc with the realistic coefficient set of the test. Its designer's analysis gives about -60 to -67 dBc when coefficients of orders 10 and above approach full scale, which no test covers yet.
 - Line and branch coverage is not measured. The formal proofs (`make formal`, results in `doc/formal.rst`) run outside the per-landing checks.
