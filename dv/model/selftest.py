@@ -30,21 +30,32 @@ def power_table(rng):
     print("power table")
     edges = [0, 1, 2, 3, (1 << 30) - 1, 1 << 30, (1 << 30) + 1, 1 << 31]
     edges += [1 << b for b in range(31)] + [(1 << b) - 1 for b in range(1, 31)]
-    s = np.concatenate([rng.integers(0, (1 << 31) + 1, 4000), edges])
-    rows = powtab.pow_rows(s)
-    same = all(list(rows[:, i]) == powtab.pow_rows_reference(int(v)) for i, v in enumerate(s))
-    check(same, "vectorized rows equal the step-by-step definition on %d inputs" % s.size)
+    exact = np.concatenate([rng.integers(0, (1 << 31) + 1, 4000), edges])
+    spread = np.concatenate([rng.integers(1, 1 << 30, 200000), rng.integers(1, 1 << 16, 50000)])
+    magnitude = np.sqrt(spread / 2.0 ** 30)
 
-    s = np.concatenate([rng.integers(1, 1 << 30, 200000), rng.integers(1, 1 << 16, 50000)])
-    rows = powtab.pow_rows(s)
-    magnitude = np.sqrt(s / 2.0 ** 30)
-    for k in range(1, powtab.ORDERS):
-        error = np.abs(rows[k] - magnitude ** k * 2 ** 17).max()
-        bound = k * k / 16 + 1.5
-        check(error <= bound, "T_%d within %.2f LSB of |x|^%d (bound %.2f)" % (k, error, k, bound))
-    full = powtab.pow_rows(np.array([1 << 30, 1 << 31, 0]))
-    check(np.all(full[:, :2] == powtab.POW_ONE) and np.all(full[1:, 2] == 0) and full[0, 2] == powtab.POW_ONE,
-          "T_k is one at and above full scale and zero at zero input")
+    for bits in (powtab.ENGINE_POW_BITS, powtab.ACTUATOR_POW_BITS):
+        rows = powtab.pow_rows(exact, bits)
+        same = all(list(rows[:, i]) == powtab.pow_rows_reference(int(v), bits)
+                   for i, v in enumerate(exact))
+        check(same, "B = %d: vectorized rows equal the step-by-step definition on %d inputs"
+              % (bits, exact.size))
+
+        # the table error is fixed in absolute terms, so the bound grows with B
+        rows = powtab.pow_rows(spread, bits)
+        for k in range(1, powtab.ORDERS):
+            error = np.abs(rows[k] - magnitude ** k * 2.0 ** bits).max()
+            bound = (k * k / 16 + 1.5) * 2 ** (bits - powtab.ENGINE_POW_BITS)
+            check(error <= bound, "B = %d: T_%d within %.2f LSB of |x|^%d (bound %.2f)"
+                  % (bits, k, error, k, bound))
+
+        one = 1 << bits
+        full = powtab.pow_rows(np.array([1 << 30, 1 << 31, 0]), bits)
+        check(np.all(full[:, :2] == one) and np.all(full[1:, 2] == 0) and full[0, 2] == one,
+              "B = %d: T_k is one at and above full scale and zero at zero input" % bits)
+    check(powtab.POW_ONE == 1 << powtab.ENGINE_POW_BITS and
+          powtab.pow_rows_reference(1 << 20) == powtab.pow_rows_reference(1 << 20, powtab.ENGINE_POW_BITS),
+          "the engines' rows are the default")
 
 
 def actuator_reference(rng):

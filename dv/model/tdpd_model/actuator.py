@@ -20,7 +20,7 @@ COEF_ONE = 1 << COEF_FRAC
 COEF_MIN = -(1 << (COEF_BITS - 1))
 COEF_MAX = (1 << (COEF_BITS - 1)) - 1
 
-GAIN_SHIFT = 12
+GAIN_SHIFT = 16
 GAIN_BITS = 24
 OUTPUT_SHIFT = 20
 SAMPLE_MIN = -(1 << 15)
@@ -157,9 +157,9 @@ def actuate(x_re, x_im, coef, cfg):
     pad_back = LOOKAHEAD
     xr = np.concatenate([np.zeros(pad_front, np.int64), x_re, np.zeros(pad_back, np.int64)])
     xi = np.concatenate([np.zeros(pad_front, np.int64), x_im, np.zeros(pad_back, np.int64)])
-    rows = powtab.pow_rows(xr * xr + xi * xi)
+    rows = powtab.pow_rows(xr * xr + xi * xi, powtab.ACTUATOR_POW_BITS)
 
-    # coefficient times 2^s_k, as exact integers of weight 2^-32
+    # coefficient times 2^s_k, as exact integers of weight 2^-36
     scale = np.array([1 << order_shift(k) for k in range(MAX_ORDER)], dtype=np.int64)
 
     def gain_sum(slot_of, orders, offset):
@@ -264,7 +264,7 @@ def actuate_reference(x, coef, cfg):
     def rows(n):
         if n not in rows_cache:
             i, q = sample(n)
-            rows_cache[n] = powtab.pow_rows_reference(i * i + q * q)
+            rows_cache[n] = powtab.pow_rows_reference(i * i + q * q, powtab.ACTUATOR_POW_BITS)
         return rows_cache[n]
 
     def rnd(value, shift):
@@ -299,7 +299,8 @@ def actuate_reference(x, coef, cfg):
                         c = coef[lead_slot(k, m)]
                         g_re += int(c[0]) * t[k] * (1 << (k // 2))
                         g_im += int(c[1]) * t[k] * (1 << (k // 2))
-            gains.append((sat(rnd(g_re, 12), 24)[0], sat(rnd(g_im, 12), 24)[0]))
+            gains.append((sat(rnd(g_re, GAIN_SHIFT), GAIN_BITS)[0],
+                          sat(rnd(g_im, GAIN_SHIFT), GAIN_BITS)[0]))
         y_re = y_im = 0
         for q, (g_re, g_im) in enumerate(gains):
             u_re, u_im = sample(n - q)

@@ -10,7 +10,11 @@ ORDERS = 13
 TABLE_ADDR_BITS = 8
 FRACTION_BITS = 10
 TABLE_BITS = 24
-POW_BITS = 17
+
+# row fraction bits of each user, the engines by default
+ACTUATOR_POW_BITS = 21
+ENGINE_POW_BITS   = 17
+POW_BITS          = ENGINE_POW_BITS
 POW_ONE = 1 << POW_BITS
 FULL_SCALE_MAGSQ = 1 << 30
 
@@ -43,11 +47,12 @@ def magsq(samples):
     return re * re + im * im
 
 
-def pow_rows(s):
-    """T_k for k = 0..12 from the squared magnitude s; returns int64 [13, len(s)]."""
+def pow_rows(s, bits=POW_BITS):
+    """T_k for k = 0..12 with the given fraction bits; returns int64 [13, len(s)]."""
     s = np.asarray(s, dtype=np.int64).ravel()
+    one = 1 << bits
     rows = np.zeros((ORDERS, s.size), dtype=np.int64)
-    rows[0, :] = POW_ONE
+    rows[0, :] = one
 
     zero = s == 0
     over = s >= FULL_SCALE_MAGSQ
@@ -67,25 +72,26 @@ def pow_rows(s):
         v0 = TABLE[k, j]
         v1 = TABLE[k, j + 1]
         w = v0 + (((v1 - v0) * r) >> FRACTION_BITS)
-        h = e * k + TABLE_BITS - POW_BITS
+        h = e * k + TABLE_BITS - bits
         row = np.zeros(s.size, dtype=np.int64)
-        # shifts past 62 leave zero, and no row needs them at 18 bits
+        # shifts past 62 leave zero, as W is below 2^24
         h_clip = np.minimum(h, 62)
         row_normal = (w + (np.int64(1) << (h_clip - 1))) >> h_clip
         row_normal = np.where(h > 62, 0, row_normal)
         row[normal] = row_normal
-        row[over] = POW_ONE
+        row[over] = one
         rows[k] = row
     return rows
 
 
-def pow_rows_reference(s):
+def pow_rows_reference(s, bits=POW_BITS):
     """Scalar T_k list for one squared magnitude, step by step in Python integers."""
-    rows = [POW_ONE] + [0] * (ORDERS - 1)
+    one = 1 << bits
+    rows = [one] + [0] * (ORDERS - 1)
     if s == 0:
         return rows
     if s >= FULL_SCALE_MAGSQ:
-        return [POW_ONE] * ORDERS
+        return [one] * ORDERS
     msb = s.bit_length() - 1
     e = (29 - msb) >> 1
     n = s << (2 * e)
@@ -96,6 +102,6 @@ def pow_rows_reference(s):
         v0 = _table_entry(j, k)
         v1 = _table_entry(j + 1, k)
         w = v0 + ((v1 - v0) * r) // (1 << FRACTION_BITS)
-        h = e * k + TABLE_BITS - POW_BITS
+        h = e * k + TABLE_BITS - bits
         rows[k] = (w + (1 << (h - 1))) // (1 << h)
     return rows
