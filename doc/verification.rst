@@ -492,10 +492,12 @@ The model parts and their sources in the specification are listed below.
 Part                      Content
 ========================  ===========================================================
 Power table               Table of rows V_k, interpolation and shift of T_k, exactly
-                          as the power table steps give them
-Actuator                  Gains G_q and C as exact integers, rounding and 24-bit
-                          saturation of the gains, output rounding, 16-bit
-                          saturation and the per-sample saturation flag
+                          as the power table steps give them, with B = 21 for the
+                          actuator and B = 17 for the engines
+Actuator                  Gains G_q and C as exact integers of weight 2^-36,
+                          rounding by 2^16 and 24-bit saturation of the gains,
+                          output rounding, 16-bit saturation and the per-sample
+                          saturation flag
 Output gain               Rounded product with the 17-bit gain (unity in the cases)
 CFR                       Half-band interpolator, over-threshold counts per beat,
                           reciprocal square root and hard clip
@@ -541,7 +543,8 @@ given below.
 =============================================  ==============================
 Figure                                         Value
 =============================================  ==============================
-Power table error against float, T_1 to T_12   1.5 to 7.8 LSB of 2^-17
+Power table error against float, T_1 to T_12   0.5 to 7.8 LSB of 2^-17 (B = 17)
+                                               8.0 to 118.6 LSB of 2^-21 (B = 21)
 Reciprocal square root relative error          -2.14e-5 to +2.30e-5
 Actuator error, realistic set, 100 MHz         -86.1 dBc (target -70 dBc)
 Actuator error, realistic set, 4 x 100 MHz     -86.1 dBc (target -70 dBc)
