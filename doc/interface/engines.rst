@@ -362,11 +362,16 @@ fits 18 bits and needs no saturation.
 Forward value
 ~~~~~~~~~~~~~
 
-y_w(n) is the actuator output Y(n) of the Actuator section ("Arithmetic"),
-rounded and saturated to 16 bits, for the input samples u and the
-coefficients w_j of the enabled slots. It uses the same gains G_q and C
-rounded to 24 bits, the same rounding and the same saturation. The output
-gain is not applied.
+y_w(n) is formed as the actuator output Y(n) of the Actuator section
+("Arithmetic"), for the input samples u and the coefficients w_j of the
+enabled slots, with one difference. The rows T_k are the engines' 18-bit rows
+of weight 2^-17 (B = 17 in "Power table"), so the gains G_q and C are exact
+integers of weight 2^-32, and each of G_0 + C, G_1 to G_M is rounded half up
+to a multiple of 2^12 and saturated to a signed 24-bit integer of weight
+2^-20. The output rounding and saturation to 16 bits are those of the
+actuator, and the output gain is not applied. Because the actuator uses
+22-bit rows, y_w can differ from the transmitted Y(n) by one unit in the last
+place.
 
 Corrected error
 ~~~~~~~~~~~~~~~
