@@ -126,7 +126,7 @@ module tdpd_cfr_gen
   // other generators, which keeps the multiply and the adds in separate cycles.
   // They have no reset, which keeps the reset off the multiplier path. The
   // sum ignores them in the first cycle after reset, and from then on the
-  // reset weight makes them zero.
+  // weight and taps, which are reset, make them zero.
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       products[l].ii <= alpha_q.i * tap_q[l].i;
