@@ -138,8 +138,9 @@ driver unless the observation path is enabled.
 Added commands
 --------------
 
-The commands below extend the command file. They serve the static cases and
-are not needed by the generated ones.
+The commands below extend the command file. They serve the static cases
+and the CFR cases, and ``log`` and ``logw`` serve the cases whose expected
+values depend on the exact cycle of a transfer.
 
 =============================  ======================================================
 Command                        Action
@@ -153,6 +154,18 @@ Command                        Action
                                low from edge k + C + 1 to edge k + C + N.
 ``obspath KEY VALUE``          Set a key of the observation path (see Observation
                                path).
+``log ADDR``                   APB read that must complete without ``pslverr``. The
+                               line ``r SETUP DONE ADDR DATA RELEASE LINE0`` is
+                               appended to ``reads.txt`` of the case folder. SETUP
+                               and DONE are the edges that sampled the setup phase
+                               and ``pready``, RELEASE is the first edge after the
+                               last reset that sampled ``rst_n`` high, and LINE0 is
+                               the edge that sampled transmit line 0 (-1 before the
+                               ``tx`` command).
+``logw ADDR DATA``             The same for a write, logged with ``w``.
+``record ADDR``                APB read that must complete without ``pslverr``. The
+                               address and data are appended to ``record.txt`` in
+                               the case folder, and the post-check judges them.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:
@@ -472,6 +485,116 @@ and for its fraction and curvature unless the peak is at +-257, where the
 neighbours are not defined. The block length, window and sums are checked
 after a successful pass only.
 
+Statistics
+==========
+
+The statistics cases drive the whole block and read the statistics window
+with logged transfers (``log`` and ``logw``), so that every read is placed
+against the transmit stream and the last reset. The post-check replays the
+unit from its three taps and compares every logged read of the window with
+the value that the Statistics section gives at the edge that takes the
+read. The bit-exact model is ``dv/model/tdpd_model/stat.py`` (meters, trip,
+window table, FFT, bin powers, carrier sums, histogram levels and
+counters), and the replay is ``dv/model/tdpd_model/statcheck.py``.
+
+The output tap is taken from the dump, so the meters and the trip follow the
+gain that the block actually applied. The input tap holds the stream's beats
+without those offered in reset or in the first cycle after it, and the CFR
+tap comes from the transmit model. An apply logged under traffic takes
+effect within 64 cycles of its command, a run whose snapshots start in that
+interval is open, and every other run uses the configuration at its
+snapshots. A read is compared only when the
+specification fixes its value. Some values depend on a latency that the
+specification leaves open: the edge at which an event of another unit
+reaches a counter (two cycles of spread for the actuator saturation) and a
+stop between the transform of a run's last snapshot and its publication. A read whose value changes within that spread is counted as
+open and is not compared. Every case must compare at least one read.
+
+The post-checks are listed in the table below.
+
+==============  ==========================================================================
+Check           Pass condition
+==============  ==========================================================================
+``stat_reads``  Every compared read of the statistics window equals the replay, and each
+                supervisor event counter equals the supervisor's own count read next to it
+``stat_ccdf``   The PAPR at 1e-4 taken from the 256 bins of the first histogram run, as
+                read, lies within 0.2 dB of NumPy's PAPR of the same counted samples, and
+                the bins hold every counted sample
+``stat_trip``   Around every trip and clear, the output equals the actuator output of the
+                model times a gain that follows the ramp of the Actuator section exactly,
+                with its first step down two edges after the trip flag sets and its first
+                step up one edge after the clear command completes
+``stat_oob``    The carrier and out-of-band powers of each logged run equal the replay of
+                its snapshots on the dump lines
+==============  ==========================================================================
+
+The cases are listed in the table below, with the wall time of each case
+(simulation and post-check) when three run in parallel on the CI machine.
+
+=========================  ==================================================================  ==========
+Case                       Checks                                                              Time
+=========================  ==================================================================  ==========
+``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  21 to 29 s
+``stat_carriers_4``        the clip, and the output of a compressive set (tap code 3), runs
+                           of four snapshots, every bin of a run, the powers of unused
+                           carriers, the ``SPECTRUM`` event
+``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      27 s
+                           spectrum tap changed by applies under traffic between runs, each
+                           run against the configuration at its snapshots
+``stat_spectrum_clamp``    Full-scale DC saturates bin 0 at 2^32 - 1, 40-bit sums through      25 s
+                           ``STAT_RESULT_HIGH``, wrapping and overlapping ranges, single-
+                           snapshot runs, stop and start in one write, a write without
+                           ``pstrb[0]``, refused and unmapped accesses, a meter window of 2^0
+``stat_ccdf``              Two histogram runs on the output tap, refused bin reads and         31 s
+                           writes while waiting and counting, the reference, the total while
+                           counting and stopped, presets that saturate bin 0 and the total,
+                           clear with a held start, the CCDF against NumPy
+``stat_trip_stopped``      Three trips with adaptation stopped, one of them after a clear      26 s
+                           under high power, status, events and ``irq``, recovery
+``stat_counters_reset``    Counters under traffic, clears of some counters, presets that       20 s
+                           saturate two counters with ``COUNTER_FULL``, a trip, a reset in
+                           mid-traffic, a read and a command in the first cycle after a
+                           reset, counting resumed after an apply
+``stat_trip_capture``      A trip while a frozen-mode capture runs stops the capture           35 s
+                           (``CAP_STOPPED``) and freezes with ``FREEZE_TRIP``, no capture
+                           while tripped, the next capture after the clear is usable
+``stat_trip_learn``        A trip during the learning pass of a learn-mode cycle stops both    40 s
+                           engines, commits nothing and freezes, then recovers
+``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              34 s
+                           ``FREEZE_OVERRANGE``, the freeze counter follows the supervisor's,
+                           the meters and spectrum keep the model's values
+=========================  ==================================================================  ==========
+
+The learning-pass trip is placed in time by the stream. A first run
+characterizes the PA and is stopped while its next capture waits in a
+stretch of low power, a start at a known line then gives a capture at that
+line, and the power step falls in the middle of the learning pass that
+follows. The case polls the supervisor state before the step reaches the
+output, so a pass that has not started fails the case.
+
+The limits at 2^32 - 1 are reached through the presets of the counters and
+of the histogram counts, which the Statistics section provides for this.
+
+Out-of-band estimate of a closed-loop case
+------------------------------------------
+
+``dv/tests/cases/stat_cases.py`` provides two functions for a closed-loop
+case. ``oob_configure(case)`` writes the shadow statistics fields (output
+tap, one carrier whose range is the 100 MHz carrier widened by three bins on
+each side for the window's main lobe) and sets 16 snapshots per run. It must
+come before the case's own configuration apply. ``oob_measure(case, line,
+label)`` starts the spectrum engine at ``line``, waits for one run, stops the
+engine and logs the carrier and out-of-band powers. It needs about 40,000
+lines of steady output from ``line`` on, such as the windows before the cold
+start and after the final stop of ``loop_learn_wh``. Both work with
+``LoopCase`` and ``Case``. ``oob_configure`` adds the post-check ``stat_oob``
+to the case's checks, which must keep it. The check takes the carrier range
+and the averages from the logged writes and the labels from the comments of
+the command file, reads only the snapshot lines of the dump, and prints the
+out-of-band to carrier power of each run. The measurement is taken at the
+block output, so learning raises it by the predistorter's own spectral
+regrowth. The powers at the PA output are the subject of ``loop_acpr``.
+
 Reference model
 ===============
 
@@ -479,9 +602,7 @@ The reference model is a NumPy package in ``dv/model/tdpd_model``. It is
 written from the interface specification alone and is bit-exact for the
 transmit path. It takes the transmit beats of a case, enters every beat
 without ``tvalid`` as four zero samples, and forms the output beat that is
-sampled 94 cycles after each input beat. Peak cancellation is not built in
-this release, so the model passes each CFR stage through unchanged and only
-counts its interpolated samples over the threshold.
+sampled 94 cycles after each input beat.
 
 Coverage
 --------
@@ -497,11 +618,21 @@ Actuator                  Gains G_q and C as exact integers, rounding and 24-bit
                           saturation of the gains, output rounding, 16-bit
                           saturation and the per-sample saturation flag
 Output gain               Rounded product with the 17-bit gain (unity in the cases)
-CFR                       Half-band interpolator, over-threshold counts per beat,
+CFR                       Half-band interpolator, over-threshold counts, peak
+                          search, allocation to generators, cancellation weight,
+                          pulse playback and subtraction, drain and apply edges,
                           reciprocal square root and hard clip
 Coefficient banks         Active, shadow and last good bank, firmware swap, copy,
                           identity load at a structure change, write refusals
 Float twin                Float64 GMP with the same 18-bit coefficients
+PA characterization       Basis, model output, error, update, 38-bit working and
+                          18-bit exported coefficients, clear of disabled slots at a
+                          start, H and STEP writes, saturation flag and block sums
+                          of the Estimation engines section (``pachar.py``)
+Predistorter learning     Forward value, corrected error, Q, rho and R, S and B
+                          sums, A', beta, regrouped eps with the update four
+                          samples late, clamp of the working weights, write-back
+                          values and block sums (``learn.py``)
 Stimulus                  NR-like OFDM (30 kHz spacing, 3276 subcarriers per
                           100 MHz carrier, QPSK or 64QAM, raised-cosine symbol
                           edges), tones, uniform and corner samples, gaps
@@ -524,11 +655,15 @@ Before the design runs, the model is checked against itself by
 and actuator with a slow per-sample implementation in Python integers, bounds
 the power table against float \|x\|^k, checks the clip, the interpolator and
 the reciprocal square root, measures the actuator error of the realistic set
-and checks that the set linearizes the PA. It then writes ideal dumps for
-cases with transitions and checks that ``check_case.py`` passes them and
-fails a dump with one group that mixes two sets, a dump that switches back
-inside a window, and a dump off by one LSB. The figures of the last run are
-given below.
+and checks that the set linearizes the PA. It compares the CFR model with a
+per-sample implementation of the peak cancellation in Python integers,
+written again from the specification text, on six short streams of dense
+peaks with gaps, random settings, random pulses and two applies each. It
+then writes ideal dumps for cases with transitions and checks that
+``check_case.py`` passes them and fails a dump with one group that mixes two
+sets, a dump that switches back inside a window, and a dump off by one LSB,
+and that the CFR post-check passes a drain of the specified length and fails
+one that is 8 edges too long. The figures of the last run are given below.
 
 =============================================  ==============================
 Figure                                         Value
@@ -588,7 +723,10 @@ Case                       Purpose
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the
-block must take as zeros. The structure is applied before a set is loaded,
+block must take as zeros.
+The cases that enable a CFR stage without being CFR cases leave the pulse
+tables at their reset value of zero, so their stages count peaks and cancel
+none. The structure is applied before a set is loaded,
 because an apply that changes the structure puts the identity set on air.
 The write refusals for a protected shadow and for running adaptation can not
 be reached while adaptation is not built, so no case covers them.
@@ -608,7 +746,8 @@ with the cold start command. The common settings are listed below.
 ===========================  ==================================================
 Setting                      Value
 ===========================  ==================================================
-CFR                          Both stages enabled (counting only), hard clip at
+CFR                          Both stages enabled with zero pulse tables
+                             (the reset value, counting only), hard clip at
                              9 dB above the RMS (``CLIP_LEVEL`` 23198)
 Observation path             175.25 samples of delay, gain 1, SNR 60 dB against
                              -12 dBFS, 14-bit ADC
@@ -703,12 +842,12 @@ Case                     Figure
 ``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
 ``loop_unusable``        Passes, in 1.47 million cycles
 ``loop_learn_wh``        Fails. Only 29 of the 34 commits fit the budget, with 12
-                         rollbacks against 5 for the float twin. The window after
-                         the stop is at -53.74 dB against G u (-54.25 dB with G
-                         fitted) and the ACPR improves from -33.21 to -49.34 dBc
-                         (16.13 dB). The float twin gives -57.36 dB after 539,104
-                         updates, 3.62 dB better
-``loop_pa_step``         Passes. -13.86 dB before learning, -33.49 dB after the step
+                         rollbacks against 2 for the float twin. The window after
+                         the stop is at -51.28 dB against G u (-51.51 dB with G
+                         fitted) and the ACPR improves from -33.21 to -49.38 dBc
+                         (16.18 dB). The float twin gives -56.14 dB after 539,104
+                         updates, 4.86 dB better
+``loop_pa_step``         Passes. -13.86 dB before learning, -30.53 dB after the step
                          and the resumed learning
 =======================  ===============================================================
 
@@ -716,7 +855,165 @@ The figures above are from the make target
 ``$(BUILD)/test/loop_learn_wh/result``, in which the simulation ends
 with the commit poll expired after 19.6 million cycles, and the post-checks
 of ``loop_learn_wh`` were run on its dump with
-``dv/model/check_case.py``.
+``dv/model/check_case.py``. With the verdict against the best accepted NMSE
+alone the same case gave 29 commits, 12 rollbacks and -53.74 dB. A run with
+the correlation window at 4096 samples reached the 34 commits with fewer
+than 8 rollbacks, but its window was at -36.49 dB against G u (ACPR
+improvement 15.37 dB). That run was not traced. The likely path, read from
+the baseline rule and the probe, is a baseline capture with a misaligned
+observation that reads several dB high, which raises both references, so
+that worse sets are accepted afterwards. The outcome of a run therefore
+follows the alignment errors of a few captures.
+
+Convergence of ``loop_learn_wh``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gap of ``loop_learn_wh`` to the float twin was traced by one run per
+hypothesis. A frozen-mode probe put the final set of the twin (seed 14,
+-57.35 dB against G u over 8 fresh blocks) on air in the block and read
+``SUP_SYSTEM_NMSE`` and the alignment results after each of 30 captures.
+The twin runs use the settings of the case, seed 14 unless a seed is given,
+and the verdict against the best accepted NMSE, which the supervisor used
+when they were made. The hypotheses, their runs and the results are listed
+below.
+
+=============================  ===========================================  ==============================
+Hypothesis                     Run                                          Result
+=============================  ===========================================  ==============================
+The NMSE of one capture        Twin: final set on 40 further captures.      Twin: 0.33 dB standard
+scatters more than the         Each rollback judged by 8 fresh captures     deviation, 1.04 dB for a set
+divergence margin, so good     of the rejected and of the last good set.    in mid-run. 3 of the 5
+sets are rolled back           Block: the probe with a 2048-sample          rollbacks rejected a set at
+                               correlation window                           most 0.91 dB worse than the
+                                                                            last good one. Block: 3.33
+                                                                            dB, from -56.17 to -44.64 dB
+Working weights lose           Twin with every learning block started       -57.02 against -57.35 dB
+precision when rounded to      from the 18-bit set (``--round-working``),   (seed 14), -56.36 against
+the 18-bit bank                seeds 14 and 21                              -56.41 dB (seed 21). Not the
+                                                                            cause
+Fractional-delay error of      Fraction read after each probe capture,      Fraction 13 to 17 (units of
+the correlation parabola       the path being 16/64 of a sample. The        1/64) with W = 2048, and NMSE
+                               twin with a per-capture delay error drawn    -55.6, -52.2, -51.8, -47.8 and
+                               from the fractions read                      -44.7 dB at 16, 15, 17, 14 and
+                               (``--fraction-errors``)                      13. The twin with that error
+                                                                            and the verdict against the
+                                                                            best rolls back 17 times and
+                                                                            ends at -50.91 dB, against 3
+                                                                            and -57.66 dB without it. The
+                                                                            cause
+Rounding in the fixed-point    The bit-exact models of both engines and     Learning: the updates differ
+engines                        the twin on the same converged block of      by 0.3 to 2.2 %, and the sets
+                               the twin (learn passes 12 and 30)            measure -56.78 (bit-exact) and
+                                                                            -56.53 dB (float). PA model:
+                                                                            -44.51 dB in both. Not the
+                                                                            cause
+=============================  ===========================================  ==============================
+
+The alignment error accounts for both symptoms. A capture whose fraction is
+one step off reads 3.5 to 4 dB worse, so the verdict rejects sets that are
+as good as the last one, and a learning pass on that capture learns toward
+a shifted observation. With the window at its largest (4096 samples) the
+fraction of the probe still ranged over 15 to 17, and the system NMSE
+scattered by 2.19 dB. The twin runs of the alignment row are
+``run_twin.py --seed 14`` with the steps, block and rollback limit of the
+case, and the others use the observation seed of the case check.
+
+The verdict itself was also unsound with a clean observation, because the
+best accepted NMSE is the least of many scattered measurements. The
+supervisor now judges against a level that follows the accepted NMSEs and
+against twice the margin over the best (Supervisor section). In the twin,
+with the observation seed of the case check, this took the rollbacks from
+5, 5, 5 and 6 (the last stopped by the rollback limit at 412,256 updates) to
+2, 4, 4 and 3 on seeds 14, 21, 31 and 32.
+``run_twin.py --seed 14`` ends at -57.86 dB with one rollback. With the
+alignment errors of the probe it ends at -56.11 dB with 10 rollbacks
+(W = 2048) and at -57.27 dB with 8 rollbacks (W = 4096), so the level makes
+the loop far less sensitive to a scattered measurement, though it does not
+remove the rollbacks that the alignment causes.
+
+Learning through mode changes
+-----------------------------
+
+The cases of ``dv/tests/cases/learn_modes.py`` run learning while the
+configuration, the input and the observation path change. They use the
+settings of the closed-loop cases with a 4K capture (B = 3,568), a
+correlation window of 1,024 and the Wiener-Hammerstein PA, unless the table
+says otherwise. Steps are 2^-4 for order 0, 2^-3 above and 2^-4 for cross
+terms. Every pass is bounded at 48 cycles per sample, and the streams are
+sized at 24 cycles per sample with a margin of 1.5. They are post-checked by
+``dv/model/tdpd_model/learncheck.py``. The system NMSE bands come from the
+float twin at these settings, which measures the identity set at about
+-14 dB and reaches -37 dB with its first commit.
+
+======================  ==============================================================
+Case                    Checks
+======================  ==============================================================
+``learn_mode_changes``  Order and memory 13/3 to 7/2 to 13/3, two lagging and two
+                        leading cross terms on and off, all applied under traffic
+                        while learning. Each apply must take effect within two cycle
+                        bounds, leave a verified set with the baseline pending and
+                        the PA model not ready, and for a structure change the
+                        identity set with no NMSE known. The system NMSE must then
+                        read in [-16, -8) dB, a set must be accepted and the NMSE
+                        must reach [-64, -32) dB. A stop, halved steps and a start
+                        resume learning from the set on air. Learn to frozen gives
+                        three cycles with no PA pass and no acceptance, frozen to
+                        learn accepts again, and learn to characterize-only runs PA
+                        passes with no acceptance. No freeze or timeout, fewer than
+                        eight rollbacks
+``learn_zero_tone``     Zero input and then a tone of full scale (clipped to
+                        ``CLIP_LEVEL``) for three retry periods each, while learning.
+                        Zero input must freeze with ``FREEZE_ALIGN``, the tone with
+                        ``FREEZE_OVERRANGE`` or ``FREEZE_ALIGN``, each with a verified
+                        set, no PA pass and no acceptance. After each the freeze
+                        clears, the NMSE is back in [-64, -32) dB and a set is
+                        accepted. Fewer than eight rollbacks and no timeout
+``learn_obs_faults``    A dead path and then a path gain of 3, each set when a
+                        committed set awaits verification. Each must roll the set
+                        back (rolled-back event) and then freeze with
+                        ``FREEZE_ALIGN`` or ``FREEZE_OVERRANGE``, with the last good
+                        bank active. After the path returns the freeze clears, a set
+                        is accepted and the NMSE is back in [-64, -32) dB
+``learn_arctan``        Arctangent PA, G = 10, order 13 and memory 0 for the
+                        actuator and the PA model, 16K capture, window 2,048. Five
+                        commits (79,280 updates) from a cold start, then a stop
+                        after the verification and a window of 2^16 lines
+======================  ==============================================================
+
+The post-checks of these cases are listed below.
+
+==================  ========================================================================
+Check               Pass condition
+==================  ========================================================================
+``learn_identity``  The dump holds at least one span per structure change, and one from
+                    the cold start at line 0, in which every output line equals the
+                    actuator input of the model exactly (the identity set in any
+                    structure, 94 cycles after the input), each at least 29,333 lines
+                    long (two thirds of the least time to the first commit). At the
+                    edges of every such span, no group has some lanes of magnitude
+                    4,096 or more equal to the input and others not, which would be a
+                    group formed from two sets
+``learn_twin``      The final window is within -30 dB of G u (\|G\| = 1, phase fitted),
+                    and within 1.5 dB of the float twin with the same structure,
+                    steps, block, clip, RMS, SNR, PA limit, margin, rollback limit and
+                    number of updates
+==================  ========================================================================
+
+The figures of the last run are given below. The run times are wall-clock
+times of one ``make`` target each, with three cases in parallel on a shared
+machine.
+
+======================  ============  ===========  ==============================================
+Case                    Lines         Run time     Result
+======================  ============  ===========  ==============================================
+``learn_mode_changes``  4,790,643     5.7 min      Passes. Identity spans from lines 0, 542,960,
+                                                   860,614, 1,185,446 and 1,531,716, no mixed
+                                                   group
+``learn_zero_tone``     2,547,457     4.3 min      Passes
+``learn_obs_faults``    1,927,159     3.9 min      Passes
+``learn_arctan``        5,869,238     4.6 min      Passes. -35.11 dB against G u, float twin
+                                                   -34.78 dB after 79,280 updates
+======================  ============  ===========  ==============================================
 
 Float twin
 ----------
@@ -740,19 +1037,25 @@ definition of the thesis "An FPGA Implementation of Adaptive
 Linearization of Power Amplifiers" (Chapter 3), and reports that figure as the
 result. A warm-up of 64 samples ahead of every block settles the PA filters
 and the actuator memory and is then dropped. The delay of the observation
-is known, so no alignment is modelled.
+is known, so no alignment is modelled. The option ``--fraction-errors``
+instead shifts the observation of each capture by an error in 1/64 sample
+drawn from a list, through a Kaiser-windowed sinc of 65 taps.
 
 The supervisor is modelled as the Supervisor section gives it: a baseline
 after the cold start, characterize-only cycles until the PA-model NMSE is
 below ``SUP_PA_NMSE_LIMIT`` (-25 dB) without saturation, then learn cycles
 in which both engines take every tuple of the block in lockstep, a commit
 after every learn pass, and verification of the committed set by the next
-capture against the best accepted NMSE plus the divergence margin (1 dB),
-with rollback, re-characterization and a new baseline when it fails. The
-twin counts B updates for every committed learn pass and ends with the
-capture that verifies the commit that brings the count to 2^19 or more,
-that is 34 commits and 539,104 updates. The NMSE of that capture is the
-final figure.
+capture against the verdict level and the best accepted NMSE with the
+divergence margin (1 dB), with rollback, re-characterization and a new
+baseline when it fails. The twin counts B updates for every committed learn
+pass and ends with the capture that verifies the commit that brings the
+count to 2^19 or more, that is 34 commits and 539,104 updates. The set on
+air after that verdict is the final set, and the NMSE of that capture is
+the final figure. The option ``--verdict best`` judges against the best
+accepted NMSE alone, ``--round-working`` starts every learning block from
+the 18-bit set, and ``--spread N`` measures the final set on N further
+captures.
 
 Both engines follow the Estimation engines section in float64. The PA
 characterization engine runs the strict LMS h <- h + 2^-k e phi*(y_c) with
@@ -899,3 +1202,193 @@ Command                                            Run
 ``python3 dv/model/run_twin.py --pa arctan``       Arctangent PA, seed 1
 ``python3 dv/model/run_twin.py --pa drift``        Drifting PA, step at capture 12
 =================================================  ====================================
+
+Crest factor reduction
+======================
+
+Measurements
+------------
+
+The CFR cases measure the peak-to-average power ratio (PAPR) at a CCDF
+probability of 1e-4 and the error vector magnitude (EVM) on the block
+output of the valid beats, with the identity set in the active bank. Both
+are computed in ``dv/model/tdpd_model/measure.py`` from the dump and from
+the model output, and are reported for the input as well.
+
+The CCDF at a level is the fraction of the N samples whose power
+\|y\|^2 exceeds that level times the mean power of the N samples. The PAPR
+at probability q is the smallest level that no more than k = floor(q N)
+samples exceed, that is 10 log10 of the power of the sample of rank k + 1
+from the top over the mean power. The case also reports a 95 % interval,
+the levels of the ranks k -+ d with d = ceil(1.96 sqrt(k c)). The factor c
+is the size-weighted mean length of the runs of consecutive samples above
+the level, because the samples over a level come in runs at 15 times
+oversampling and are not independent.
+
+The EVM is measured against the CFR input x (the gap-zeroed transmit
+samples) after the best complex gain g, the one that minimizes the sum of
+\|y - g x\|^2 over the valid samples:
+
+.. math::
+
+   \mathrm{EVM} = \sqrt{\frac{\sum |y - g x|^2}{\sum |g x|^2}},
+   \qquad g = \frac{\sum x^* y}{\sum |x|^2}
+
+It is a time-domain figure, so it also counts any error outside the
+carriers, such as the spectral spread of the hard clip.
+
+Model
+-----
+
+The CFR part of the model is ``dv/model/tdpd_model/cfr.py``. It follows the
+Crest factor reduction section bit for bit and runs each stage over the
+whole stream: the interpolator, the over-threshold count, the peak search
+across beat edges, one allocation per beat at its allocation edge to the
+lowest free generator, the weight from the 34-bit reciprocal square root,
+the exact sum of the pulse products and the rounded, saturated subtraction.
+Edges are numbered like the transmit lines, so stage A loads line i at edge
+i + 1 and allocates its peak at edge i + 12, and stage B at edges i + 34 and
+i + 45.
+
+An apply is described by its drain edge D, the edge at which the drain
+request is raised. Allocation is then stopped at edges D + 1 to E, where
+E = max(D + 1, A + 32) and A is the last allocation of either stage at or
+before D, and the new settings are active from edge E + 1. The testbench
+cannot place D exactly, because it depends on the APB transfer, the
+register pipeline and the supervisor, so the post-check ``cfr_path`` tries
+every D in the window of the apply, from the first line at which the
+output departs from the settings before it, and passes when one D explains
+every line. It reports the range of such D and E - D, which the
+specification bounds by 32. Counters read after an apply are recorded by
+the ``record`` command and compared with the model for the D found.
+
+A reset splits the stream into segments. The lines sampled in reset and in
+the first cycle after it are not taken, output lines from 93 lines before
+the reset to the first taken line are empty, and every segment starts with
+zero history, the reset settings and zero pulse tables. Each
+segment is run after 20 lines without ``tvalid``, because stage A subtracts
+the pre-cursors of the first pulses from the zero samples ahead of the
+segment, and stage B interpolates across them.
+
+Settings
+--------
+
+The PAPR cases use the settings of ``papr_settings`` in
+``dv/tests/cases/cfr_cases.py``, which other cases can take for their own
+carriers and drive. They are listed below, in dB above the carrier RMS of
+-12 dBFS.
+
+==========================  ==========================================================
+Setting                     Value
+==========================  ==========================================================
+Stage A threshold           7.6 dB (19,745)
+Stage B threshold           7.4 dB (19,295)
+Generators                  8 in each stage
+Hard clip level             7.5 dB (19,519), the PAPR target, as a backstop
+Pulse                       Sum over the carriers of a sinc over the occupied
+                            bandwidth (3,276 subcarriers of 30 kHz) at the carrier
+                            centre, Kaiser window with beta 6 over the 256 taps,
+                            tap 128 scaled to 0x7FFF
+==========================  ==========================================================
+
+Stage A takes the large peaks. Stage B takes the peaks that the sum of close
+pulses raises again, and the peaks that stage A dropped. The model with these
+settings gives, over the seeds 1 to 6 of the stimulus, a PAPR of 7.44 to
+7.45 dB on both signals, and an EVM of 2.45 to 2.82 % on the 100 MHz
+carrier and 2.73 to 2.86 % on the four carriers. The margins to both
+targets are therefore small. The pulse keeps the
+cancellation noise inside the carriers. A pulse wider than the carriers
+lowers the EVM but spreads noise into the adjacent channels, and a narrower
+one raises the EVM by 0.1 to 0.3 %.
+
+Cases
+-----
+
+The CFR cases are defined in ``dv/tests/cases/cfr_cases.py``. Each writes
+its pulse tables while the stages are disabled, applies its settings before
+the stream and keeps the identity set, so the block output is the CFR
+output. The testbench compares every line that does not depend on the
+drain edge of an apply, and ``cfr_path`` compares every line. The cases are
+listed in the table below.
+
+=======================  ===============================================================
+Case                     Checks
+=======================  ===============================================================
+``cfr_papr_100m``        The settings above on 2^20 samples of one 100 MHz carrier at
+                         -12 dBFS. PAPR at 1e-4 of 7.5 dB or below and EVM of 3 % or
+                         below on the dump (``cfr_papr``), every counter read back
+``cfr_papr_400m``        The same on four carriers over 400 MHz
+``cfr_group_edge``       Two and three narrow peaks within 16 samples either side of
+                         439 beat edges, centred on whole and half samples so that they
+                         fall on even and odd 2x positions, with gaps and a random
+                         stage B pulse
+``cfr_drop``             Bursts of one peak in every beat and a hot OFDM stretch with 3
+                         and 5 generators, so that most peaks are dropped. Every counter
+                         and both drop events read back
+``cfr_threshold``        Lone samples with \|x\|^2 exactly T^2 (no peak, not clipped) and
+                         T^2 + 1 (a peak, clipped), and pairs of equal samples whose odd
+                         2x sample lands exactly at T^2 and just above it, stage and clip
+                         levels equal
+``cfr_tone``             Full-scale tones at 1 MHz, -200 MHz and a quarter of the sample
+                         rate, whose ripple makes peaks in every beat, and a gap
+``cfr_zero``             Zero input at thresholds and clip level of zero, with gaps
+``cfr_drain``            A peak in every beat. An apply disables stage A with eight
+                         generators playing and ``STATUS`` shows it draining, the
+                         table is rewritten at once under traffic, and a second apply
+                         disables stage B. The apply edge lies at most 32 edges after
+                         the drain request
+``cfr_generators``       A peak in every beat and gaps. Seven applies change the
+                         generator counts of both stages through 1 to 8 with every
+                         generator playing
+``cfr_apply_capture``    An apply written while the supervisor captures in
+                         characterize-only mode. Allocation goes on until the capture
+                         cycle ends and the apply takes new thresholds and generator
+                         counts
+``cfr_table_access``     Both tables written and read in full, byte strobes, refusals
+                         while a stage is enabled, unlisted words, reads and writes in
+                         the first cycle after resets of 3 and 1 cycles, tables zero
+                         after each reset, new tables used after the resets
+``cfr_reset_traffic``    Resets of 3 and 1 cycles with pulses in flight and gaps,
+                         tables zero after each reset and written again under
+                         traffic, the stages enabled again by applies after each
+=======================  ===============================================================
+
+Results
+-------
+
+Every CFR case passes against the design, with every output line equal to
+the model. The figures of the last run are listed below. The run times
+are those of the make target ``$(BUILD)/test/CASE/result`` (generator,
+simulation and post-check) with three cases in parallel on a shared
+machine with eight cores.
+
+=======================  ===================================================================  ========
+Case                     Figures                                                              Run time
+=======================  ===================================================================  ========
+``cfr_papr_100m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.44 dB) from 9.62 dB,   72 s
+                         EVM 2.66 %, 521 and 656 peaks cancelled, none dropped, no sample
+                         clipped
+``cfr_papr_400m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.45 dB) from 9.62 dB,   79 s
+                         EVM 2.75 %, 2,196 and 2,758 peaks cancelled, one dropped by stage
+                         B, no sample clipped
+``cfr_group_edge``       439 edges, 429 with peaks on both sides and 187 with three or more   32 s
+                         within 16 samples, 486 and 540 stage A allocations at even and odd
+                         2x positions
+``cfr_drop``             4,240 of 5,225 stage A peaks and 5,486 of 7,083 stage B peaks        23 s
+                         dropped
+``cfr_threshold``        21 and 30 samples at the threshold at even and odd 2x positions, 21  27 s
+                         and 34 just above it, 55 stage A peaks, 12 samples clipped
+``cfr_tone``             39,894 and 14,582 peaks, of which 36,990 and 11,696 dropped, 39,211  23 s
+                         samples clipped
+``cfr_zero``             Every counter zero                                                   21 s
+``cfr_drain``            Stage A disabled with 8 generators playing, apply 32 edges after     24 s
+                         the drain. Stage B disabled 30 to 32 edges after its drain
+``cfr_generators``       Seven applies over 1 to 8 generators, each apply edge 8 to 32 edges  58 s
+                         after its drain over the drain edges that explain the output
+``cfr_apply_capture``    Apply written once the supervisor reads as capturing, after line     50 s
+                         1,000, drain at line 10,828 after the capture cycle, 8 and 8
+                         generators playing
+``cfr_table_access``     2,643 commands, every APB outcome as specified                       20 s
+``cfr_reset_traffic``    Output empty from 93 lines before each reset, zero history and zero  21 s
+                         tables after it
+=======================  ===================================================================  ========

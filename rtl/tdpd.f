@@ -1,5 +1,7 @@
 rtl/pkg/tdpd_pkg.sv
 rtl/cfr/tdpd_cfr_pkg.sv
+rtl/stat/tdpd_stat_pkg.sv
+rtl/stat/tdpd_stat_tables.sv
 rtl/if/tdpd_stream_if.sv
 rtl/if/tdpd_win_if.sv
 rtl/if/tdpd_cfg_if.sv
@@ -15,6 +17,7 @@ rtl/if/tdpd_aligned_if.sv
 rtl/if/tdpd_engctl_if.sv
 rtl/if/tdpd_hmodel_if.sv
 rtl/if/tdpd_trip_if.sv
+rtl/if/tdpd_stat_ev_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/cfr/tdpd_cfr_halfband.sv
@@ -47,6 +50,7 @@ rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv
 rtl/align/tdpd_align_cordic.sv
+rtl/align/tdpd_align_refine.sv
 rtl/align/tdpd_align_solve.sv
 rtl/align/tdpd_align_farrow.sv
 rtl/align/tdpd_align_normalize.sv
@@ -71,13 +75,23 @@ rtl/learn/tdpd_learn_grad.sv
 rtl/learn/tdpd_learn_input.sv
 rtl/learn/tdpd_learn_win.sv
 rtl/learn/tdpd_learn.sv
+rtl/sup/tdpd_sup_pkg.sv
 rtl/sup/tdpd_sup_log_table.sv
 rtl/sup/tdpd_sup_log.sv
 rtl/sup/tdpd_sup_nmse.sv
 rtl/sup/tdpd_sup_win.sv
 rtl/sup/tdpd_sup_state.sv
 rtl/sup/tdpd_sup_pass.sv
+rtl/sup/tdpd_sup_seq.sv
 rtl/sup/tdpd_sup.sv
+rtl/stat/tdpd_stat_meter.sv
+rtl/stat/tdpd_stat_bfly.sv
+rtl/stat/tdpd_stat_fft.sv
+rtl/stat/tdpd_stat_spec.sv
+rtl/stat/tdpd_stat_level.sv
+rtl/stat/tdpd_stat_hist.sv
+rtl/stat/tdpd_stat_counters.sv
+rtl/stat/tdpd_stat_win.sv
 rtl/stat/tdpd_stat.sv
 rtl/regs/tdpd_regs_cfg.sv
 rtl/regs/tdpd_regs.sv
