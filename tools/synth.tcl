@@ -51,13 +51,6 @@ proc read_file_list {root list} {
 set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs rst_n
-
-# units stay apart, so that their cells can be counted
-set units {tdpd_cfr tdpd_act tdpd_coef tdpd_cap tdpd_align tdpd_pachar tdpd_learn tdpd_sup
-           tdpd_stat tdpd_regs}
-if {$top eq "tdpd_top"} {
-  set_keep_hierarchy {*}$units
-}
 read_rtl -top $top -define TDPD_ASAP7_MACROS -ignore_assertions {*}[read_file_list $root rtl/tdpd.f]
 read_sdc $root/syn/tdpd.sdc
 
@@ -67,36 +60,36 @@ file mkdir $out
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
-# Cells and endpoints are grouped by the first level of their flat names, so
-# each unit instance of the top (u_act, u_learn, ...) gets one row.
+# Endpoints are grouped by the first level of their flat names, so each unit
+# instance of the top (u_act, u_learn, ...) gets one row. Logic cells of a
+# flat netlist carry no such name, so only a run of one unit gives its area.
 proc unit_of {name} {
+  global top
   set first [lindex [split $name "./"] 0]
   if {[string match "u_*" $first]} {
     return $first
   }
-  return "(top)"
+  return $top
 }
 
 array set unit_cells {}
-array set unit_area {}
 array set unit_slack {}
 array set unit_end {}
 
 proc add_unit {key} {
-  global unit_cells unit_area unit_slack unit_end
+  global unit_cells unit_slack unit_end
   if {![info exists unit_cells($key)]} {
     set unit_cells($key) 0
-    set unit_area($key) 0.0
     set unit_slack($key) 1e30
     set unit_end($key) ""
   }
 }
 
+set total_cells 0
+set total_area 0.0
 foreach cell [get_cells *] {
-  set key [unit_of [get_full_name $cell]]
-  add_unit $key
-  incr unit_cells($key)
-  set unit_area($key) [expr {$unit_area($key) + [get_property $cell area]}]
+  incr total_cells
+  set total_area [expr {$total_area + [get_property $cell area]}]
 }
 
 set endpoints [list]
@@ -116,6 +109,7 @@ foreach endpoint $endpoints {
   lassign $endpoint name slack
   set key [unit_of $name]
   add_unit $key
+  incr unit_cells($key)
   if {$slack < $unit_slack($key)} {
     set unit_slack($key) $slack
     set unit_end($key) $name
@@ -126,18 +120,14 @@ set period [get_property [get_clocks clk] period]
 set report [open $out/timing.rpt w]
 puts $report "top $top, clock clk [format %.0f $period] ps, ASAP7 RVT slow corner"
 puts $report ""
-puts $report [format "%-12s %10s %14s %12s  %s" unit cells "area (um2)" "slack (ps)" "worst endpoint"]
-set total_cells 0
-set total_area 0.0
+puts $report [format "cells %d, area %.1f um2" $total_cells $total_area]
+puts $report ""
+puts $report [format "%-12s %10s %12s  %s" unit endpoints "slack (ps)" "worst endpoint"]
 foreach key [lsort [array names unit_cells]] {
   set slack $unit_slack($key)
   set shown [expr {$slack > 1e29 ? "untimed" : [format %.0f $slack]}]
-  puts $report [format "%-12s %10d %14.1f %12s  %s" $key $unit_cells($key) $unit_area($key) \
-      $shown $unit_end($key)]
-  incr total_cells $unit_cells($key)
-  set total_area [expr {$total_area + $unit_area($key)}]
+  puts $report [format "%-12s %10d %12s  %s" $key $unit_cells($key) $shown $unit_end($key)]
 }
-puts $report [format "%-12s %10d %14.1f" total $total_cells $total_area]
 puts $report ""
 
 set sorted [lsort -real -index 1 $endpoints]

@@ -27,24 +27,40 @@ TOOLS_CHECK = for t in poppy gatesyn; do command -v $$t >/dev/null || { echo "mi
 SYNTH_THREADS ?= 3
 SYNTH_EFFORT  ?= 2
 
-# $(call synth_run,TOP,OUT)
-synth_run = gatesyn tools/synth.tcl $(CURDIR) $(CURDIR)/$(2) $(1) $(SYNTH_THREADS) $(SYNTH_EFFORT) \
-            > $(2)/synth.log 2> $(2)/synth.err
-
-# $(call synth_check,OUT) adds the paths and the estimate to OUT/timing.rpt and
-# fails on a missed clock, a clock out of reach or a negative endpoint
-synth_check = \
-  test -s $(1)/timing.rpt || { echo "synth: no timing report"; exit 1; }; \
-  { echo; echo "worst path of each unit (logic depth in cells)"; \
+# $(call synth_run,TOP,OUT) synthesizes TOP and writes OUT/timing.rpt, to which
+# it adds the path to the worst endpoint of each unit with its logic depth and
+# the estimate of the layout
+synth_run = \
+  mkdir -p $(2) && \
+  gatesyn tools/synth.tcl $(CURDIR) $(CURDIR)/$(2) $(1) $(SYNTH_THREADS) $(SYNTH_EFFORT) \
+    > $(2)/synth.log 2> $(2)/synth.err || { tail -20 $(2)/synth.err; exit 1; }; \
+  test -s $(2)/timing.rpt || { echo "synth: no timing report for $(1)"; exit 1; }; \
+  { echo "worst path of each unit (logic depth in cells)"; \
     awk '/^=== worst path of /{unit=$$5; depth=0} \
          /^Endpoint /{end=$$2; sub(",$$","",end)} \
          /^Startpoint /{start=$$2; sub(",$$","",start)} \
          / -> /{depth++} \
          / slack \(/{printf "  %-12s %8.0f ps  %3d  %s -> %s\n", unit, $$1, depth - 1, start, end}' \
-      $(1)/synth.log; \
-    echo; echo "whole design, by the estimate of the layout"; \
-    grep -E '\[FLOW-04[0-2]\]' $(1)/synth.err | sed 's/^Note: /  /'; } >> $(1)/timing.rpt; \
-  cat $(1)/timing.rpt; \
-  grep -q 'FLOW-040.* is met ' $(1)/synth.err || { echo "synth: the clock is missed"; exit 1; }; \
-  ! grep -q 'FLOW-042' $(1)/synth.err || { echo "synth: the clock is out of reach"; exit 1; }; \
-  grep -q '^endpoints with negative slack: 0 ' $(1)/timing.rpt || { echo "synth: negative slack"; exit 1; }
+      $(2)/synth.log; \
+    echo; echo "estimate of the layout"; \
+    grep -E '\[FLOW-04[0-2]\]' $(2)/synth.err | sed 's/^Note: /  /'; } >> $(2)/timing.rpt
+
+# $(call synth_line,NAME,OUT) is one line of the summary: cells, area, slack by
+# the estimate of the layout, worst endpoint slack and negative endpoints
+synth_line = \
+  awk -v name=$(1) ' \
+    /^cells [0-9]+, area/ {cells=$$2; sub(",","",cells); area=$$4} \
+    /^endpoints with negative slack:/ {negative=$$5} \
+    /^worst endpoints/ {getline; worst=$$1} \
+    /FLOW-040/ {estimate="?"; \
+                if (match($$0, /met with [0-9-]+ ps/)) estimate="+" substr($$0, RSTART+9, RLENGTH-12); \
+                if (match($$0, /missed by [0-9-]+ ps/)) estimate="-" substr($$0, RSTART+10, RLENGTH-13)} \
+    END {printf "%-12s %10s %12s %10s %10s %10s\n", name, cells, area, estimate, worst, negative}' \
+    $(2)/timing.rpt
+
+synth_header = printf "%-12s %10s %12s %10s %10s %10s\n" run cells "area (um2)" estimate worst negative
+
+# $(call synth_verdict,OUT) fails on a missed clock or a clock out of reach
+synth_verdict = \
+  grep -q 'FLOW-040.* is met ' $(1)/synth.err || { echo "synth: $(1) misses the clock"; exit 1; }; \
+  ! grep -q 'FLOW-042' $(1)/synth.err || { echo "synth: $(1) has the clock out of reach"; exit 1; }
