@@ -47,11 +47,22 @@ elab:
 # -----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner (ASAP7 macros for the large RAMs)
 # -----------------------------------------------------------------------------
+# The whole block gives the timing across units. Each unit is also run alone,
+# because only a run of its own gives its area.
+SYNTH_UNITS := tdpd_cfr tdpd_act tdpd_coef tdpd_cap tdpd_align tdpd_pachar tdpd_learn \
+               tdpd_sup tdpd_stat tdpd_regs
+
 .PHONY: synth
-synth:
-	@mkdir -p $(BUILD)/synth
-	@$(call synth_run,$(TOP),$(BUILD)/synth) || { tail -20 $(BUILD)/synth/synth.err; exit 1; }
-	@$(call synth_check,$(BUILD)/synth)
+synth: synth-$(TOP) $(SYNTH_UNITS:%=synth-%)
+	@{ $(synth_header); \
+	   $(foreach r,$(TOP) $(SYNTH_UNITS),$(call synth_line,$(r),$(BUILD)/synth/$(r));) \
+	 } > $(BUILD)/synth/summary.rpt
+	@cat $(BUILD)/synth/summary.rpt
+	@$(foreach r,$(TOP) $(SYNTH_UNITS),$(call synth_verdict,$(BUILD)/synth/$(r));)
+	@echo "synth: every run meets the clock by the estimate of the layout"
+
+synth-%: FORCE
+	@$(call synth_run,$*,$(BUILD)/synth/$*)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -14,13 +14,6 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 
 # -----------------------------------------------------------------------------
-# Design rules
-# -----------------------------------------------------------------------------
-# A fan-out limit makes synthesis buffer wide nets itself, so its timing of
-# the netlist holds the buffers that placement would otherwise add.
-set_max_fanout 24 [current_design]
-
-# -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
 # Every data input and output gets a fifth of the period outside the block at
