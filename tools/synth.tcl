@@ -65,9 +65,10 @@ file mkdir $out
 # flat netlist carry no such name, so only a run of one unit gives its area.
 proc unit_of {name} {
   global top
-  set first [lindex [split $name "./"] 0]
-  if {[string match "u_*" $first]} {
-    return $first
+  regsub {/[^/]*$} $name "" cell
+  set parts [split $cell "."]
+  if {[llength $parts] > 1 && [string match "u_*" [lindex $parts 0]]} {
+    return [lindex $parts 0]
   }
   return $top
 }
@@ -101,19 +102,28 @@ foreach cell [get_cells * -filter "is_macro == true"] {
     lappend endpoints [list [get_full_name $pin] [get_property $pin slack_max]]
   }
 }
+set port_endpoints [list]
 foreach port [all_outputs] {
-  lappend endpoints [list [get_full_name $port] [get_property $port slack_max]]
+  lappend port_endpoints [list [get_full_name $port] [get_property $port slack_max]]
 }
 
-foreach endpoint $endpoints {
-  lassign $endpoint name slack
-  set key [unit_of $name]
+proc add_endpoint {key name slack} {
+  global unit_cells unit_slack unit_end
   add_unit $key
   incr unit_cells($key)
   if {$slack < $unit_slack($key)} {
     set unit_slack($key) $slack
     set unit_end($key) $name
   }
+}
+
+foreach endpoint $endpoints {
+  lassign $endpoint name slack
+  add_endpoint [unit_of $name] $name $slack
+}
+foreach endpoint $port_endpoints {
+  lassign $endpoint name slack
+  add_endpoint $top $name $slack
 }
 
 set period [get_property [get_clocks clk] period]
@@ -130,7 +140,7 @@ foreach key [lsort [array names unit_cells]] {
 }
 puts $report ""
 
-set sorted [lsort -real -index 1 $endpoints]
+set sorted [lsort -real -index 1 [concat $endpoints $port_endpoints]]
 set negative 0
 foreach endpoint $sorted {
   if {[lindex $endpoint 1] < 0} {
