@@ -91,7 +91,7 @@ module tdpd_align_refine
   logic                             final_pass;
   logic signed   [      FracBits:0] position;
   logic signed   [      FracBits:0] count;
-  logic                             direction;
+  logic                             downward;
   logic          [             2:0] tap;
   logic          [             1:0] degree;
   logic signed   [ HornerWidth-1:0] horner;
@@ -151,7 +151,7 @@ module tdpd_align_refine
       final_pass     <= 1'b0;
       position       <= '0;
       count          <= '0;
-      direction      <= 1'b0;
+      downward       <= 1'b0;
       tap            <= '0;
       degree         <= '0;
       horner         <= '0;
@@ -257,24 +257,24 @@ module tdpd_align_refine
         end
         REFINE_COMPARE: begin
           pair    <= PairWidth'(previous) + PairWidth'(balance);
-          crossed <= direction ? (balance >= 0) : (balance <= 0);
+          crossed <= downward ? (balance >= 0) : (balance <= 0);
           state   <= REFINE_CHOOSE;
         end
         REFINE_CHOOSE: begin
           logic advance;
           logic keep_current;
           advance = 1'b0;
-          keep_current = direction ? (pair < 0) : (pair > 0);
+          keep_current = downward ? (pair < 0) : (pair > 0);
           if (count == '0) begin
             if (balance == '0) begin
               final_pass <= 1'b1;
             end else begin
-              direction <= balance[BalanceWidth-1];
+              downward <= balance[BalanceWidth-1];
               advance = 1'b1;
             end
           end else if (crossed) begin
             if (!keep_current) begin
-              position <= direction ? position + 1'b1 : position - 1'b1;
+              position <= downward ? position + 1'b1 : position - 1'b1;
             end
             final_pass <= 1'b1;
           end else if (count == (FracBits + 1)'(MaxSteps)) begin
@@ -285,7 +285,7 @@ module tdpd_align_refine
           if (advance) begin
             previous <= balance;
             count    <= count + 1'b1;
-            if ((count == '0) ? balance[BalanceWidth-1] : direction) begin
+            if ((count == '0) ? balance[BalanceWidth-1] : downward) begin
               position <= position - 1'b1;
             end else begin
               position <= position + 1'b1;
