@@ -7,7 +7,7 @@ TEST_DIR := $(BUILD)/test
 # -----------------------------------------------------------------------------
 # Unit testbenches
 # -----------------------------------------------------------------------------
-UNIT_TESTS := unit_align unit_align_refine unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
+UNIT_TESTS := unit_align unit_align_refine unit_align_balance unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
 
 unit_align_FILES := dv/unit/align/files.f
 unit_align_TOP   := tdpd_align_tb
@@ -19,6 +19,12 @@ unit_align_refine_FILES := dv/unit/align/files.f
 unit_align_refine_TOP   := tdpd_align_tb
 unit_align_refine_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_refine/cases --refine
 unit_align_refine_ARGS  := +CASES=$(TEST_DIR)/unit_align_refine/cases
+
+# random neighbour sets through the refinement alone, step limit and saturation included
+unit_align_balance_FILES := dv/unit/align/refine_files.f
+unit_align_balance_TOP   := tdpd_align_refine_tb
+unit_align_balance_PREP  := $(PYTHON) dv/unit/align/gen_refine_vectors.py --out $(TEST_DIR)/unit_align_balance/vectors.txt
+unit_align_balance_ARGS  := +VECTORS=$(TEST_DIR)/unit_align_balance/vectors.txt
 
 unit_coef_FILES  := dv/unit/coef/tdpd_coef_tb.f
 unit_coef_TOP    := tdpd_coef_tb

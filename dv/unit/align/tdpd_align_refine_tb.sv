@@ -1,0 +1,124 @@
+// =============================================================================
+// tdpd_align_refine_tb.sv : random neighbour sets through the refinement
+// =============================================================================
+
+module tdpd_align_refine_tb;
+  import tdpd_pkg::*;
+
+  localparam int unsigned CorrWidth = 24;
+  localparam int unsigned Neighbours = 11;
+  localparam int unsigned Taps = 8;
+  localparam int unsigned TapWidth = 18;
+  localparam int unsigned MaxCycles = 2000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic                                                      start;
+  logic                                                      start_hold;
+  logic signed [    FracBits:0]                              start_fraction;
+  logic signed [Neighbours-1:0][         1:0][CorrWidth-1:0] neighbours;
+  logic                                                      done;
+  logic signed [    FracBits:0]                              fraction;
+  logic signed [      Taps-1:0][TapWidth-1:0]                taps;
+  logic signed [ CorrWidth-1:0]                              corr_re;
+  logic signed [ CorrWidth-1:0]                              corr_im;
+
+  tdpd_align_refine dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (1'b0),
+      .start         (start),
+      .start_fraction(start_fraction),
+      .start_hold    (start_hold),
+      .neighbours    (neighbours),
+      .done          (done),
+      .fraction      (fraction),
+      .taps          (taps),
+      .corr_re       (corr_re),
+      .corr_im       (corr_im)
+  );
+
+  int unsigned errors;
+  int unsigned longest;
+
+  task automatic check(input string what, input longint signed got, input longint signed want);
+    if (got != want) begin
+      if (errors < 20) $error("%s: got %0d, expected %0d", what, got, want);
+      errors++;
+    end
+  endtask
+
+  string  path;
+  int     file;
+  int     count;
+  longint value;
+  longint expect_fraction;
+  longint expect_taps     [Taps];
+  longint expect_re;
+  longint expect_im;
+
+  initial begin
+    errors         = 0;
+    longest        = 0;
+    start          = 1'b0;
+    start_hold     = 1'b0;
+    start_fraction = '0;
+    neighbours     = '0;
+    if (!$value$plusargs("VECTORS=%s", path)) path = "build/align/refine_vectors.txt";
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(file, "%d", count));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int v = 0; v < count; v++) begin
+      int unsigned cycles;
+
+      // hold, start, neighbours, then the expected delay, taps and interpolated correlation
+      void'($fscanf(file, "%d", value));
+      start_hold = value[0];
+      void'($fscanf(file, "%d", value));
+      start_fraction = (FracBits + 1)'(value);
+      for (int n = 0; n < Neighbours; n++) begin
+        for (int part = 0; part < 2; part++) begin
+          void'($fscanf(file, "%d", value));
+          neighbours[n][part] = CorrWidth'(value);
+        end
+      end
+      void'($fscanf(file, "%d", expect_fraction));
+      for (int t = 0; t < Taps; t++) void'($fscanf(file, "%d", expect_taps[t]));
+      void'($fscanf(file, "%d", expect_re));
+      void'($fscanf(file, "%d", expect_im));
+
+      @(posedge clk);
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      cycles = 1;
+      while (!done && cycles < MaxCycles) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (!done) $fatal(1, "set %0d: no done within %0d cycles", v, MaxCycles);
+      if (cycles > longest) longest = cycles;
+
+      check($sformatf("set %0d fraction", v), fraction, expect_fraction);
+      for (int t = 0; t < Taps; t++) begin
+        check($sformatf("set %0d tap %0d", v, t), signed'(taps[t]), expect_taps[t]);
+      end
+      check($sformatf("set %0d correlation re", v), corr_re, expect_re);
+      check($sformatf("set %0d correlation im", v), corr_im, expect_im);
+    end
+
+    $fclose(file);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS: %0d sets, longest refinement %0d cycles", count, longest);
+    $finish;
+  end
+
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
+
+endmodule
