@@ -207,7 +207,7 @@ module tdpd_align_refine
             end else begin
               tap    <= tap + 1'b1;
               degree <= 2'd3;
-              horner <= HornerWidth'(signed'(Farrow[3][tap+1]));
+              horner <= HornerWidth'(signed'(Farrow[3][3'(tap+1)]));
               state  <= REFINE_HORNER_MUL;
             end
           end else begin
