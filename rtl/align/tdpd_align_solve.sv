@@ -202,6 +202,14 @@ module tdpd_align_solve
     return value[SumWidth] ? unsigned'(-value) : unsigned'(value);
   endfunction
 
+  // The programmed factor is registered here because it arrives from the
+  // register file on a net of high fan-out, ahead of two multiplies.
+  coef_t factor_q;
+
+  always_ff @(posedge clk) begin
+    factor_q <= programmed;
+  end
+
   assign busy = (state != SOLVE_IDLE);
   assign denominator = DenWidth'(denominator_low) + (DenWidth'(denominator_high) << HalfWidth);
 
@@ -371,10 +379,10 @@ module tdpd_align_solve
 
         // residual phase after the programmed factor
         SOLVE_VECTOR_MUL: begin
-          vector_rr <= cs_re * programmed.re;
-          vector_ii <= cs_im * programmed.im;
-          vector_ri <= cs_re * programmed.im;
-          vector_ir <= cs_im * programmed.re;
+          vector_rr <= cs_re * factor_q.re;
+          vector_ii <= cs_im * factor_q.im;
+          vector_ri <= cs_re * factor_q.im;
+          vector_ir <= cs_im * factor_q.re;
           state     <= SOLVE_VECTOR_ADD;
         end
         SOLVE_VECTOR_ADD: begin
@@ -394,8 +402,8 @@ module tdpd_align_solve
 
         // programmed magnitude, measured phase
         SOLVE_SCALE_MUL: begin
-          scale_re <= programmed.re * signed'(18'(InverseGain));
-          scale_im <= programmed.im * signed'(18'(InverseGain));
+          scale_re <= factor_q.re * signed'(18'(InverseGain));
+          scale_im <= factor_q.im * signed'(18'(InverseGain));
           state    <= SOLVE_SCALE_ROUND;
         end
         SOLVE_SCALE_ROUND: begin
