@@ -123,7 +123,7 @@ covers it.
      - CFR stopped allocating peaks for the whole time an apply was pending, which can be milliseconds.
      - medium
      - Peak allocation stops only once the supervisor is at the safe point, and the supervisor holds idle while the generators drain.
-     - static_apply_pending
+     - static_apply_pending, cfr_apply_capture, cfr_drain
    * - SR-3
      - An order or memory change transmitted a truncated or stale coefficient set.
      - high
@@ -132,8 +132,8 @@ covers it.
    * - SR-4
      - Slow divergence was accepted step by step and overwrote the good set.
      - high
-     - Verification compares against the best accepted NMSE. After a rollback the baseline raises that reference only when the restored set itself measures beyond the margin.
-     - unit_sup (slow divergence)
+     - A new set is accepted only when its NMSE is within the margin of a level that follows the accepted sets and within twice the margin of the best accepted NMSE. After a rollback the baseline raises the references only when the restored set itself measures beyond the margin.
+     - unit_sup (slow divergence, verdict level)
    * - SR-5
      - A wrong programmed observation phase made learning fade the transmitter.
      - high
@@ -143,4 +143,4 @@ covers it.
      - The parabola misses the fractional delay by 2/64 on wideband signals.
      - medium
      - After the parabola the delay is refined by balancing correlations at equal Farrow offsets either side.
-     - Not covered yet (refinement not built)
+     - unit_align_refine, unit_align_balance, unit_align
