@@ -146,9 +146,9 @@ class Op:
             return "%d events %d %d %d %d" % (self.t, *self.value)
         if self.kind == "trip":
             return "%d trip %d" % (self.t, self.value)
-        return " ".join([str(self.t), self.kind] + [("%x" % a) if isinstance(a, int) and
-                                                     self.kind in ("event",) else str(a)
-                                                     for a in self.args])
+        if self.kind == "event":
+            return "%d event %x" % (self.t, self.args[0])
+        return " ".join([str(self.t), self.kind] + [str(a) for a in self.args])
 
 
 class Schedule:
@@ -532,7 +532,6 @@ def run_model(streams, schedule, length):
     clear_trip = False
     cfg = Config()
     event_causes = [[], [], [], []]
-    pulse_end = {}
     for t in range(length):
         window_op = None
         for op in ops_by_time.get(t, []):
@@ -542,18 +541,14 @@ def run_model(streams, schedule, length):
                 cfg = op.args[0].copy()
             elif op.kind == "event":
                 events = op.args[0]
-                pulse_end[t + 1] = True
             elif op.kind == "clear_trip":
                 clear_trip = True
-                pulse_end[t + 1] = True
             elif op.kind in ("read", "read_err", "write", "write_err"):
                 window_op = op
             elif op.kind == "trip":
                 op.value = int(unit.trip)
             elif op.kind == "events":
                 op.value = [sum(1 for c in causes if c <= t - 2) for causes in event_causes]
-        if pulse_end.pop(t, False):
-            pass
         if in_reset > 0:
             in_reset -= 1
             unit.reset()
@@ -923,7 +918,6 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     streams, schedule, length = SCENARIOS[args.scenario](rng)
-    assert length <= len(streams.valid) + 100000
     run_model(streams, schedule, length)
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
