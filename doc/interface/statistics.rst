@@ -4,19 +4,22 @@ Statistics
 Function
 --------
 
-The statistics unit watches the transmit path without changing it. It
+The statistics unit watches the transmit path and the observation input
+without changing them. It
 contains a continuous output power meter that raises the output-power trip,
 a spectrum engine that transforms snapshots of a selectable tap with a
 256-point windowed FFT and averages their power spectra into carrier and
 out-of-band powers, a histogram of sample power relative to the mean power
 for the complementary cumulative distribution (CCDF), and eight event
 counters. Software reads the results in the statistics window at APB base
-0x80000.
+0x80000. The observation tap shows the PA output, so its out-of-band power
+tells how well the predistorter works, while that of the transmit output
+rises as the predistorter expands the spectrum.
 
 Time is counted in rising edges of ``clk`` as in the Capture section. Edge 0
 is the first rising edge at which ``rst_n`` is sampled high, and the group of
 a stream sampled at edge j holds four samples, lane l being sample 4j + l.
-The unit samples the three taps below at every edge.
+The unit samples the four taps below at every edge.
 
 ===  ================  ===============================================================
 Tap  Name              Group sampled at edge j
@@ -26,6 +29,8 @@ Tap  Name              Group sampled at edge j
 1    CFR output        The actuator input u of edge j (the transmit input beat of
                        edge j - 72 after CFR)
 2    Transmit output   ``m_axis_tx`` as sampled downstream at edge j
+3    Observation       The beat on ``s_axis_obs`` taken at edge j (valid when
+                       ``s_axis_obs_tvalid`` and ``s_axis_obs_tready`` are both high)
 ===  ================  ===============================================================
 
 A group whose valid is low is taken as four zero samples wherever a tap is
@@ -45,8 +50,8 @@ Field                         Symbol  Use
 ============================  ======  ==============================================================
 ``STAT_POWER_WINDOW_LOG2``    k       Meter window of 2^k samples. Values below 2 are taken as 2
 ``STAT_TRIP_LEVEL``           T       Trip level, compared with the meter's mean power
-``STAT_FFT_TAP``              --      Spectrum tap. 0 and 1 select that tap, 2 and 3 select tap 2
-``STAT_HIST_TAP``             --      Histogram tap, coded as ``STAT_FFT_TAP``
+``STAT_FFT_TAP``              --      Spectrum tap, 0 to 3
+``STAT_HIST_TAP``             --      Histogram tap, 0 to 3
 ``STAT_CARRIERS``             C       Number of carriers, 0 to 4
 ``STAT_CARRIER_BINc``         --      Bin range of carrier c: first bin f_c in bits 7:0, last bin
                                       l_c in bits 15:8

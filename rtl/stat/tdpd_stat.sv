@@ -9,10 +9,12 @@ module tdpd_stat
     input logic clk,
     input logic rst_n,
     input logic tx_ready,
+    input logic obs_ready,
     tdpd_cfg_if.unit cfg,
     tdpd_stream_if.mon tx_tap,
     tdpd_stream_if.mon act_tap,
     tdpd_stream_if.mon out_tap,
+    tdpd_stream_if.mon obs_tap,
     tdpd_stat_ev_if.stat events,
     tdpd_trip_if.stat trip,
     tdpd_win_if.dev win
@@ -46,20 +48,17 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   // Taps, a group that is not valid taken as zeros
   // ---------------------------------------------------------------------------
-  logic   [2:0] tap_valid;
-  group_t       tap_q         [3];
-  logic   [1:0] hist_select_q;
-  logic   [1:0] fft_select_q;
-  logic   [1:0] close_q;
-  logic   [3:0] window_log2_q [2];
+  logic   [Taps-1:0] tap_valid;
+  group_t            tap_q         [Taps];
+  logic   [     1:0] hist_select_q;
+  logic   [     1:0] fft_select_q;
+  logic   [     1:0] close_q;
+  logic   [     3:0] window_log2_q [   2];
 
   assign tap_valid[TAP_INPUT]  = tx_tap.valid && tx_ready;
   assign tap_valid[TAP_CFR]    = act_tap.valid;
   assign tap_valid[TAP_OUTPUT] = out_tap.valid;
-
-  function automatic logic [1:0] tap_index(input logic [1:0] code);
-    return (code > 2'(TAP_OUTPUT)) ? 2'(TAP_OUTPUT) : code;
-  endfunction
+  assign tap_valid[TAP_OBS]    = obs_tap.valid && obs_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,9 +71,10 @@ module tdpd_stat
       tap_q[TAP_INPUT]  <= tap_valid[TAP_INPUT] ? tx_tap.data : '0;
       tap_q[TAP_CFR]    <= tap_valid[TAP_CFR] ? act_tap.data : '0;
       tap_q[TAP_OUTPUT] <= tap_valid[TAP_OUTPUT] ? out_tap.data : '0;
-      hist_select_q     <= tap_index(config_now.hist_tap);
+      tap_q[TAP_OBS]    <= tap_valid[TAP_OBS] ? obs_tap.data : '0;
+      hist_select_q     <= config_now.hist_tap;
       if (cycle_q[SnapPeriodLog2-1:0] == '0) begin
-        fft_select_q <= tap_index(config_now.fft_tap);
+        fft_select_q <= config_now.fft_tap;
       end
       close_q          <= {close_q[0], close};
       window_log2_q[0] <= window_log2;
@@ -93,8 +93,7 @@ module tdpd_stat
     return SquareWidth'(value * value);
   endfunction
 
-  assign hist_group = (hist_select_q == 2'(TAP_INPUT)) ? tap_q[TAP_INPUT] :
-      (hist_select_q == 2'(TAP_CFR)) ? tap_q[TAP_CFR] : tap_q[TAP_OUTPUT];
+  assign hist_group = tap_q[hist_select_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,8 +200,7 @@ module tdpd_stat
 
   group_t                                 fft_group;
 
-  assign fft_group = (fft_select_q == 2'(TAP_INPUT)) ? tap_q[TAP_INPUT] :
-      (fft_select_q == 2'(TAP_CFR)) ? tap_q[TAP_CFR] : tap_q[TAP_OUTPUT];
+  assign fft_group = tap_q[fft_select_q];
 
   // a stop and a start in one write start a new run
   always_ff @(posedge clk) begin
@@ -284,8 +282,7 @@ module tdpd_stat
 
   logic                         hist_valid;
 
-  assign hist_valid = (config_now.hist_tap == 2'(TAP_INPUT)) ? tap_valid[TAP_INPUT] :
-      (config_now.hist_tap == 2'(TAP_CFR)) ? tap_valid[TAP_CFR] : tap_valid[TAP_OUTPUT];
+  assign hist_valid = tap_valid[config_now.hist_tap];
 
   tdpd_stat_hist u_hist (
       .clk           (clk),

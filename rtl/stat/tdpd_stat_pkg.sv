@@ -12,9 +12,11 @@ package tdpd_stat_pkg;
   typedef enum logic [1:0] {
     TAP_INPUT  = 2'd0,
     TAP_CFR    = 2'd1,
-    TAP_OUTPUT = 2'd2
+    TAP_OUTPUT = 2'd2,
+    TAP_OBS    = 2'd3
   } tap_e;
 
+  localparam int unsigned Taps = 4;
   localparam int unsigned PowerWidth = 2 * SampleWidth - 1;
   localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
   localparam int unsigned LaneSumWidth = PowerWidth + 3;

@@ -200,16 +200,18 @@ module tdpd_top
   assign stat_events.frozen        = win_sup.events[tdpd_stat_pkg::SupEvFrozen];
 
   tdpd_stat u_stat (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .tx_ready(s_axis_tx_tready),
-      .cfg     (cfg_link.unit),
-      .tx_tap  (tx_in.mon),
-      .act_tap (act_in.mon),
-      .out_tap (tx_out.mon),
-      .events  (stat_events.stat),
-      .trip    (trip_link.stat),
-      .win     (win_stat.dev)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tx_ready (s_axis_tx_tready),
+      .obs_ready(s_axis_obs_tready),
+      .cfg      (cfg_link.unit),
+      .tx_tap   (tx_in.mon),
+      .act_tap  (act_in.mon),
+      .out_tap  (tx_out.mon),
+      .obs_tap  (obs_in.mon),
+      .events   (stat_events.stat),
+      .trip     (trip_link.stat),
+      .win      (win_stat.dev)
   );
 
   tdpd_regs u_regs (

@@ -24,6 +24,7 @@ RESULT_START = 1500
 PUBLISH = 1700
 HIST_DELAY = 8
 STOPPED, WAITING, COUNTING, CLEARING = 0, 1, 2, 3
+TAPS = 4
 
 # register offsets
 STATUS, CONTROL, COUNTER_CLEAR, AVERAGES = 0x000, 0x004, 0x008, 0x00C
@@ -53,20 +54,16 @@ class Config:
                                                self.carriers, *self.bins)
 
 
-def tap_index(code):
-    return min(code, 2)
-
-
 # -----------------------------------------------------------------------------
 # Streams
 # -----------------------------------------------------------------------------
 class Streams:
-    """Three tap streams, groups of four complex samples per cycle."""
+    """The four taps, groups of four complex samples per cycle."""
 
     def __init__(self, length):
-        self.valid = np.zeros((length, 3), dtype=np.int64)
-        self.i = np.zeros((length, 3, 4), dtype=np.int64)
-        self.q = np.zeros((length, 3, 4), dtype=np.int64)
+        self.valid = np.zeros((length, TAPS), dtype=np.int64)
+        self.i = np.zeros((length, TAPS, 4), dtype=np.int64)
+        self.q = np.zeros((length, TAPS, 4), dtype=np.int64)
 
     def set(self, tap, start, samples, valid=None):
         """samples: complex array, 4 per cycle from cycle start."""
@@ -90,9 +87,9 @@ class Streams:
     def write(self, path):
         with open(path, "w") as f:
             for t in range(len(self.valid)):
-                v = int(self.valid[t, 0]) | (int(self.valid[t, 1]) << 1) | (int(self.valid[t, 2]) << 2)
+                v = sum(int(self.valid[t, tap]) << tap for tap in range(TAPS))
                 words = []
-                for tap in range(3):
+                for tap in range(TAPS):
                     word = 0
                     for lane in range(4):
                         sample = (int(self.i[t, tap, lane]) & 0xFFFF) | \
@@ -367,7 +364,7 @@ class Unit:
 
         # meters
         out_mean = self.out_meter.edge(sum(self.streams.power(t, 2)), close, k)
-        hist_tap = tap_index(cfg.hist_tap)
+        hist_tap = cfg.hist_tap
         hist_power = self.streams.power(t, hist_tap)
         hist_mean = self.hist_meter.edge(sum(hist_power), close, k)
         if out_mean is not None:
@@ -442,7 +439,7 @@ class Unit:
             if last:
                 self.run_carriers = cfg.carriers
                 self.run_bins = list(cfg.bins)
-            self.snapshot = {"j0": j, "first": first, "last": last, "tap": tap_index(cfg.fft_tap),
+            self.snapshot = {"j0": j, "first": first, "last": last, "tap": cfg.fft_tap,
                              "i": [], "q": [], "alive": True}
             snap = self.snapshot
         if snap is not None and j < snap["j0"] + SNAP_GROUPS:
@@ -591,6 +588,8 @@ def scenario_spectrum(rng, length=60000):
     # full-scale QPSK, whose summed bins pass 2^32
     qpsk = 32767 * (rng.choice([-1, 1], 4 * length) + 1j * rng.choice([-1, 1], 4 * length))
     streams.set(0, 0, qpsk)
+    streams.set(3, 0, carrier_signal(rng, 4 * length, [(100, 130)], 3000, 20.0),
+                gaps(rng, length, 0.01))
     s = Schedule()
     s.reset(0, 4)
     rel = 4
@@ -605,10 +604,10 @@ def scenario_spectrum(rng, length=60000):
     averages = [1, 1, 0, 2, 0, 1]
     plans = [
         (1, [(26 << 8) | 10, 0, 0, 0], 2),
-        (2, [(26 << 8) | 10, (70 << 8) | 60, 0, 0], 2),
+        (2, [(26 << 8) | 10, (70 << 8) | 60, 0, 0], 1),
         (3, [(26 << 8) | 10, (70 << 8) | 60, (5 << 8) | 240, 0], 2),
         (4, [(26 << 8) | 10, (70 << 8) | 60, (5 << 8) | 240, (170 << 8) | 150], 2),
-        (2, [(130 << 8) | 100, (20 << 8) | 120, 0, 0], 1),
+        (2, [(130 << 8) | 100, (20 << 8) | 120, 0, 0], 3),
         (4, [(220 << 8) | 200, (40 << 8) | 30, (255 << 8) | 0, (10 << 8) | 11], 0),
     ]
     first = rel + SNAP_PERIOD
@@ -740,6 +739,8 @@ def scenario_hist(rng, length=30000):
     streams.set(1, 0, ofdm, gaps(rng, length, 0.003))
     streams.set(2, 0, carrier_signal(rng, 4 * length, [(240, 16)], 8000))
     streams.set(0, 0, noise(rng, 4 * length, 2000))
+    streams.set(3, 0, carrier_signal(rng, 4 * length, [(250, 10)], 4000, 30.0),
+                gaps(rng, length, 0.005))
     s = Schedule()
     s.reset(0, 5)
     rel = 5
@@ -850,6 +851,7 @@ def scenario_reset(rng, length=24000):
     streams.set(2, 0, carrier_signal(rng, 4 * length, [(20, 40)], 7000, 2.0))
     streams.set(1, 0, carrier_signal(rng, 4 * length, [(20, 40)], 7000))
     streams.set(0, 0, noise(rng, 4 * length, 3000))
+    streams.set(3, 0, noise(rng, 4 * length, 2500))
     s = Schedule()
     s.reset(0, 6)
     rel = 6
@@ -884,7 +886,7 @@ def scenario_reset(rng, length=24000):
     s.read(s.free, HIST_REFERENCE)
     s.check_trip(s.free)
     s.cfg(s.free, Config(k=5, carriers=1, bins=[(40 << 8) | 20, 0, 0, 0], fft_tap=1,
-                         hist_tap=2))
+                         hist_tap=3))
     s.write(s.free, CONTROL, SPEC_START)
     s.read(rel + 300, STATUS)
     s.write(s.free, CONTROL, HIST_START)

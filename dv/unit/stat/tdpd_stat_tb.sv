@@ -18,6 +18,7 @@ module tdpd_stat_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic tx_ready;
+  logic obs_ready;
 
   always #5 clk = ~clk;
 
@@ -25,6 +26,7 @@ module tdpd_stat_tb;
   tdpd_stream_if tx_tap ();
   tdpd_stream_if act_tap ();
   tdpd_stream_if out_tap ();
+  tdpd_stream_if obs_tap ();
   tdpd_stat_ev_if events ();
   tdpd_trip_if trip ();
   tdpd_win_if win ();
@@ -32,14 +34,16 @@ module tdpd_stat_tb;
   tdpd_stat dut (
       .clk     (clk),
       .rst_n   (rst_n),
-      .tx_ready(tx_ready),
-      .cfg     (cfg_bus.unit),
-      .tx_tap  (tx_tap.mon),
-      .act_tap (act_tap.mon),
-      .out_tap (out_tap.mon),
-      .events  (events.stat),
-      .trip    (trip.stat),
-      .win     (win.dev)
+      .tx_ready (tx_ready),
+      .obs_ready(obs_ready),
+      .cfg      (cfg_bus.unit),
+      .tx_tap   (tx_tap.mon),
+      .act_tap  (act_tap.mon),
+      .out_tap  (out_tap.mon),
+      .obs_tap  (obs_tap.mon),
+      .events   (events.stat),
+      .trip     (trip.stat),
+      .win      (win.dev)
   );
 
   tdpd_unit_watchdog u_watchdog (.clk(clk));
@@ -64,33 +68,40 @@ module tdpd_stat_tb;
   // ---------------------------------------------------------------------------
   // Streams, one line per falling edge
   // ---------------------------------------------------------------------------
-  logic [  2:0] line_valid;
+  logic [  3:0] line_valid;
   logic [127:0] line_input;
   logic [127:0] line_cfr;
   logic [127:0] line_output;
+  logic [127:0] line_obs;
 
   initial begin
-    tx_ready = 1'b1;
+    tx_ready  = 1'b1;
+    obs_ready = 1'b1;
     tx_tap.valid  = 1'b0;
     tx_tap.data   = '0;
     act_tap.valid = 1'b0;
     act_tap.data  = '0;
     out_tap.valid = 1'b0;
     out_tap.data  = '0;
+    obs_tap.valid = 1'b0;
+    obs_tap.data  = '0;
     forever begin
       @(negedge clk);
-      if ($fscanf(stream_file, "%h %h %h %h\n", line_valid, line_input, line_cfr,
-                  line_output) == 4) begin
+      if ($fscanf(stream_file, "%h %h %h %h %h\n", line_valid, line_input, line_cfr,
+                  line_output, line_obs) == 5) begin
         tx_tap.valid  = line_valid[0];
         tx_tap.data   = group_t'(line_input);
         act_tap.valid = line_valid[1];
         act_tap.data  = group_t'(line_cfr);
         out_tap.valid = line_valid[2];
         out_tap.data  = group_t'(line_output);
+        obs_tap.valid = line_valid[3];
+        obs_tap.data  = group_t'(line_obs);
       end else begin
         tx_tap.valid  = 1'b0;
         act_tap.valid = 1'b0;
         out_tap.valid = 1'b0;
+        obs_tap.valid = 1'b0;
       end
     end
   end
