@@ -156,6 +156,24 @@ module tdpd_stat_chk
     assert property (counter_clear[i] |=> count[i] <= 32'd1);
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_trip_set :
+  cover property (!trip ##1 trip);
+
+  c_clear_meets_compare :
+  cover property (trip_clear && compare && mean > trip_level);
+
+  c_publish :
+  cover property (publish);
+
+  c_hist_clear_in_counting :
+  cover property (hist_clear && hist_state == HIST_COUNTING);
+
+  c_counter_full :
+  cover property (count[0] == '1);
+
 endmodule
 
 bind tdpd_stat tdpd_stat_chk u_stat_chk (
