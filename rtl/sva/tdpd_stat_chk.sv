@@ -48,7 +48,32 @@ module tdpd_stat_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Values of the previous edge, as the flops saw them. A reset driven just
+  // after a clock edge reaches the flops one edge before the sampled values,
+  // so checks across an edge hold only when the previous edge was out of reset.
+  logic                                reset_q;
+  logic                                live_q;
+  logic                                trip_q;
+  logic                                trip_clear_q;
+  logic                                publish_q;
+  logic [Carriers-1:0][  SumWidth-1:0] carrier_power_q;
+  logic [        31:0]                 spectrum_count_q;
+  logic [Counters-1:0]                 counter_touch_q;
+  logic [Counters-1:0][CountWidth-1:0] count_q;
+
+  always_ff @(posedge clk) begin
+    reset_q          <= !rst_n;
+    live_q           <= rst_n;
+    trip_q           <= trip;
+    trip_clear_q     <= trip_clear;
+    publish_q        <= publish;
+    carrier_power_q  <= carrier_power;
+    spectrum_count_q <= spectrum_count;
+    counter_touch_q  <= counter_clear | counter_preset;
+    count_q          <= count;
+  end
+
+  default disable iff (!rst_n || reset_q);
 
   // ---------------------------------------------------------------------------
   // Window handshake: one request at a time, one ack each
@@ -90,7 +115,7 @@ module tdpd_stat_chk
   assert property (trip_clear |=> !trip);
 
   a_trip_held :
-  assert property (trip && !trip_clear |=> trip);
+  assert property (live_q && trip_q && !trip_clear_q |-> trip);
 
   // ---------------------------------------------------------------------------
   // Spectrum schedule: the engine is idle when a snapshot can start
@@ -114,7 +139,8 @@ module tdpd_stat_chk
   assert property (result_go |-> ##(PublishEdge-ResultStart) publish);
 
   a_results_change_at_publish :
-  assert property (!publish |=> $stable(carrier_power) && $stable(spectrum_count));
+  assert property (live_q && !publish_q |->
+                   carrier_power == carrier_power_q && spectrum_count == spectrum_count_q);
 
   // ---------------------------------------------------------------------------
   // Single-port RAMs never read and write in one cycle
@@ -146,11 +172,8 @@ module tdpd_stat_chk
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < Counters; i++) begin : g_counter
     a_counter_step :
-    assert property (!counter_clear[i] && !counter_preset[i] |=> count[i] == $past(
-        count[i]
-    ) || count[i] == $past(
-        count[i]
-    ) + 1'b1);
+    assert property (live_q && !counter_touch_q[i] |->
+                     count[i] == count_q[i] || count[i] == count_q[i] + 1'b1);
 
     a_counter_clear :
     assert property (counter_clear[i] |=> count[i] <= 32'd1);

@@ -168,6 +168,10 @@ class Schedule:
     def reset(self, t, cycles):
         return self.add(Op(t, "reset", [cycles]), cycles)
 
+    def reset_late(self, t, cycles):
+        """Reset at the edges t + 1 to t + cycles, driven after the edge t."""
+        return self.add(Op(t, "reset_late", [cycles]), cycles + 1)
+
     def cfg(self, t, config):
         return self.add(Op(t, "cfg", [config.copy()]), 0)
 
@@ -525,6 +529,7 @@ def run_model(streams, schedule, length):
     for op in schedule.ops:
         ops_by_time.setdefault(op.t, []).append(op)
     in_reset = 0
+    late_reset = None
     events = 0
     clear_trip = False
     cfg = Config()
@@ -534,6 +539,8 @@ def run_model(streams, schedule, length):
         for op in ops_by_time.get(t, []):
             if op.kind == "reset":
                 in_reset = op.args[0]
+            elif op.kind == "reset_late":
+                late_reset = (t + 1, op.args[0])
             elif op.kind == "cfg":
                 cfg = op.args[0].copy()
             elif op.kind == "event":
@@ -546,6 +553,9 @@ def run_model(streams, schedule, length):
                 op.value = int(unit.trip)
             elif op.kind == "events":
                 op.value = [sum(1 for c in causes if c <= t - 2) for causes in event_causes]
+        if late_reset is not None and t == late_reset[0]:
+            in_reset = late_reset[1]
+            late_reset = None
         if in_reset > 0:
             in_reset -= 1
             unit.reset()
@@ -898,6 +908,20 @@ def scenario_reset(rng, length=24000):
     for b in range(0, 256, 5):
         s.read(s.free, HIST + 4 * b, busy=12)
     s.read(s.free, HIST_TOTAL)
+    s.check_events(s.free)
+    # a one-edge reset driven after a rising edge, with counters and trip set
+    s.cfg(s.free, Config(k=4, trip=1000, hist_tap=2))
+    for step in range(8):
+        s.event(s.free + 3, 0x7F)
+    s.write(s.free, CONTROL, HIST_START | SPEC_START)
+    s.check_trip(s.free + 200)
+    s.event(s.free, 0x7F)
+    s.reset_late(s.free, 1)
+    s.read(s.free, STATUS)
+    s.read(s.free, COUNT)
+    s.read(s.free, COUNT + 28)
+    s.read(s.free, POWER)
+    s.check_trip(s.free)
     s.check_events(s.free)
     s.end(s.free + 10)
     return streams, s, s.free + 20

@@ -213,6 +213,15 @@ module tdpd_stat_tb;
           repeat (a) next_cycle();
           rst_n = 1'b1;
         end
+        // a reset driven just after a rising edge, as a synchronous source drives it
+        "reset_late": begin
+          void'($fscanf(op_file, "%d\n", a));
+          @(posedge clk);
+          rst_n <= 1'b0;
+          repeat (a) @(posedge clk);
+          rst_n <= 1'b1;
+          next_cycle();
+        end
         "cfg": begin
           void'($fscanf(op_file, "%h %h %h %h %h %h %h %h %h\n", field[0], field[1], field[2],
                         field[3], field[4], field[5], field[6], field[7], field[8]));
