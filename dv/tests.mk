@@ -7,12 +7,18 @@ TEST_DIR := $(BUILD)/test
 # -----------------------------------------------------------------------------
 # Unit testbenches
 # -----------------------------------------------------------------------------
-UNIT_TESTS := unit_align unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
+UNIT_TESTS := unit_align unit_align_refine unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
 
 unit_align_FILES := dv/unit/align/files.f
 unit_align_TOP   := tdpd_align_tb
 unit_align_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align/cases --long
 unit_align_ARGS  := +CASES=$(TEST_DIR)/unit_align/cases
+
+# wideband delays held to 1/64 sample, 16K captures at a 4K window
+unit_align_refine_FILES := dv/unit/align/files.f
+unit_align_refine_TOP   := tdpd_align_tb
+unit_align_refine_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_refine/cases --refine
+unit_align_refine_ARGS  := +CASES=$(TEST_DIR)/unit_align_refine/cases
 
 unit_coef_FILES  := dv/unit/coef/tdpd_coef_tb.f
 unit_coef_TOP    := tdpd_coef_tb
@@ -31,6 +37,29 @@ unit_cfr_random_TOP    := tdpd_cfr_tb
 unit_cfr_random_PREP   := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/unit_cfr_random/case --seed 2 --cycles 12000
 unit_cfr_random_ARGS   := +stim=$(TEST_DIR)/unit_cfr_random/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_random/case/exp.txt
 unit_cfr_random_RANDOM := tdpd_cfr
+
+# directed peak-cancellation scenarios, one per test
+CFR_SCENARIOS := close overload threshold tone drain reset blank
+
+define cfr_scenario
+unit_cfr_$(1)_FILES := dv/unit/cfr/tdpd_cfr_tb.f
+unit_cfr_$(1)_TOP   := tdpd_cfr_tb
+unit_cfr_$(1)_PREP  := $$(PYTHON) dv/unit/cfr/make_cfr_case.py $$(TEST_DIR)/unit_cfr_$(1)/case --scenario $(1)
+unit_cfr_$(1)_ARGS  := +stim=$$(TEST_DIR)/unit_cfr_$(1)/case/stim.txt +exp=$$(TEST_DIR)/unit_cfr_$(1)/case/exp.txt
+endef
+
+$(foreach c,$(CFR_SCENARIOS),$(eval $(call cfr_scenario,$(c))))
+UNIT_TESTS += $(foreach c,$(CFR_SCENARIOS),unit_cfr_$(c))
+
+# the reset scenario also starts from a random state of the unit
+unit_cfr_reset_RANDOM := tdpd_cfr
+
+# pulse tables on the ASAP7 register-file models
+unit_cfr_macros_FILES := dv/unit/cfr/tdpd_cfr_tb.f syn/macros/macros.f
+unit_cfr_macros_TOP   := tdpd_cfr_tb
+unit_cfr_macros_PREP  := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/unit_cfr_macros/case --seed 3 --cycles 6000
+unit_cfr_macros_ARGS  := +define+TDPD_ASAP7_MACROS +stim=$(TEST_DIR)/unit_cfr_macros/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_macros/case/exp.txt
+UNIT_TESTS += unit_cfr_macros
 
 unit_halfband_FILES := dv/unit/cfr/tdpd_cfr_halfband_tb.f
 unit_halfband_TOP   := tdpd_cfr_halfband_tb
@@ -60,6 +89,18 @@ unit_act_reset_RANDOM := tdpd_act
 
 UNIT_TESTS += unit_act unit_act_reset
 
+# actuator error against the float GMP, measured on the dumped output
+ACT_DBC_CASES := twin_m3 twin_m7 high_order
+define act_dbc_case
+unit_act_dbc_$(1)_FILES := dv/unit/act/tdpd_act_tb.f
+unit_act_dbc_$(1)_TOP   := tdpd_act_tb
+unit_act_dbc_$(1)_PREP  := $(PYTHON) dv/unit/act/gen_act_dbc.py $(1) --out $(TEST_DIR)/unit_act_dbc_$(1)/case
+unit_act_dbc_$(1)_ARGS  := +case=$(TEST_DIR)/unit_act_dbc_$(1)/case +dump=$(TEST_DIR)/unit_act_dbc_$(1)/out.hex
+unit_act_dbc_$(1)_POST  := $(PYTHON) dv/unit/act/check_act_dbc.py $(TEST_DIR)/unit_act_dbc_$(1)/case $(TEST_DIR)/unit_act_dbc_$(1)/out.hex
+endef
+$(foreach c,$(ACT_DBC_CASES),$(eval $(call act_dbc_case,$(c))))
+UNIT_TESTS += $(ACT_DBC_CASES:%=unit_act_dbc_%)
+
 unit_cap_FILES  := dv/unit/cap/cap.f
 unit_cap_TOP    := tdpd_cap_tb
 unit_cap_RANDOM := tdpd_cap
@@ -71,7 +112,7 @@ unit_cap_macros_ARGS  := +define+TDPD_ASAP7_MACROS
 
 UNIT_TESTS += unit_cap unit_cap_macros
 
-PACHAR_CASES := sweep throughput stream stop saturate
+PACHAR_CASES := sweep throughput stream stop saturate corners
 define pachar_case
 unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f
 unit_pachar_$(1)_TOP   := tdpd_pachar_tb
@@ -82,7 +123,7 @@ $(foreach c,$(PACHAR_CASES),$(eval $(call pachar_case,$(c))))
 UNIT_TESTS += $(PACHAR_CASES:%=unit_pachar_%)
 
 LEARN_CASES := small basic cross order13 full saturate keep reset_model steps refuse stop \
-               stop_writeback random
+               stop_writeback random clamps
 define learn_case
 unit_learn_$(1)_FILES := dv/unit/learn/tdpd_learn_tb.f
 unit_learn_$(1)_TOP   := tdpd_learn_tb
@@ -117,6 +158,8 @@ $(TEST_DIR)/unit_%/result: FORCE
 	 if $(if $(unit_$*_RANDOM),$(call sim_run_random,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log,$(unit_$*_RANDOM)),$(call sim_run,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log)) \
 	    && grep -Eq '$(UNIT_PASS)' $(@D)/sim.log; then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
+	@$(if $(unit_$*_POST),if grep -q PASS $@; then \
+	   $(unit_$*_POST) > $(@D)/post.log 2>&1 || echo "FAIL check" > $@; fi)
 	@echo "unit_$*: $$(cat $@)"
 
 # -----------------------------------------------------------------------------

@@ -21,7 +21,10 @@ rtl/if/tdpd_stat_ev_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/cfr/tdpd_cfr_halfband.sv
+rtl/cfr/tdpd_cfr_search.sv
 rtl/cfr/tdpd_cfr_stage.sv
+rtl/cfr/tdpd_cfr_gen.sv
+rtl/cfr/tdpd_cfr_pulses.sv
 rtl/cfr/tdpd_cfr_clip.sv
 rtl/cfr/tdpd_cfr_counter.sv
 rtl/cfr/tdpd_cfr_window.sv
@@ -47,6 +50,7 @@ rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv
 rtl/align/tdpd_align_cordic.sv
+rtl/align/tdpd_align_refine.sv
 rtl/align/tdpd_align_solve.sv
 rtl/align/tdpd_align_farrow.sv
 rtl/align/tdpd_align_normalize.sv
@@ -71,12 +75,14 @@ rtl/learn/tdpd_learn_grad.sv
 rtl/learn/tdpd_learn_input.sv
 rtl/learn/tdpd_learn_win.sv
 rtl/learn/tdpd_learn.sv
+rtl/sup/tdpd_sup_pkg.sv
 rtl/sup/tdpd_sup_log_table.sv
 rtl/sup/tdpd_sup_log.sv
 rtl/sup/tdpd_sup_nmse.sv
 rtl/sup/tdpd_sup_win.sv
 rtl/sup/tdpd_sup_state.sv
 rtl/sup/tdpd_sup_pass.sv
+rtl/sup/tdpd_sup_seq.sv
 rtl/sup/tdpd_sup.sv
 rtl/stat/tdpd_stat_meter.sv
 rtl/stat/tdpd_stat_bfly.sv

@@ -132,6 +132,9 @@ module tdpd_tb;
   int                max_cycles = DefaultCycles;
   int                stop_cycle = 32'h7FFF_FFFF;
   bit                finished = 1'b0;
+  int                read_log = 0;
+  int                last_reset_edge = 0;
+  int                record_fd = 0;
 
   // ---------------------------------------------------------------------------
   // Per-cycle drivers, scoreboard and watchdog
@@ -154,6 +157,8 @@ module tdpd_tb;
       board.sample(cycle - tx_stream.edge_of(0) - int'(OutLatency), m_axis_tx_tvalid,
                    m_axis_tx_tdata);
 
+    if (!rst_n) last_reset_edge <= cycle;
+
     if (cycle >= max_cycles && !finished) begin
       fail_loud($sformatf(
                 "watchdog: %0d cycles, command file line %0d '%s' not finished",
@@ -173,6 +178,7 @@ module tdpd_tb;
     if (finished) return;
     finished = 1'b1;
     board.close();
+    if (read_log != 0) $fclose(read_log);
     $display(
         "case %s: %0d cycles, %0d output lines compared, %0d APB transfers, %0d beats in, %0d out",
         case_name, cycle, board.compared, u_apb_chk.transfers, u_port_chk.beats_in,
@@ -310,6 +316,45 @@ module tdpd_tb;
            ));
   endtask
 
+  // The edge of reset release and the edge that samples transmit line 0 go
+  // with every logged transfer, so that a post-check can place it against both.
+  task automatic do_log(input bit write, input logic [31:0] addr, input logic [31:0] data);
+    int setup_edge = cycle + 1;
+    apb_transfer(write, addr, data, 4'hF);
+    if (master.aborted) return;
+    if (master.slverr !== 1'b0) begin
+      fail($sformatf("%s: pslverr is %b", where_text(), master.slverr));
+      return;
+    end
+    if (read_log == 0) begin
+      read_log = $fopen(join_path(case_dir, "reads.txt"), "w");
+      if (read_log == 0) begin
+        fail_loud($sformatf("%s: cannot open reads.txt", where_text()));
+        finish_case();
+      end
+    end
+    $fdisplay(read_log, "%s %0d %0d %05h %08h %0d %0d", write ? "w" : "r", setup_edge, cycle,
+              addr[ApbAddrWidth-1:0], write ? data : master.rdata, last_reset_edge + 1,
+              tx_stream.started ? tx_stream.edge_of(0) : -1);
+  endtask
+
+  // Read data whose expected value the post-check decides, written to record.txt
+  task automatic do_record(input logic [31:0] addr);
+    apb_transfer(1'b0, addr, 32'h0, 4'h0);
+    if (master.aborted) return;
+    if (master.slverr !== 1'b0) begin
+      fail($sformatf("%s: pslverr is %b", where_text(), master.slverr));
+      return;
+    end
+    if (record_fd == 0) record_fd = $fopen(join_path(case_dir, "record.txt"), "w");
+    if (record_fd == 0) begin
+      fail_loud($sformatf("%s: cannot open record.txt", where_text()));
+      return;
+    end
+    $fdisplay(record_fd, "%05h %08h", addr[ApbAddrWidth-1:0], master.rdata);
+    $fflush(record_fd);
+  endtask
+
   task automatic do_poll(input logic [31:0] addr, input logic [31:0] data, input logic [31:0] mask,
                          input int limit);
     int start = cycle;
@@ -410,9 +455,18 @@ module tdpd_tb;
     end else if (word == "read") begin
       good = parse_args(words, "hhh", hex, dec, name);
       if (good) do_read(hex[0], hex[1], hex[2], 1'b0);
+    end else if (word == "log") begin
+      good = parse_args(words, "h", hex, dec, name);
+      if (good) do_log(1'b0, hex[0], 32'h0);
+    end else if (word == "logw") begin
+      good = parse_args(words, "hh", hex, dec, name);
+      if (good) do_log(1'b1, hex[0], hex[1]);
     end else if (word == "read_err") begin
       good = parse_args(words, "h", hex, dec, name);
       if (good) do_read(hex[0], 32'h0, 32'h0, 1'b1);
+    end else if (word == "record") begin
+      good = parse_args(words, "h", hex, dec, name);
+      if (good) do_record(hex[0]);
     end else if (word == "poll") begin
       good = parse_args(words, "hhhd", hex, dec, name);
       if (good) do_poll(hex[0], hex[1], hex[2], dec[0]);

@@ -81,6 +81,9 @@ module tdpd_regs_cfg
   // ---------------------------------------------------------------------------
   // Reset values
   // ---------------------------------------------------------------------------
+  // Coverage is off because the function is evaluated once at elaboration for
+  // ResetCfg and has no run-time point.
+  // verilator coverage_off
   function automatic cfg_t reset_cfg();
     cfg_t c;
     c                 = '0;
@@ -127,6 +130,7 @@ module tdpd_regs_cfg
     c.stat.carrier_bins      = '0;
     return c;
   endfunction
+  // verilator coverage_on
 
   localparam cfg_t ResetCfg = reset_cfg();
 
@@ -193,7 +197,11 @@ module tdpd_regs_cfg
     return r;
   endfunction
 
-  // fields with a range refuse values outside it
+  // Fields with a range refuse values outside it. Coverage is off because the
+  // function is called from a continuous assignment, and the coverage tool
+  // counts no point in such a function body. static_reg_config_rw checks the
+  // refusals.
+  // verilator coverage_off
   function automatic logic field_ok(input logic [WinAddrWidth-1:0] o, input logic [4:0] w);
     case (o)
       REG_ACT_ORDER:        return w[3:0] >= 4'd1 && w[3:0] <= 4'(MaxOrder);
@@ -209,6 +217,7 @@ module tdpd_regs_cfg
       default:              return 1'b1;
     endcase
   endfunction
+  // verilator coverage_on
 
   function automatic cfg_t write_field(input cfg_t c, input logic [WinAddrWidth-1:0] o,
                                        input logic [31:0] w);

@@ -1,0 +1,794 @@
+# =============================================================================
+# statcheck.py : statistics reads of a case replayed against the model
+# =============================================================================
+
+import os
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import actuator, regmap, stat, transmit
+from .case import Window as case_window
+from .stream import LANES, read_stream
+
+CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob"}
+# comment of every spectrum run of the out-of-band estimate, followed by its label
+OOB_LABEL = "out-of-band estimate, "
+
+CFR_DELAY = 72
+OUT_DELAY = transmit.LATENCY
+SAT_EDGES = (19, 21)
+CLIP_EDGE = 70
+# the trip flag clears at the edge after the clear command completes
+CLEAR_TRIP_EDGES = (1, 1)
+# Cycles after a logged apply command completes within which the apply takes
+# effect, an allowance for the drain handshake with the supervisor stopped.
+APPLY_SPREAD = 64
+# Reads of the supervisor counters taken within this many cycles of a
+# statistics counter read are compared with it.
+PAIR_CYCLES = 64
+
+
+@dataclass
+class Transfer:
+    write: bool
+    setup: int
+    done: int
+    addr: int
+    data: int
+    release: int
+    line0: int
+
+    @property
+    def take(self):
+        """Edge at which the unit takes the transfer, counted from reset release."""
+        return self.setup + 1 + (self.setup == self.release) - self.release
+
+
+def read_transfers(path):
+    transfers = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 7 or fields[0] not in "rw":
+                raise ValueError("bad line in %s: %r" % (path, line))
+            transfers.append(Transfer(fields[0] == "w", int(fields[1]), int(fields[2]), int(fields[3], 16),
+                                      int(fields[4], 16), int(fields[5]), int(fields[6])))
+    return transfers
+
+
+# -----------------------------------------------------------------------------
+# Taps by edge
+# -----------------------------------------------------------------------------
+@dataclass
+class Taps:
+    """Groups of the three taps at every testbench edge from 0 on."""
+    valid: list
+    data: list
+    power: list
+    saturation_edges: list
+    clip_edges: list
+
+
+def owners(lines, windows, context):
+    """Regime index of every line, and the lines near a switch whose regime is open."""
+    owner = np.zeros(lines, np.int64)
+    open_lines = np.zeros(lines, bool)
+    for index, window in enumerate(windows):
+        owner[window.hi:] = index + 1
+        open_lines[max(0, window.lo - context[0]):window.hi + context[1]] = True
+    return owner, open_lines
+
+
+def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge):
+    """Tap groups per testbench edge.
+
+    The output tap is the dump itself. The input tap holds the beats that were
+    taken, which are the stream's beats outside reset, and the CFR tap is the
+    model's actuator input of those beats under the regime of each line.
+    Saturation and clip events of lines whose regime is open are possible
+    events only.
+    """
+    tx_valid = np.asarray(arrays["valid"], bool)
+    tx_data = np.asarray(arrays["data"])
+    lines = len(tx_valid)
+    d_valid, d_data, _ = dump
+    length = max(line0 + max(lines, len(d_valid)) + OUT_DELAY + 8, last_edge)
+    line_edges = np.arange(line0, line0 + lines)
+
+    taken = tx_valid.copy()
+    for low, release in resets:
+        taken &= ~((line_edges >= low) & (line_edges <= release))
+    x = transmit.gap_zeroed(taken, tx_data)
+    owner, open_lines = owners(lines, windows, context)
+    u = np.zeros((lines, LANES), np.complex128)
+    saturated = np.zeros(lines, bool)
+    clipped = np.zeros(lines, bool)
+    for index, regime in enumerate(regimes):
+        mine = owner == index
+        result = transmit.run(taken, tx_data, regime)
+        u[mine] = result.actuator_in[mine]
+        saturated[mine] = np.any(result.saturated, axis=1)[mine]
+        clipped[mine] = np.any(result.clipped, axis=1)[mine]
+        saturated |= open_lines & np.any(result.saturated, axis=1)
+        clipped |= open_lines & np.any(result.clipped, axis=1)
+
+    valid = [np.zeros(length, bool) for _ in range(3)]
+    data = [np.zeros((length, LANES), np.complex128) for _ in range(3)]
+    valid[stat.TAP_INPUT][line0:line0 + lines] = taken
+    data[stat.TAP_INPUT][line0:line0 + lines] = x
+    valid[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = taken
+    data[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = np.where(taken[:, None], u, 0)
+    count = min(len(d_valid), length - line0 - OUT_DELAY)
+    valid[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = d_valid[:count]
+    data[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = \
+        np.where(d_valid[:count, None], d_data[:count], 0)
+    power = [stat.group_power(v, d) for v, d in zip(valid, data)]
+
+    def events(flags, first, last):
+        lines_with = np.flatnonzero(flags & taken)
+        return [(line0 + int(n) + first, line0 + int(n) + last, not open_lines[n]) for n in lines_with]
+
+    return Taps(valid, data, power,
+                saturation_edges=events(saturated, CFR_DELAY + SAT_EDGES[0], CFR_DELAY + SAT_EDGES[1]),
+                clip_edges=events(clipped, CLIP_EDGE, CLIP_EDGE))
+
+
+# -----------------------------------------------------------------------------
+# Replay of one reset segment
+# -----------------------------------------------------------------------------
+class Segment:
+    """Statistics unit from one reset release on, edges counted from that release."""
+
+    def __init__(self, taps, release, cfg, transfers, horizon, supervised=False, applies=()):
+        self.supervised = supervised
+        commands = [t for t in transfers if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_APPLY]
+        self.changes = [(t.done - release, t.done - release + APPLY_SPREAD, change)
+                        for t, change in zip(commands, applies)]
+        self.taps = taps
+        self.release = release
+        self.cfg = cfg
+        self.transfers = sorted(transfers, key=lambda t: t.take)
+        self.horizon = horizon
+        self.power = [p[release:release + horizon] for p in taps.power]
+        self.windows = stat.meter(self.power[stat.TAP_OUTPUT], cfg.window_log2)
+        hist_tap = stat.tap_code(cfg.hist_tap)
+        self.hist_windows = stat.meter(self.power[hist_tap], cfg.window_log2)
+        self._trip()
+        self._spectrum()
+        self._histogram()
+        self._counters()
+
+    def cfg_at(self, edge):
+        """Configuration in force at edge, None while a logged apply may still be taking effect."""
+        cfg = self.cfg
+        for low, high, change in self.changes:
+            if edge >= high:
+                cfg = change
+            elif edge >= low:
+                return None
+        return cfg
+
+    def group(self, tap, edges):
+        """Valid flags and samples of the groups of a slice of edges."""
+        edges = slice(self.release + edges.start, self.release + edges.stop)
+        return self.taps.valid[tap][edges], self.taps.data[tap][edges]
+
+    def writes(self, address):
+        return [t for t in self.transfers if t.write and t.addr == address]
+
+    # trip ---------------------------------------------------------------------
+    def _trip(self):
+        clears = [t for t in self.transfers if t.write and t.addr == regmap.COMMAND
+                  and t.data & regmap.COMMAND_CLEAR_TRIP]
+        self.trip_variants = []
+        for delay in CLEAR_TRIP_EDGES:
+            edges = [t.done - self.release + delay for t in clears]
+            self.trip_variants.append((stat.trip_sets(self.windows, self.cfg.trip_level, edges), edges))
+
+    def trip(self, edge):
+        values = {stat.trip_flag(sets, clears, edge) for sets, clears in self.trip_variants}
+        return values.pop() if len(values) == 1 else None
+
+    def trips_counted(self, clear, edge):
+        values = {sum(1 for s in sets if clear <= s <= edge) for sets, _ in self.trip_variants}
+        return values.pop() if len(values) == 1 else None
+
+    # spectrum -----------------------------------------------------------------
+    def _spectrum(self):
+        averages = stat.MAX_AVERAGES // 2
+        commands = []
+        for t in self.transfers:
+            if t.write and t.addr == regmap.STAT_CONTROL:
+                commands.append((t.take, t.data))
+            elif t.write and t.addr == regmap.STAT_FFT_AVERAGES:
+                commands.append((t.take, None, t.data))
+        self.runs = []
+        self.spec_running = []
+        self.undecided_spectrum = []
+        running_since = None
+        averages_at = [(0, stat.MAX_AVERAGES // 2)]
+        for command in commands:
+            if command[1] is None:
+                averages_at.append((command[0], command[2]))
+        intervals = []
+        for edge, data in [c for c in commands if c[1] is not None]:
+            if data & regmap.STAT_CONTROL_SPEC_STOP and running_since is not None:
+                intervals.append((running_since, edge))
+                running_since = None
+            if data & regmap.STAT_CONTROL_SPEC_START and running_since is None:
+                running_since = edge
+        if running_since is not None:
+            intervals.append((running_since, self.horizon))
+        self.spec_intervals = intervals
+        for start, stop in intervals:
+            first = (start // stat.SNAPSHOT_PERIOD + 1) * stat.SNAPSHOT_PERIOD
+            j0 = first
+            while True:
+                averages = self._averages(averages_at, j0)
+                snapshots = [j0 + stat.SNAPSHOT_PERIOD * i for i in range(1 << averages)]
+                last = snapshots[-1]
+                publish = last + stat.PUBLISH_DELAY
+                if last + stat.SNAPSHOT_GROUPS + stat.TRANSFORM_DONE > self.horizon:
+                    break
+                if stop < publish:
+                    # a stop as the last snapshot starts, or between its
+                    # transform and the publish, has no stated outcome
+                    if stop == last or stop >= last + stat.TRANSFORM_DONE:
+                        self.undecided_spectrum.append((stop, publish))
+                    break
+                self.runs.append(self._run(snapshots, averages, publish))
+                j0 = last + stat.SNAPSHOT_PERIOD
+
+    @staticmethod
+    def _averages(averages_at, edge):
+        return [value for at, value in averages_at if at <= edge][-1]
+
+    def _run(self, snapshots, averages, publish):
+        configs = [self.cfg_at(j0) for j0 in snapshots]
+        if None in configs:
+            return {"last": snapshots[-1], "publish": publish, "open": True}
+        re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
+        im = np.zeros_like(re)
+        for index, j0 in enumerate(snapshots):
+            tap = stat.tap_code(configs[index].fft_tap)
+            valid, data = self.group(tap, slice(j0, j0 + stat.SNAPSHOT_GROUPS))
+            samples = np.where(valid[:, None], data, 0).ravel()
+            re[index] = samples.real.astype(np.int64)
+            im[index] = samples.imag.astype(np.int64)
+        result = stat.run_result(stat.bin_power(re, im), averages)
+        carriers, oob = stat.carrier_powers(result, configs[-1].ranges())
+        return {"last": snapshots[-1], "publish": publish, "bins": result, "carriers": carriers,
+                "oob": oob, "averages": averages, "open": False}
+
+    def published(self, edge, waits=False):
+        """Runs published by edge; a bin read in the replacement interval waits for the new run."""
+        done = [run for run in self.runs if run["publish"] <= edge]
+        if waits:
+            done += [run for run in self.runs
+                     if run["last"] + stat.TRANSFORM_DONE <= edge < run["publish"]]
+        return done
+
+    def spectrum_undecided(self, edge):
+        return any(lo <= edge <= hi for lo, hi in self.undecided_spectrum)
+
+    def running(self, edge):
+        return int(any(start <= edge < stop for start, stop in self.spec_intervals))
+
+    # histogram ----------------------------------------------------------------
+    def _histogram(self):
+        """State changes and counted edge ranges from the commands."""
+        self.hist_events = [(0, stat.CLEARING), (stat.HIST_CLEAR_CYCLES - 1, stat.STOPPED)]
+        self.hist_reference = [(0, 0)]
+        self.hist_ranges = []
+        self.hist_clears = [0]
+        base = regmap.address("STAT_HIST", 0)
+        self.hist_presets = [(t.take, (t.addr - base) // 4 if t.addr != regmap.STAT_HIST_TOTAL else None, t.data)
+                             for t in self.transfers if t.write and (t.addr == regmap.STAT_HIST_TOTAL
+                                                                     or base <= t.addr < base + 4 * stat.HIST_BINS)]
+        state = stat.CLEARING
+        clear_end = stat.HIST_CLEAR_CYCLES - 1
+        held_start = False
+        pending = []
+        for t in self.transfers:
+            if t.write and t.addr == regmap.STAT_CONTROL:
+                pending.append((t.take, t.data))
+        pending.append((self.horizon, 0))
+        counting_from = None
+
+        def begin(edge):
+            later = self.hist_windows.close[self.hist_windows.close > edge]
+            if not len(later):
+                self.hist_events.append((edge, stat.WAITING))
+                return None
+            close = int(later[0])
+            mean = int(self.hist_windows.mean[self.hist_windows.close == close][0])
+            reference = mean if mean else 1
+            self.hist_events.append((edge, stat.WAITING))
+            self.hist_events.append((close, stat.COUNTING))
+            self.hist_reference.append((close + stat.REFERENCE_DELAY, reference))
+            return close, reference
+
+        active = None
+        for edge, data in pending:
+            if state == stat.CLEARING and edge >= clear_end:
+                state = stat.STOPPED
+                if held_start:
+                    held_start = False
+                    active = begin(clear_end)
+                    state = stat.WAITING
+            if active is not None and state == stat.WAITING and edge > active[0]:
+                state = stat.COUNTING
+                counting_from = active
+            if data & regmap.STAT_CONTROL_HIST_CLEAR:
+                if state == stat.COUNTING:
+                    self.hist_ranges.append((counting_from[0] + 1, edge, counting_from[1]))
+                state = stat.CLEARING
+                clear_end = edge + stat.HIST_CLEAR_CYCLES
+                self.hist_clears.append(edge)
+                self.hist_events.append((edge, stat.CLEARING))
+                self.hist_events.append((clear_end, stat.STOPPED))
+                active = None
+                held_start = False
+            if data & regmap.STAT_CONTROL_HIST_STOP and state in (stat.WAITING, stat.COUNTING):
+                if state == stat.COUNTING:
+                    self.hist_ranges.append((counting_from[0] + 1, edge, counting_from[1]))
+                state = stat.STOPPED
+                active = None
+                self.hist_events.append((edge, stat.STOPPED))
+            if data & regmap.STAT_CONTROL_HIST_START:
+                if state == stat.STOPPED:
+                    active = begin(edge)
+                    state = stat.WAITING
+                elif state == stat.CLEARING:
+                    held_start = True
+        if state == stat.COUNTING:
+            self.hist_ranges.append((counting_from[0] + 1, self.horizon, counting_from[1]))
+        self.hist_events.sort(key=lambda e: e[0])
+
+    def hist_state(self, edge):
+        state = stat.CLEARING
+        for at, value in self.hist_events:
+            if at <= edge:
+                state = value
+        return state
+
+    def _counted(self):
+        """Edge and bin of every counted sample, in edge order, computed once."""
+        if not hasattr(self, "_samples"):
+            tap = stat.tap_code(self.cfg.hist_tap)
+            edges, bins = [np.zeros(0, np.int64)], [np.zeros(0, np.int64)]
+            for first, last, reference in self.hist_ranges:
+                valid, data = self.group(tap, slice(first, last + 1))
+                power = stat.sample_power(data)
+                group_edges = np.repeat(np.arange(first, last + 1)[:, None], LANES, axis=1)
+                edges.append(group_edges[valid].ravel())
+                bins.append(stat.hist_bin(power[valid], reference).ravel())
+            self._samples = np.concatenate(edges), np.concatenate(bins)
+        return self._samples
+
+    def hist_counts(self, edge, lag=0):
+        """Bins and total after edge, of the groups sampled up to edge - lag.
+
+        A clear zeroes every count and a preset sets one, and each counts on
+        from the groups sampled after it.
+        """
+        sample_edges, sample_bins = self._counted()
+        limit = edge - lag
+        start = np.full(stat.HIST_BINS, max(c for c in self.hist_clears if c <= edge), np.int64)
+        base = np.zeros(stat.HIST_BINS, np.int64)
+        total_start, total_base = int(start[0]), 0
+        for at, index, value in self.hist_presets:
+            if at > edge:
+                continue
+            if index is None:
+                if at > total_start:
+                    total_start, total_base = at, value
+            elif at > start[index]:
+                start[index], base[index] = at, value
+        live = (sample_edges > start[sample_bins]) & (sample_edges <= limit)
+        bins = np.minimum(base + np.bincount(sample_bins[live], minlength=stat.HIST_BINS), stat.COUNT_MAX)
+        counted = int(np.sum((sample_edges > total_start) & (sample_edges <= limit)))
+        return bins, min(total_base + counted, stat.COUNT_MAX)
+
+    def reference(self, edge):
+        return [value for at, value in self.hist_reference if at <= edge][-1]
+
+    # counters -----------------------------------------------------------------
+    def _counters(self):
+        """(edge, value) at which each counter was cleared or preset, reset first."""
+        self.counter_bases = {i: [(0, 0)] for i in range(stat.COUNTERS)}
+        for t in self.writes(regmap.STAT_COUNTER_CLEAR):
+            for i in range(stat.COUNTERS):
+                if t.data >> i & 1:
+                    self.counter_bases[i].append((t.take, 0))
+        for i in range(stat.COUNTERS):
+            for t in self.writes(regmap.address("STAT_COUNT", i)):
+                self.counter_bases[i].append((t.take, t.data))
+            self.counter_bases[i].sort()
+
+    def counter(self, index, edge):
+        clear, base = [entry for entry in self.counter_bases[index] if entry[0] <= edge][-1]
+        if index == stat.COUNT_TRIPS:
+            counted = self.trips_counted(clear, edge)
+        elif index == stat.COUNT_ACT_SATURATED:
+            counted = self._count_events(self.taps.saturation_edges, clear, edge)
+        elif index == stat.COUNT_CFR_CLIPPED:
+            counted = self._count_events(self.taps.clip_edges, clear, edge)
+        elif index == stat.COUNT_CFR_DROPPED or not self.supervised:
+            # no CFR stage is enabled, so no peak is dropped, and the
+            # supervisor's events need a running supervisor
+            counted = 0
+        else:
+            counted = None
+        return None if counted is None else min(base + counted, stat.COUNT_MAX)
+
+    def _count_events(self, events, clear, edge):
+        """The count when every placement of the events inside their edge ranges gives one count."""
+        if not events:
+            return 0
+        low, high, sure = (np.array(column) for column in zip(*events))
+        low = low - self.release
+        high = high - self.release
+        least = int(np.sum(sure & (low >= clear) & (high <= edge)))
+        most = int(np.sum((high >= clear) & (low <= edge)))
+        return least if least == most else None
+
+
+# -----------------------------------------------------------------------------
+# Expected value of one read
+# -----------------------------------------------------------------------------
+def expected(segment, transfer, high_bits):
+    """Expected read data, or None when the spec leaves it open at that edge."""
+    edge = transfer.take - 1
+    addr = transfer.addr
+    runs = segment.published(edge)
+    last_run = runs[-1] if runs else None
+    if last_run is not None and last_run["open"] and addr != regmap.STAT_SPECTRUM_COUNT and addr != regmap.STAT_STATUS:
+        return None
+    if addr == regmap.STAT_STATUS:
+        trip = segment.trip(edge)
+        if trip is None or segment.spectrum_undecided(edge):
+            return None
+        return (trip | segment.running(edge) << 1 | int(bool(runs)) << 2
+                | segment.hist_state(edge) << regmap.STAT_STATUS_HIST_STATE_SHIFT)
+    if addr == regmap.STAT_POWER:
+        return stat.power_register(segment.windows, edge)
+    if addr == regmap.STAT_HIST_REFERENCE:
+        return segment.reference(edge)
+    if addr == regmap.STAT_FFT_AVERAGES:
+        writes = [t for t in segment.writes(addr) if t.take <= edge]
+        return writes[-1].data & 0xF if writes else stat.MAX_AVERAGES // 2
+    if addr == regmap.STAT_SPECTRUM_COUNT:
+        return None if segment.spectrum_undecided(edge) else len(runs) & 0xFFFFFFFF
+    if addr in [regmap.STAT_CARRIER_POWER0 + 4 * c for c in range(4)] or addr == regmap.STAT_OOB_POWER:
+        if segment.spectrum_undecided(edge):
+            return None
+        if last_run is None:
+            value = 0
+        elif addr == regmap.STAT_OOB_POWER:
+            value = last_run["oob"]
+        else:
+            value = last_run["carriers"][(addr - regmap.STAT_CARRIER_POWER0) // 4]
+        high_bits[0] = value >> 32
+        return value & 0xFFFFFFFF
+    if addr == regmap.STAT_RESULT_HIGH:
+        return high_bits[0]
+    if addr == regmap.STAT_HIST_TOTAL:
+        # a read while stopped waits for the last adds, any other sees them eight edges late
+        stopped = segment.hist_state(edge) in (stat.STOPPED, stat.CLEARING)
+        return segment.hist_counts(edge, 0 if stopped else stat.HIST_ADD_DELAY)[1]
+    if regmap.address("STAT_SPECTRUM", 0) <= addr <= regmap.address("STAT_SPECTRUM", stat.FFT_POINTS - 1):
+        if segment.spectrum_undecided(edge):
+            return None
+        runs = segment.published(edge, waits=True)
+        if runs and runs[-1]["open"]:
+            return None
+        return int(runs[-1]["bins"][(addr - regmap.address("STAT_SPECTRUM", 0)) // 4]) if runs else 0
+    if regmap.address("STAT_HIST", 0) <= addr <= regmap.address("STAT_HIST", stat.HIST_BINS - 1):
+        bins, _ = segment.hist_counts(edge)
+        return int(bins[(addr - regmap.address("STAT_HIST", 0)) // 4])
+    if regmap.address("STAT_COUNT", 0) <= addr <= regmap.address("STAT_COUNT", stat.COUNTERS - 1):
+        return segment.counter((addr - regmap.address("STAT_COUNT", 0)) // 4, edge)
+    return None
+
+
+def as_config(entry):
+    return stat.StatConfig(**dict(entry, carrier_bins=tuple(entry["carrier_bins"])))
+
+
+def segments(meta, arrays, regimes, outdir):
+    """Taps and one replayed segment per reset release, with the transfers of each."""
+    transfers = read_transfers(os.path.join(outdir, "reads.txt"))
+    dump = read_stream(os.path.join(outdir, "dump.txt"))
+    line0 = max(t.line0 for t in transfers)
+    releases = sorted({t.release for t in transfers})
+    resets = [(release - length, release) for release, length in zip(releases[1:], meta.get("stat_resets", []))]
+    last = max(t.done for t in transfers) + 16
+    windows = [case_window(**w) for w in meta["windows"]]
+    taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last)
+    configs = [as_config(c) for c in meta["stat_config"]]
+    built = []
+    for index, release in enumerate(releases):
+        mine = [t for t in transfers if t.release == release]
+        cfg = configs[min(index, len(configs) - 1)]
+        applies = [as_config(c) for c in meta.get("stat_applies", [])] if index == 0 else []
+        segment = Segment(taps, release, cfg, mine, len(taps.power[0]) - release,
+                          meta.get("stat_supervised", False), applies)
+        built.append((segment, mine))
+    return taps, built, line0
+
+
+SUPERVISOR_PAIRS = {stat.COUNT_COMMITS: "SUP_COMMITS", stat.COUNT_ROLLBACKS: "SUP_ROLLBACKS",
+                    stat.COUNT_FREEZES: "SUP_FREEZES"}
+
+
+def supervisor_pairs(transfers):
+    """A statistics counter of supervisor events against the supervisor's own count read next to it.
+
+    This is a consistency check of two registers that count one event source,
+    not a model prediction, and it holds only while no clear intervenes.
+    """
+    failures = []
+    for index, name in SUPERVISOR_PAIRS.items():
+        address = regmap.address("STAT_COUNT", index)
+        for t in transfers:
+            if t.write or t.addr != address:
+                continue
+            partner = [p for p in transfers if not p.write and p.addr == regmap.NAMES[name]
+                       and 0 < p.setup - t.setup <= PAIR_CYCLES]
+            if partner and partner[0].data != t.data:
+                failures.append("STAT_COUNT%d reads %d, %s next to it %d" % (index, t.data, name, partner[0].data))
+    return failures
+
+
+def replay(built):
+    """(checked, undecided, failures, summary) of the logged statistics reads."""
+    checked = 0
+    undecided = 0
+    failures = []
+    summary = {}
+    for index, (segment, mine) in enumerate(built):
+        high_bits = [0]
+        for t in mine:
+            if t.write or not regmap.WIN_STAT <= t.addr < regmap.WIN_STAT + 0x10000:
+                continue
+            want = expected(segment, t, high_bits)
+            if want is None:
+                undecided += 1
+                continue
+            checked += 1
+            if want != t.data:
+                failures.append("read %05x at edge %d: %08x, expected %08x" % (t.addr, t.take, t.data, want))
+        failures += supervisor_pairs(mine)
+        summary["runs %d" % index] = len(segment.runs)
+        summary["trips %d" % index] = len(segment.trip_variants[0][0])
+    return checked, undecided, failures, summary
+
+
+# -----------------------------------------------------------------------------
+# CCDF of the histogram against the measured PAPR
+# -----------------------------------------------------------------------------
+CCDF_PROBABILITY = 1e-4
+CCDF_TOLERANCE_DB = 0.2
+
+
+def ccdf(taps, built):
+    """PAPR at 1e-4 from the first run's bins as read, against NumPy on the counted samples."""
+    segment, mine = built[0]
+    if not segment.hist_ranges:
+        return False, "no histogram run"
+    first, last, reference = segment.hist_ranges[0]
+    stop = last + 1
+    bins = np.zeros(stat.HIST_BINS, np.int64)
+    seen = set()
+    base = regmap.address("STAT_HIST", 0)
+    for t in mine:
+        if not t.write and base <= t.addr < base + 4 * stat.HIST_BINS and t.take > stop and len(seen) < 256:
+            index = (t.addr - base) // 4
+            if index not in seen:
+                bins[index] = t.data
+                seen.add(index)
+    if len(seen) < stat.HIST_BINS:
+        return False, "only %d bins of the first run were read" % len(seen)
+
+    tap = stat.tap_code(segment.cfg.hist_tap)
+    valid, data = segment.group(tap, slice(first, last + 1))
+    power = stat.sample_power(data[valid]).ravel().astype(np.float64)
+    if bins.sum() != power.size:
+        return False, "bins hold %d samples, %d were counted" % (bins.sum(), power.size)
+
+    # the 1e-4 point lies inside the last level step whose tail is above 1e-4
+    tail = np.cumsum(bins[::-1])[::-1] / bins.sum()
+    step = int(np.flatnonzero(tail > CCDF_PROBABILITY)[-1])
+    offset_db = 10 * np.log10(reference / power.mean())
+    hist_papr = stat.level_db(step - 0.5) + offset_db
+    numpy_papr = 10 * np.log10(np.quantile(power, 1 - CCDF_PROBABILITY) / power.mean())
+    message = ("PAPR at 1e-4 from the bins %.2f dB, from NumPy %.2f dB, R %.2f dB from the mean of %d samples"
+               % (hist_papr, numpy_papr, offset_db, power.size))
+    return abs(hist_papr - numpy_papr) <= CCDF_TOLERANCE_DB, message
+
+
+# -----------------------------------------------------------------------------
+# Output gain around each trip
+# -----------------------------------------------------------------------------
+# A group that leaves at edge Y is scaled with the gain held at edge Y - 3,
+# the value of the step taken at edge Y - 4.
+GAIN_EDGE = OUT_DELAY - 4
+
+
+def gain_matches(actuator_out, out_valid, out_data, candidates):
+    """Per candidate gain and line: the dump line is that gain applied to the model's Y.
+
+    Lines that are not valid or whose Y is zero say nothing and match every gain.
+    """
+    silent = ~out_valid | np.all(actuator_out == 0, axis=1)
+    matches = np.zeros((len(candidates), len(out_valid)), bool)
+    for index, gain in enumerate(candidates):
+        scaled = actuator.apply_gain(actuator_out, gain)
+        matches[index] = np.all(scaled == out_data, axis=1) | silent
+    return matches
+
+
+def gain_law(length, start, events, floor, step):
+    """Gain after every edge from the ramp commands (edge, down) of the Actuator section."""
+    gain = np.full(length, actuator.UNITY_GAIN, np.int64)
+    g = actuator.UNITY_GAIN
+    down = False
+    commands = {}
+    for edge, is_down in events:
+        commands[edge] = commands.get(edge, False) or is_down
+    target_floor = min(floor, actuator.UNITY_GAIN)
+    for edge in range(start, length):
+        if edge in commands:
+            down = commands[edge]
+        target = target_floor if down else actuator.UNITY_GAIN
+        if g > target:
+            g = max(target, g - step)
+        elif g < target:
+            g = min(target, g + step)
+        gain[edge] = g
+    return gain
+
+
+def trip_ramps(meta, regimes, outdir, taps, built, line0):
+    """Ramp down after every trip and up after every clear, each exact and within the case limit."""
+    plan = meta["stat_trip"]
+    floor, step, limit = plan["floor"], plan["step"], plan["limit"]
+    segment, mine = built[0]
+    sets, _ = segment.trip_variants[0]
+    clears = [t.done for t in mine if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_CLEAR_TRIP]
+    if not sets:
+        return False, "the model saw no trip"
+    if len(sets) != plan["trips"]:
+        return False, "the model saw %d trips, the case plans %d" % (len(sets), plan["trips"])
+
+    dump = read_stream(os.path.join(outdir, "dump.txt"))
+    out_valid, out_data, _ = dump
+    arrays = np.load(os.path.join(outdir, "model.npz"))
+    result = transmit.run(arrays["valid"], arrays["data"], regimes[0])
+    lines = min(len(out_valid), len(result.actuator_out))
+    steps = range((actuator.UNITY_GAIN - floor) // step + 2)
+    candidates = sorted({max(floor, actuator.UNITY_GAIN - step * i) for i in steps}
+                        | {min(actuator.UNITY_GAIN, floor + step * i) for i in steps})
+    matches = gain_matches(result.actuator_out[:lines], out_valid[:lines], out_data[:lines], candidates)
+    column = {g: i for i, g in enumerate(candidates)}
+    edges_of_lines = line0 + np.arange(lines) + GAIN_EDGE
+    length = int(edges_of_lines[-1]) + 1
+    if len(built) > 1:
+        # a reset ends the ramps of the first segment
+        reset_low = built[1][0].release - meta["stat_resets"][0]
+        lines = int(np.sum(edges_of_lines < reset_low - OUT_DELAY))
+        edges_of_lines = edges_of_lines[:lines]
+        matches = matches[:, :lines]
+
+    nominal = sorted([(segment.release + e, True) for e in sets] + [(d, False) for d in clears])
+    chosen = []
+    latencies = []
+    for index, (edge, is_down) in enumerate(nominal):
+        following = nominal[index + 1][0] if index + 1 < len(nominal) else length
+        lines_in = (edges_of_lines >= edge) & (edges_of_lines < following)
+        found = None
+        for latency in range(limit + 1):
+            law = gain_law(length, line0, chosen + [(edge + latency, is_down)], floor, step)
+            wanted = law[edges_of_lines[lines_in]]
+            if np.all(matches[[column.get(int(g), 0) for g in wanted], np.flatnonzero(lines_in)]
+                      & np.isin(wanted, candidates)):
+                found = latency
+                break
+        if found is None:
+            return False, "no ramp %s within %d cycles of edge %d matches the dump" % (
+                "down" if is_down else "up", limit, edge)
+        chosen.append((edge + found, is_down))
+        latencies.append(found)
+
+    law = gain_law(length, line0, chosen, floor, step)
+    wanted = law[edges_of_lines]
+    if not np.all(matches[[column[int(g)] for g in wanted], np.arange(lines)]):
+        return False, "the gain of some lines differs from the ramps"
+    ramp = -(-(actuator.UNITY_GAIN - floor) // step)
+    message = ("%d trips, first steps %s cycles after the flag sets or the clear completes, %d steps to the floor"
+               % (len(sets), latencies, ramp))
+    specified = [stat.RAMP_DOWN_DELAY if is_down else stat.RAMP_UP_DELAY for _, is_down in nominal]
+    if latencies != specified:
+        return False, message + ", specified %s" % specified
+    return True, message
+
+
+# -----------------------------------------------------------------------------
+# Out-of-band estimate of a closed-loop case
+# -----------------------------------------------------------------------------
+def oob_runs(meta, outdir):
+    """Each logged spectrum run replayed on the dump lines of its snapshots.
+
+    Only the snapshot lines are read from the dump, so the check suits the
+    long dumps of the closed-loop cases. The statistics configuration is the
+    one the case applied before its cold start.
+    """
+    from . import loopcheck
+
+    transfers = read_transfers(os.path.join(outdir, "reads.txt"))
+    dump = loopcheck.dump_map(outdir)
+    if dump is None:
+        return False, "no dump"
+    averages = [t.data for t in transfers if t.write and t.addr == regmap.STAT_FFT_AVERAGES]
+    averages = averages[-1] if averages else stat.MAX_AVERAGES // 2
+    starts = [t for t in transfers if t.write and t.addr == regmap.STAT_CONTROL
+              and t.data & regmap.STAT_CONTROL_SPEC_START]
+    if not starts:
+        return False, "no spectrum run was started"
+    bins = [t.data for t in transfers if t.write and t.addr == regmap.STAT_CARRIER_BIN0]
+    if not bins:
+        return False, "the carrier range was not logged"
+    ranges = [(bins[-1] & 0xFF, bins[-1] >> 8 & 0xFF)]
+    figures = []
+    failures = []
+    for index, start in enumerate(starts):
+        first = (start.take // stat.SNAPSHOT_PERIOD + 1) * stat.SNAPSHOT_PERIOD
+        snapshots = [first + stat.SNAPSHOT_PERIOD * i for i in range(1 << averages)]
+        re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
+        im = np.zeros_like(re)
+        for row, j0 in enumerate(snapshots):
+            line = start.release + j0 - start.line0 - OUT_DELAY
+            valid, data, known = loopcheck.dump_lines(dump, line, line + stat.SNAPSHOT_GROUPS)
+            if not np.all(known):
+                return False, "dump lines of a snapshot are missing or unknown"
+            samples = np.where(valid[:, None], data, 0).ravel()
+            re[row] = samples.real.astype(np.int64)
+            im[row] = samples.imag.astype(np.int64)
+        result = stat.run_result(stat.bin_power(re, im), averages)
+        carriers, oob = stat.carrier_powers(result, ranges)
+        following = starts[index + 1].take if index + 1 < len(starts) else None
+        reads = [t for t in transfers if not t.write and t.take > start.take
+                 and (following is None or t.take < following)]
+        seen = {}
+        for t, high in zip(reads, reads[1:]):
+            if t.addr in (regmap.STAT_CARRIER_POWER0, regmap.STAT_OOB_POWER) and high.addr == regmap.STAT_RESULT_HIGH:
+                seen[t.addr] = t.data | high.data << 32
+        want = {regmap.STAT_CARRIER_POWER0: carriers[0], regmap.STAT_OOB_POWER: oob}
+        if seen != want:
+            failures.append("run %d: read %s, model %s" % (index, seen, want))
+        figures.append(10 * np.log10(oob / carriers[0]) if oob and carriers[0] else float("nan"))
+    with open(os.path.join(outdir, "cmd.txt")) as handle:
+        labels = [line.split(OOB_LABEL, 1)[1].strip() for line in handle if OOB_LABEL in line]
+    text = ", ".join("%s %.1f dB" % (label, value) for label, value in zip(labels, figures))
+    if failures:
+        return False, "; ".join(failures)
+    return True, "out-of-band to carrier power at the block output: %s" % text
+
+
+def run(name, meta, arrays, regimes, outdir):
+    if name == "stat_oob":
+        return oob_runs(meta, outdir)
+    taps, built, line0 = segments(meta, arrays, regimes, outdir)
+    if name == "stat_ccdf":
+        return ccdf(taps, built)
+    if name == "stat_trip":
+        return trip_ramps(meta, regimes, outdir, taps, built, line0)
+    checked, undecided, failures, summary = replay(built)
+    if failures:
+        return False, "%d of %d reads differ, first: %s" % (len(failures), checked, failures[0])
+    if checked == 0:
+        return False, "no read was decided"
+    return True, "%d reads equal the model, %d left open by the timing, %s" % (
+        checked, undecided, ", ".join("%s %s" % item for item in summary.items()))
