@@ -303,7 +303,8 @@ Index  Name                 Source
 0      ``ACT_SATURATED``    Actuator event ``SATURATED``: a cycle with at least one
                             saturated output sample
 1      ``CFR_CLIPPED``      CFR event 0: a cycle with at least one clipped sample
-2      ``CFR_DROPPED``      CFR event 3: a cycle in which a peak was dropped
+2      ``CFR_DROPPED``      CFR event 3 or 4: a cycle in which either stage dropped a
+                            peak
 3      ``ENG_SATURATED``    Supervisor event ``SATURATED``: an engine pass saturated
 4      ``COMMITS``          A learned set was committed (bank commit)
 5      ``ROLLBACKS``        The supervisor issued a rollback

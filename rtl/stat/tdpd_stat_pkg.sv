@@ -95,7 +95,8 @@ package tdpd_stat_pkg;
   // event lines of other windows that the counters take
   localparam int unsigned ActEvSaturated = 0;
   localparam int unsigned CfrEvClipped = 0;
-  localparam int unsigned CfrEvDropped = 3;
+  localparam int unsigned CfrEvDroppedA = 3;
+  localparam int unsigned CfrEvDroppedB = 4;
   localparam int unsigned SupEvFrozen = 1;
   localparam int unsigned SupEvSaturated = 7;
 

@@ -193,7 +193,8 @@ module tdpd_top
   // counted events, taken from the windows' event lines and the bank commands
   assign stat_events.act_saturated = win_act.events[tdpd_stat_pkg::ActEvSaturated];
   assign stat_events.cfr_clipped   = win_cfr.events[tdpd_stat_pkg::CfrEvClipped];
-  assign stat_events.cfr_dropped   = win_cfr.events[tdpd_stat_pkg::CfrEvDropped];
+  assign stat_events.cfr_dropped   = win_cfr.events[tdpd_stat_pkg::CfrEvDroppedA] |
+                                     win_cfr.events[tdpd_stat_pkg::CfrEvDroppedB];
   assign stat_events.eng_saturated = win_sup.events[tdpd_stat_pkg::SupEvSaturated];
   assign stat_events.commit        = bankctl.commit;
   assign stat_events.rollback      = bankctl.rollback;
