@@ -281,14 +281,15 @@
 #define TDPD_STAT_TRIP_LEVEL                0x1C4u        /* Output power trip level */
 #define TDPD_STAT_TRIP_LEVEL_RESET          0xFFFFFFFFu
 
-#define TDPD_STAT_FFT_TAP                   0x1C8u        /* Spectrum tap, 2 and 3 select the output */
+#define TDPD_STAT_FFT_TAP                   0x1C8u        /* Spectrum tap, 0 to 3 */
 #define TDPD_STAT_FFT_TAP_RESET             0u
 #define TDPD_STAT_FFT_TAP_MASK              0x003u
 #define TDPD_STAT_TAP_INPUT                 0u            /* Transmit input */
 #define TDPD_STAT_TAP_CFR                   1u            /* CFR output, the actuator input */
 #define TDPD_STAT_TAP_OUTPUT                2u            /* Transmit output */
+#define TDPD_STAT_TAP_OBS                   3u            /* Observation input */
 
-#define TDPD_STAT_HIST_TAP                  0x1CCu        /* Histogram tap, coded as STAT_FFT_TAP */
+#define TDPD_STAT_HIST_TAP                  0x1CCu        /* Histogram tap, 0 to 3, coded as STAT_FFT_TAP */
 #define TDPD_STAT_HIST_TAP_RESET            0u
 #define TDPD_STAT_HIST_TAP_MASK             0x003u
 
@@ -817,7 +818,7 @@
 #define TDPD_STAT_COUNT_RESET               0u
 #define TDPD_STAT_COUNT_ACT_SATURATED       0u            /* Cycles with a saturated actuator output sample */
 #define TDPD_STAT_COUNT_CFR_CLIPPED         1u            /* Cycles with a clipped sample */
-#define TDPD_STAT_COUNT_CFR_DROPPED         2u            /* Cycles with a dropped peak */
+#define TDPD_STAT_COUNT_CFR_DROPPED         2u            /* Cycles in which either CFR stage dropped a peak */
 #define TDPD_STAT_COUNT_ENG_SATURATED       3u            /* Engine passes that saturated */
 #define TDPD_STAT_COUNT_COMMITS             4u            /* Learned sets committed */
 #define TDPD_STAT_COUNT_ROLLBACKS           5u            /* Rollbacks issued by the supervisor */
