@@ -12,9 +12,11 @@ package tdpd_stat_pkg;
   typedef enum logic [1:0] {
     TAP_INPUT  = 2'd0,
     TAP_CFR    = 2'd1,
-    TAP_OUTPUT = 2'd2
+    TAP_OUTPUT = 2'd2,
+    TAP_OBS    = 2'd3
   } tap_e;
 
+  localparam int unsigned Taps = 4;
   localparam int unsigned PowerWidth = 2 * SampleWidth - 1;
   localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
   localparam int unsigned LaneSumWidth = PowerWidth + 3;
@@ -93,7 +95,8 @@ package tdpd_stat_pkg;
   // event lines of other windows that the counters take
   localparam int unsigned ActEvSaturated = 0;
   localparam int unsigned CfrEvClipped = 0;
-  localparam int unsigned CfrEvDropped = 3;
+  localparam int unsigned CfrEvDroppedA = 3;
+  localparam int unsigned CfrEvDroppedB = 4;
   localparam int unsigned SupEvFrozen = 1;
   localparam int unsigned SupEvSaturated = 7;
 

@@ -193,23 +193,26 @@ module tdpd_top
   // counted events, taken from the windows' event lines and the bank commands
   assign stat_events.act_saturated = win_act.events[tdpd_stat_pkg::ActEvSaturated];
   assign stat_events.cfr_clipped   = win_cfr.events[tdpd_stat_pkg::CfrEvClipped];
-  assign stat_events.cfr_dropped   = win_cfr.events[tdpd_stat_pkg::CfrEvDropped];
+  assign stat_events.cfr_dropped   = win_cfr.events[tdpd_stat_pkg::CfrEvDroppedA] |
+                                     win_cfr.events[tdpd_stat_pkg::CfrEvDroppedB];
   assign stat_events.eng_saturated = win_sup.events[tdpd_stat_pkg::SupEvSaturated];
   assign stat_events.commit        = bankctl.commit;
   assign stat_events.rollback      = bankctl.rollback;
   assign stat_events.frozen        = win_sup.events[tdpd_stat_pkg::SupEvFrozen];
 
   tdpd_stat u_stat (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .tx_ready(s_axis_tx_tready),
-      .cfg     (cfg_link.unit),
-      .tx_tap  (tx_in.mon),
-      .act_tap (act_in.mon),
-      .out_tap (tx_out.mon),
-      .events  (stat_events.stat),
-      .trip    (trip_link.stat),
-      .win     (win_stat.dev)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tx_ready (s_axis_tx_tready),
+      .obs_ready(s_axis_obs_tready),
+      .cfg      (cfg_link.unit),
+      .tx_tap   (tx_in.mon),
+      .act_tap  (act_in.mon),
+      .out_tap  (tx_out.mon),
+      .obs_tap  (obs_in.mon),
+      .events   (stat_events.stat),
+      .trip     (trip_link.stat),
+      .win      (win_stat.dev)
   );
 
   tdpd_regs u_regs (

@@ -24,6 +24,7 @@ RESULT_START = 1500
 PUBLISH = 1700
 HIST_DELAY = 8
 STOPPED, WAITING, COUNTING, CLEARING = 0, 1, 2, 3
+TAPS = 4
 
 # register offsets
 STATUS, CONTROL, COUNTER_CLEAR, AVERAGES = 0x000, 0x004, 0x008, 0x00C
@@ -53,20 +54,16 @@ class Config:
                                                self.carriers, *self.bins)
 
 
-def tap_index(code):
-    return min(code, 2)
-
-
 # -----------------------------------------------------------------------------
 # Streams
 # -----------------------------------------------------------------------------
 class Streams:
-    """Three tap streams, groups of four complex samples per cycle."""
+    """The four taps, groups of four complex samples per cycle."""
 
     def __init__(self, length):
-        self.valid = np.zeros((length, 3), dtype=np.int64)
-        self.i = np.zeros((length, 3, 4), dtype=np.int64)
-        self.q = np.zeros((length, 3, 4), dtype=np.int64)
+        self.valid = np.zeros((length, TAPS), dtype=np.int64)
+        self.i = np.zeros((length, TAPS, 4), dtype=np.int64)
+        self.q = np.zeros((length, TAPS, 4), dtype=np.int64)
 
     def set(self, tap, start, samples, valid=None):
         """samples: complex array, 4 per cycle from cycle start."""
@@ -90,9 +87,9 @@ class Streams:
     def write(self, path):
         with open(path, "w") as f:
             for t in range(len(self.valid)):
-                v = int(self.valid[t, 0]) | (int(self.valid[t, 1]) << 1) | (int(self.valid[t, 2]) << 2)
+                v = sum(int(self.valid[t, tap]) << tap for tap in range(TAPS))
                 words = []
-                for tap in range(3):
+                for tap in range(TAPS):
                     word = 0
                     for lane in range(4):
                         sample = (int(self.i[t, tap, lane]) & 0xFFFF) | \
@@ -146,9 +143,9 @@ class Op:
             return "%d events %d %d %d %d" % (self.t, *self.value)
         if self.kind == "trip":
             return "%d trip %d" % (self.t, self.value)
-        return " ".join([str(self.t), self.kind] + [("%x" % a) if isinstance(a, int) and
-                                                     self.kind in ("event",) else str(a)
-                                                     for a in self.args])
+        if self.kind == "event":
+            return "%d event %x" % (self.t, self.args[0])
+        return " ".join([str(self.t), self.kind] + [str(a) for a in self.args])
 
 
 class Schedule:
@@ -170,6 +167,10 @@ class Schedule:
 
     def reset(self, t, cycles):
         return self.add(Op(t, "reset", [cycles]), cycles)
+
+    def reset_late(self, t, cycles):
+        """Reset at the edges t + 1 to t + cycles, driven after the edge t."""
+        return self.add(Op(t, "reset_late", [cycles]), cycles + 1)
 
     def cfg(self, t, config):
         return self.add(Op(t, "cfg", [config.copy()]), 0)
@@ -367,7 +368,7 @@ class Unit:
 
         # meters
         out_mean = self.out_meter.edge(sum(self.streams.power(t, 2)), close, k)
-        hist_tap = tap_index(cfg.hist_tap)
+        hist_tap = cfg.hist_tap
         hist_power = self.streams.power(t, hist_tap)
         hist_mean = self.hist_meter.edge(sum(hist_power), close, k)
         if out_mean is not None:
@@ -442,7 +443,7 @@ class Unit:
             if last:
                 self.run_carriers = cfg.carriers
                 self.run_bins = list(cfg.bins)
-            self.snapshot = {"j0": j, "first": first, "last": last, "tap": tap_index(cfg.fft_tap),
+            self.snapshot = {"j0": j, "first": first, "last": last, "tap": cfg.fft_tap,
                              "i": [], "q": [], "alive": True}
             snap = self.snapshot
         if snap is not None and j < snap["j0"] + SNAP_GROUPS:
@@ -528,32 +529,33 @@ def run_model(streams, schedule, length):
     for op in schedule.ops:
         ops_by_time.setdefault(op.t, []).append(op)
     in_reset = 0
+    late_reset = None
     events = 0
     clear_trip = False
     cfg = Config()
     event_causes = [[], [], [], []]
-    pulse_end = {}
     for t in range(length):
         window_op = None
         for op in ops_by_time.get(t, []):
             if op.kind == "reset":
                 in_reset = op.args[0]
+            elif op.kind == "reset_late":
+                late_reset = (t + 1, op.args[0])
             elif op.kind == "cfg":
                 cfg = op.args[0].copy()
             elif op.kind == "event":
                 events = op.args[0]
-                pulse_end[t + 1] = True
             elif op.kind == "clear_trip":
                 clear_trip = True
-                pulse_end[t + 1] = True
             elif op.kind in ("read", "read_err", "write", "write_err"):
                 window_op = op
             elif op.kind == "trip":
                 op.value = int(unit.trip)
             elif op.kind == "events":
                 op.value = [sum(1 for c in causes if c <= t - 2) for causes in event_causes]
-        if pulse_end.pop(t, False):
-            pass
+        if late_reset is not None and t == late_reset[0]:
+            in_reset = late_reset[1]
+            late_reset = None
         if in_reset > 0:
             in_reset -= 1
             unit.reset()
@@ -596,6 +598,8 @@ def scenario_spectrum(rng, length=60000):
     # full-scale QPSK, whose summed bins pass 2^32
     qpsk = 32767 * (rng.choice([-1, 1], 4 * length) + 1j * rng.choice([-1, 1], 4 * length))
     streams.set(0, 0, qpsk)
+    streams.set(3, 0, carrier_signal(rng, 4 * length, [(100, 130)], 3000, 20.0),
+                gaps(rng, length, 0.01))
     s = Schedule()
     s.reset(0, 4)
     rel = 4
@@ -610,10 +614,10 @@ def scenario_spectrum(rng, length=60000):
     averages = [1, 1, 0, 2, 0, 1]
     plans = [
         (1, [(26 << 8) | 10, 0, 0, 0], 2),
-        (2, [(26 << 8) | 10, (70 << 8) | 60, 0, 0], 2),
+        (2, [(26 << 8) | 10, (70 << 8) | 60, 0, 0], 1),
         (3, [(26 << 8) | 10, (70 << 8) | 60, (5 << 8) | 240, 0], 2),
         (4, [(26 << 8) | 10, (70 << 8) | 60, (5 << 8) | 240, (170 << 8) | 150], 2),
-        (2, [(130 << 8) | 100, (20 << 8) | 120, 0, 0], 1),
+        (2, [(130 << 8) | 100, (20 << 8) | 120, 0, 0], 3),
         (4, [(220 << 8) | 200, (40 << 8) | 30, (255 << 8) | 0, (10 << 8) | 11], 0),
     ]
     first = rel + SNAP_PERIOD
@@ -745,6 +749,8 @@ def scenario_hist(rng, length=30000):
     streams.set(1, 0, ofdm, gaps(rng, length, 0.003))
     streams.set(2, 0, carrier_signal(rng, 4 * length, [(240, 16)], 8000))
     streams.set(0, 0, noise(rng, 4 * length, 2000))
+    streams.set(3, 0, carrier_signal(rng, 4 * length, [(250, 10)], 4000, 30.0),
+                gaps(rng, length, 0.005))
     s = Schedule()
     s.reset(0, 5)
     rel = 5
@@ -855,6 +861,7 @@ def scenario_reset(rng, length=24000):
     streams.set(2, 0, carrier_signal(rng, 4 * length, [(20, 40)], 7000, 2.0))
     streams.set(1, 0, carrier_signal(rng, 4 * length, [(20, 40)], 7000))
     streams.set(0, 0, noise(rng, 4 * length, 3000))
+    streams.set(3, 0, noise(rng, 4 * length, 2500))
     s = Schedule()
     s.reset(0, 6)
     rel = 6
@@ -889,7 +896,7 @@ def scenario_reset(rng, length=24000):
     s.read(s.free, HIST_REFERENCE)
     s.check_trip(s.free)
     s.cfg(s.free, Config(k=5, carriers=1, bins=[(40 << 8) | 20, 0, 0, 0], fft_tap=1,
-                         hist_tap=2))
+                         hist_tap=3))
     s.write(s.free, CONTROL, SPEC_START)
     s.read(rel + 300, STATUS)
     s.write(s.free, CONTROL, HIST_START)
@@ -901,6 +908,20 @@ def scenario_reset(rng, length=24000):
     for b in range(0, 256, 5):
         s.read(s.free, HIST + 4 * b, busy=12)
     s.read(s.free, HIST_TOTAL)
+    s.check_events(s.free)
+    # a one-edge reset driven after a rising edge, with counters and trip set
+    s.cfg(s.free, Config(k=4, trip=1000, hist_tap=2))
+    for step in range(8):
+        s.event(s.free + 3, 0x7F)
+    s.write(s.free, CONTROL, HIST_START | SPEC_START)
+    s.check_trip(s.free + 200)
+    s.event(s.free, 0x7F)
+    s.reset_late(s.free, 1)
+    s.read(s.free, STATUS)
+    s.read(s.free, COUNT)
+    s.read(s.free, COUNT + 28)
+    s.read(s.free, POWER)
+    s.check_trip(s.free)
     s.check_events(s.free)
     s.end(s.free + 10)
     return streams, s, s.free + 20
@@ -923,7 +944,6 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     streams, schedule, length = SCENARIOS[args.scenario](rng)
-    assert length <= len(streams.valid) + 100000
     run_model(streams, schedule, length)
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
