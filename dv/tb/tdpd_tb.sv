@@ -135,6 +135,8 @@ module tdpd_tb;
   int                read_log = 0;
   int                last_reset_edge = 0;
   int                record_fd = 0;
+  int                obs_record_fd = 0;
+  int                obs_record_until = 0;
 
   // ---------------------------------------------------------------------------
   // Per-cycle drivers, scoreboard and watchdog
@@ -156,6 +158,10 @@ module tdpd_tb;
     if (tx_stream.started && cycle < stop_cycle)
       board.sample(cycle - tx_stream.edge_of(0) - int'(OutLatency), m_axis_tx_tvalid,
                    m_axis_tx_tdata);
+
+    // observation beats as the block samples them at this edge
+    if (obs_record_fd != 0 && cycle < obs_record_until)
+      $fwrite(obs_record_fd, "%0d %b %032h\n", cycle, s_axis_obs_tvalid, s_axis_obs_tdata);
 
     if (!rst_n) last_reset_edge <= cycle;
 
@@ -179,6 +185,7 @@ module tdpd_tb;
     finished = 1'b1;
     board.close();
     if (read_log != 0) $fclose(read_log);
+    if (obs_record_fd != 0) $fclose(obs_record_fd);
     $display(
         "case %s: %0d cycles, %0d output lines compared, %0d APB transfers, %0d beats in, %0d out",
         case_name, cycle, board.compared, u_apb_chk.transfers, u_port_chk.beats_in,
@@ -374,6 +381,16 @@ module tdpd_tb;
     end
   endtask
 
+  // Observation beats of the next edges, appended to obs_record.txt
+  task automatic do_obs_record(input int edges);
+    if (obs_record_fd == 0) obs_record_fd = $fopen(join_path(case_dir, "obs_record.txt"), "w");
+    if (obs_record_fd == 0) begin
+      fail_loud($sformatf("%s: cannot open obs_record.txt", where_text()));
+      finish_case();
+    end
+    obs_record_until = cycle + edges;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stream and reset commands
   // ---------------------------------------------------------------------------
@@ -467,6 +484,9 @@ module tdpd_tb;
     end else if (word == "record") begin
       good = parse_args(words, "h", hex, dec, name);
       if (good) do_record(hex[0]);
+    end else if (word == "obsrecord") begin
+      good = parse_args(words, "d", hex, dec, name);
+      if (good) do_obs_record(dec[0]);
     end else if (word == "poll") begin
       good = parse_args(words, "hhhd", hex, dec, name);
       if (good) do_poll(hex[0], hex[1], hex[2], dec[0]);
