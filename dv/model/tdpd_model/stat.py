@@ -32,6 +32,8 @@ MAX_AVERAGES = 8
 TAP_INPUT = 0
 TAP_CFR = 1
 TAP_OUTPUT = 2
+TAP_OBS = 3
+TAPS = 4
 
 # STAT_STATUS.HIST_STATE
 STOPPED = 0
@@ -85,7 +87,7 @@ class StatConfig:
 
 
 def tap_code(value):
-    return min(value, TAP_OUTPUT)
+    return value & (TAPS - 1)
 
 
 def carrier_field(first, last):

@@ -9,9 +9,9 @@ import numpy as np
 
 from . import actuator, regmap, stat, transmit
 from .case import Window as case_window
-from .stream import LANES, read_stream
+from .stream import LANES, parse_lines, read_stream
 
-CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob"}
+CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob", "stat_oob_fall"}
 # comment of every spectrum run of the out-of-band estimate, followed by its label
 OOB_LABEL = "out-of-band estimate, "
 
@@ -62,12 +62,62 @@ def read_transfers(path):
 # -----------------------------------------------------------------------------
 @dataclass
 class Taps:
-    """Groups of the three taps at every testbench edge from 0 on."""
+    """Groups of the four taps at every testbench edge from 0 on."""
     valid: list
     data: list
     power: list
     saturation_edges: list
     clip_edges: list
+    obs_known: np.ndarray = None
+
+    def require(self, tap, lo, hi):
+        """Fail when the observation tap is read at an edge that was not recorded."""
+        if tap == stat.TAP_OBS and not np.all(self.obs_known[lo:hi]):
+            raise ValueError("observation tap read at edges %d to %d, which obs_record.txt does not cover"
+                             % (lo, hi - 1))
+
+
+def read_obs_record(path):
+    """Edges, valid flags and groups of the observation beats recorded by the testbench.
+
+    A beat with an unknown valid or data bit is left out, so that a tap read
+    of its edge fails.
+    """
+    edges = []
+    lines = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 3 or not fields[0].isdigit():
+                raise ValueError("bad line in %s: %r" % (path, line))
+            if fields[1] not in ("0", "1") or not all(c in "0123456789abcdef" for c in fields[2].lower()):
+                continue
+            edges.append(int(fields[0]))
+            lines.append(fields[1] + " " + fields[2])
+    valid, data, _ = parse_lines(lines)
+    return np.array(edges, np.int64), valid, data
+
+
+def obs_tap(record, length, resets):
+    """Observation tap per testbench edge: a beat counts when tvalid is high out of reset.
+
+    tready is high whenever the block is out of reset, so the reset ranges
+    stand for it, as they do for the transmit input tap.
+    """
+    valid = np.zeros(length, bool)
+    data = np.zeros((length, LANES), np.complex128)
+    known = np.zeros(length, bool)
+    if record is None:
+        return valid, data, known
+    edges, beat_valid, beats = record
+    keep = (edges >= 0) & (edges < length)
+    edges, beat_valid, beats = edges[keep], beat_valid[keep], beats[keep]
+    for low, release in resets:
+        beat_valid = beat_valid & ~((edges >= low) & (edges <= release))
+    valid[edges] = beat_valid
+    data[edges] = np.where(beat_valid[:, None], beats, 0)
+    known[edges] = True
+    return valid, data, known
 
 
 def owners(lines, windows, context):
@@ -80,7 +130,7 @@ def owners(lines, windows, context):
     return owner, open_lines
 
 
-def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge):
+def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge, record=None):
     """Tap groups per testbench edge.
 
     The output tap is the dump itself. The input tap holds the beats that were
@@ -113,8 +163,8 @@ def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge
         saturated |= open_lines & np.any(result.saturated, axis=1)
         clipped |= open_lines & np.any(result.clipped, axis=1)
 
-    valid = [np.zeros(length, bool) for _ in range(3)]
-    data = [np.zeros((length, LANES), np.complex128) for _ in range(3)]
+    valid = [np.zeros(length, bool) for _ in range(stat.TAPS)]
+    data = [np.zeros((length, LANES), np.complex128) for _ in range(stat.TAPS)]
     valid[stat.TAP_INPUT][line0:line0 + lines] = taken
     data[stat.TAP_INPUT][line0:line0 + lines] = x
     valid[stat.TAP_CFR][line0 + CFR_DELAY:line0 + CFR_DELAY + lines] = taken
@@ -123,6 +173,7 @@ def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge
     valid[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = d_valid[:count]
     data[stat.TAP_OUTPUT][line0 + OUT_DELAY:line0 + OUT_DELAY + count] = \
         np.where(d_valid[:count, None], d_data[:count], 0)
+    valid[stat.TAP_OBS], data[stat.TAP_OBS], obs_known = obs_tap(record, length, resets)
     power = [stat.group_power(v, d) for v, d in zip(valid, data)]
 
     def events(flags, first, last):
@@ -131,7 +182,7 @@ def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge
 
     return Taps(valid, data, power,
                 saturation_edges=events(saturated, CFR_DELAY + SAT_EDGES[0], CFR_DELAY + SAT_EDGES[1]),
-                clip_edges=events(clipped, CLIP_EDGE, CLIP_EDGE))
+                clip_edges=events(clipped, CLIP_EDGE, CLIP_EDGE), obs_known=obs_known)
 
 
 # -----------------------------------------------------------------------------
@@ -172,6 +223,7 @@ class Segment:
     def group(self, tap, edges):
         """Valid flags and samples of the groups of a slice of edges."""
         edges = slice(self.release + edges.start, self.release + edges.stop)
+        self.taps.require(tap, edges.start, edges.stop)
         return self.taps.valid[tap][edges], self.taps.data[tap][edges]
 
     def writes(self, address):
@@ -302,6 +354,9 @@ class Segment:
                 self.hist_events.append((edge, stat.WAITING))
                 return None
             close = int(later[0])
+            groups = self.cfg.window_groups
+            self.taps.require(stat.tap_code(self.cfg.hist_tap), self.release + close + 1 - groups,
+                              self.release + close + 1)
             mean = int(self.hist_windows.mean[self.hist_windows.close == close][0])
             reference = mean if mean else 1
             self.hist_events.append((edge, stat.WAITING))
@@ -506,7 +561,9 @@ def segments(meta, arrays, regimes, outdir):
     resets = [(release - length, release) for release, length in zip(releases[1:], meta.get("stat_resets", []))]
     last = max(t.done for t in transfers) + 16
     windows = [case_window(**w) for w in meta["windows"]]
-    taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last)
+    record_path = os.path.join(outdir, "obs_record.txt")
+    record = read_obs_record(record_path) if os.path.exists(record_path) else None
+    taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last, record)
     configs = [as_config(c) for c in meta["stat_config"]]
     built = []
     for index, release in enumerate(releases):
@@ -719,27 +776,41 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
 # Out-of-band estimate of a closed-loop case
 # -----------------------------------------------------------------------------
 def oob_runs(meta, outdir):
-    """Each logged spectrum run replayed on the dump lines of its snapshots.
+    """Each logged spectrum run replayed on the lines of its snapshots.
 
-    Only the snapshot lines are read from the dump, so the check suits the
-    long dumps of the closed-loop cases. The statistics configuration is the
-    one the case applied before its cold start.
+    Only the snapshot lines are read, from the dump for the output tap and
+    from the recorded observation beats for the observation tap, so the check
+    suits the long closed-loop cases. The statistics configuration is the one
+    the case applied before its cold start.
     """
     from . import loopcheck
 
     transfers = read_transfers(os.path.join(outdir, "reads.txt"))
-    dump = loopcheck.dump_map(outdir)
-    if dump is None:
-        return False, "no dump"
+    taps = [t.data for t in transfers if t.write and t.addr == regmap.STAT_FFT_TAP]
+    if not taps:
+        return False, "the spectrum tap was not logged", []
+    tap = stat.tap_code(taps[-1])
+    if tap == stat.TAP_OBS:
+        path = os.path.join(outdir, "obs_record.txt")
+        if not os.path.exists(path):
+            return False, "no observation record", []
+        edges, record_valid, record_data = read_obs_record(path)
+        position = {int(e): i for i, e in enumerate(edges)}
+    elif tap == stat.TAP_OUTPUT:
+        dump = loopcheck.dump_map(outdir)
+        if dump is None:
+            return False, "no dump", []
+    else:
+        return False, "tap %d is not replayed here" % tap, []
     averages = [t.data for t in transfers if t.write and t.addr == regmap.STAT_FFT_AVERAGES]
     averages = averages[-1] if averages else stat.MAX_AVERAGES // 2
     starts = [t for t in transfers if t.write and t.addr == regmap.STAT_CONTROL
               and t.data & regmap.STAT_CONTROL_SPEC_START]
     if not starts:
-        return False, "no spectrum run was started"
+        return False, "no spectrum run was started", []
     bins = [t.data for t in transfers if t.write and t.addr == regmap.STAT_CARRIER_BIN0]
     if not bins:
-        return False, "the carrier range was not logged"
+        return False, "the carrier range was not logged", []
     ranges = [(bins[-1] & 0xFF, bins[-1] >> 8 & 0xFF)]
     figures = []
     failures = []
@@ -749,10 +820,16 @@ def oob_runs(meta, outdir):
         re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
         im = np.zeros_like(re)
         for row, j0 in enumerate(snapshots):
-            line = start.release + j0 - start.line0 - OUT_DELAY
-            valid, data, known = loopcheck.dump_lines(dump, line, line + stat.SNAPSHOT_GROUPS)
-            if not np.all(known):
-                return False, "dump lines of a snapshot are missing or unknown"
+            if tap == stat.TAP_OBS:
+                rows = [position.get(start.release + j0 + g) for g in range(stat.SNAPSHOT_GROUPS)]
+                if None in rows:
+                    return False, "observation beats of a snapshot were not recorded", []
+                valid, data = record_valid[rows], record_data[rows]
+            else:
+                line = start.release + j0 - start.line0 - OUT_DELAY
+                valid, data, known = loopcheck.dump_lines(dump, line, line + stat.SNAPSHOT_GROUPS)
+                if not np.all(known):
+                    return False, "dump lines of a snapshot are missing or unknown", []
             samples = np.where(valid[:, None], data, 0).ravel()
             re[row] = samples.real.astype(np.int64)
             im[row] = samples.imag.astype(np.int64)
@@ -771,15 +848,34 @@ def oob_runs(meta, outdir):
         figures.append(10 * np.log10(oob / carriers[0]) if oob and carriers[0] else float("nan"))
     with open(os.path.join(outdir, "cmd.txt")) as handle:
         labels = [line.split(OOB_LABEL, 1)[1].strip() for line in handle if OOB_LABEL in line]
-    text = ", ".join("%s %.1f dB" % (label, value) for label, value in zip(labels, figures))
+    named = list(zip(labels, figures))
+    text = ", ".join("%s %.1f dB" % item for item in named)
     if failures:
-        return False, "; ".join(failures)
-    return True, "out-of-band to carrier power at the block output: %s" % text
+        return False, "; ".join(failures), named
+    where = "observation input" if tap == stat.TAP_OBS else "block output"
+    return True, "out-of-band to carrier power at the %s: %s" % (where, text), named
+
+
+def oob_fall(meta, outdir):
+    """The out-of-band to carrier power of the last run lies the case's limit below the first."""
+    limit = meta.get("loop", {}).get("oob_fall_db")
+    if limit is None:
+        return False, "the case gives no limit for the fall"
+    ok, message, named = oob_runs(meta, outdir)
+    if not ok:
+        return False, "the runs do not replay: " + message
+    if len(named) < 2:
+        return False, "%d run(s) logged, two are needed" % len(named)
+    fall = named[0][1] - named[-1][1]
+    return fall >= limit, "%s %.2f dB, %s %.2f dB, fall %.2f dB (at least %.1f dB required)" % (
+        named[0][0], named[0][1], named[-1][0], named[-1][1], fall, limit)
 
 
 def run(name, meta, arrays, regimes, outdir):
     if name == "stat_oob":
-        return oob_runs(meta, outdir)
+        return oob_runs(meta, outdir)[:2]
+    if name == "stat_oob_fall":
+        return oob_fall(meta, outdir)
     taps, built, line0 = segments(meta, arrays, regimes, outdir)
     if name == "stat_ccdf":
         return ccdf(taps, built)

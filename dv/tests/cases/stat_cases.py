@@ -131,7 +131,7 @@ CARRIER_PLANS = {
     1: ((0.0,), stat.TAP_OUTPUT, "output, identity set"),
     2: ((-100e6, 100e6), stat.TAP_INPUT, "transmit input"),
     3: ((-150e6, 0.0, 150e6), stat.TAP_CFR, "CFR output, hard clip on"),
-    4: ((-150e6, -50e6, 50e6, 150e6), 3, "output (tap code 3), nonlinear set"),
+    4: ((-150e6, -50e6, 50e6, 150e6), stat.TAP_OUTPUT, "output, nonlinear set"),
 }
 CARRIER_LINES = 26000
 CARRIER_AVERAGES = 2
@@ -209,7 +209,7 @@ def apply_carriers(name, seed):
         (9000, StatConfig(fft_tap=stat.TAP_OUTPUT, carriers=2, carrier_bins=(ranges[1], ranges[2], 0, 0))),
         (18000, StatConfig(fft_tap=stat.TAP_CFR, carriers=0, carrier_bins=tuple(ranges))),
         # a range through bin 0 and two overlapping ranges
-        (27000, StatConfig(fft_tap=3, carriers=3,
+        (27000, StatConfig(fft_tap=stat.TAP_OUTPUT, carriers=3,
                            carrier_bins=(carrier_field(250, 5), carrier_field(240, 10), ranges[3], 0))),
     ]
     case.set_stat(StatConfig(fft_tap=stat.TAP_INPUT, carriers=4, carrier_bins=tuple(ranges)), averages=1)
@@ -225,6 +225,82 @@ def apply_carriers(name, seed):
     case.run_plans()
     case.end_stream()
     case.read_results()
+    return case
+
+
+# -----------------------------------------------------------------------------
+# Spectrum and histogram of the observation input
+# -----------------------------------------------------------------------------
+OBS_LINES = 30000
+OBS_RMS_DBFS = -12.0
+OBS_PATH = obs.ObsSettings(pa=obs.PA_WH, delay_cycles=43, delay_samples=3, fraction=0.25, gain=0.9,
+                           phase=25.0, snr=50.0, signal_dbfs=OBS_RMS_DBFS)
+OBS_WINDOW_LOG2 = 12
+# observation beats dropped inside a spectrum run and the histogram run
+OBS_DROP = (9000, 37)
+
+
+def obs_tap_case(name, seed):
+    """Spectrum and histogram on tap 3 with the testbench observation path enabled.
+
+    The Wiener-Hammerstein PA of the path gives the observation its own
+    spectral regrowth. The observation valid follows the transmit gaps
+    through the path, so snapshots and the histogram meet beats without
+    tvalid, and a burst of dropped beats falls inside the histogram run.
+    """
+    case = StatCase(name, seed, "spectrum and histogram of the observation input")
+    rng = case.rng
+    data = stimulus.ofdm_lines(rng, OBS_LINES, OBS_RMS_DBFS)
+    valid = stimulus.gap_pattern(rng, OBS_LINES, gap_probability=0.005, longest=12)
+    data = stimulus.with_garbage(rng, valid, data)
+    cfg = StatConfig(window_log2=OBS_WINDOW_LOG2, fft_tap=stat.TAP_OBS, hist_tap=stat.TAP_OBS, carriers=1,
+                     carrier_bins=(carrier_range(0.0), 0, 0, 0))
+    case.comment("observation path, and its beats recorded for the post-check")
+    case.commands.extend(OBS_PATH.commands())
+    case.commands.append("obsrecord %d" % (OBS_LINES + 4000))
+    case.set_stat(cfg, averages=CARRIER_AVERAGES)
+    case.apply()
+    case.write(regmap.IRQ_STATUS2, 0xFFFFFFFF)
+    case.start_stream(valid, data)
+    state = regmap.STAT_STATUS_HIST_STATE_MASK
+    window = 1 << (OBS_WINDOW_LOG2 - 2)
+
+    run = stat.SNAPSHOT_PERIOD << CARRIER_AVERAGES
+    # The path's valid history holds unknown values from before reset, so the
+    # valid follows the delayed output only once that history has passed.
+    case.plan(100, lambda: case.commands.append("obspath valid_mode 1"))
+    case.plan(600, lambda: (case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START), case.read_results(1)))
+
+    def hist_start():
+        case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+        case.poll(regmap.STAT_STATUS, stat.COUNTING << 3, state, 2 * window + 200)
+        case.log(regmap.STAT_HIST_REFERENCE)
+    case.plan(1000, hist_start)
+    case.plan(OBS_DROP[0], lambda: case.commands.append("obspath drop %d" % OBS_DROP[1]))
+    for line in range(4000, OBS_LINES - 500, 1900):
+        case.plan(line, lambda: case.read_results(1), optional=True)
+    case.plan(600 + 2 * run + stat.PUBLISH_DELAY + 300, lambda: case.read_bins("STAT_SPECTRUM"))
+
+    def hist_stop():
+        case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+        case.log(regmap.STAT_HIST_TOTAL)
+        case.log(regmap.STAT_HIST_REFERENCE)
+        case.read_bins("STAT_HIST")
+    case.plan(23000, hist_stop)
+    case.run_plans()
+    case.end_stream()
+    case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_STOP)
+    case.read_results(1)
+    case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_SPECTRUM | regmap.IRQ_STAT_HIST_COUNTING,
+              regmap.IRQ_STAT_SPECTRUM | regmap.IRQ_STAT_HIST_COUNTING)
+    case.checks.append("stat_ccdf")
+
+    # independent figure from the model path with its own noise sequence
+    output = transmit.run(valid, data, case.regime()).data
+    observed = obs.obs_stream_from_y(output.ravel(), OBS_PATH, OBS_LINES)
+    steady = np.zeros(OBS_LINES, bool)
+    steady[transmit.LATENCY + 200:] = True
+    case.figures["float out-of-band to carrier"] = "%.1f dB" % float_ratio_db(observed[steady].ravel(), (0.0,))
     return case
 
 
@@ -510,7 +586,7 @@ def counters_reset(name, seed):
         coef[slot] = value
     install(case, ActConfig(), coef)
     case.set_cfr(COUNTER_CLIP)
-    case.set_stat(StatConfig(window_log2=8, trip_level=COUNTER_TRIP_LEVEL, hist_tap=3), averages=0)
+    case.set_stat(StatConfig(window_log2=8, trip_level=COUNTER_TRIP_LEVEL, hist_tap=stat.TAP_OUTPUT), averages=0)
     case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
     case.apply()
     case.checks.append("stat_trip")
@@ -818,18 +894,19 @@ OOB_RUN_CYCLES = (stat.SNAPSHOT_PERIOD << OOB_AVERAGES) + 2 * stat.SNAPSHOT_PERI
 OOB_LABEL = "out-of-band estimate, "
 
 
-def oob_configure(case, carrier_hz=0.0):
-    """Shadow statistics fields for the estimate on the block output.
+def oob_configure(case, carrier_hz=0.0, tap=stat.TAP_OBS):
+    """Shadow statistics fields for the estimate, on the observation input by default.
 
     Call before the case's own configuration apply, which takes them along.
     The averages register belongs to the statistics window and acts at once.
-    Both are logged, so the post-check needs nothing else from the case.
+    All are logged, so the post-check needs nothing else from the case.
     """
     guard = 2 * OOB_GUARD_BINS * BIN_HZ
-    case.write(regmap.STAT_FFT_TAP, stat.TAP_OUTPUT)
+    case.commands.append("logw %05x %08x" % (regmap.STAT_FFT_TAP, tap))
     case.write(regmap.STAT_CARRIERS, 1)
     case.commands.append("logw %05x %08x" % (regmap.STAT_CARRIER_BIN0, carrier_range(carrier_hz, CARRIER_HZ + guard)))
     case.commands.append("logw %05x %08x" % (regmap.STAT_FFT_AVERAGES, OOB_AVERAGES))
+    case.oob_tap = tap
     if "stat_oob" not in case.checks:
         case.checks.append("stat_oob")
 
@@ -838,11 +915,14 @@ def oob_measure(case, line, label):
     """One spectrum run from line on, in a stretch of at least OOB_RUN_CYCLES lines of steady output.
 
     The run's carrier and out-of-band powers are logged and the engine is
-    stopped again. The post-check replays the run on the dump.
+    stopped again. The post-check replays the run on the dump, or on the
+    observation beats that the testbench records for the run.
     """
     runs = sum(1 for command in case.commands if command.startswith("# " + OOB_LABEL)) + 1
     case.at(line)
     case.comment("%s%s" % (OOB_LABEL, label))
+    if getattr(case, "oob_tap", stat.TAP_OUTPUT) == stat.TAP_OBS:
+        case.commands.append("obsrecord %d" % (OOB_RUN_CYCLES + 2000))
     case.commands.append("logw %05x %08x" % (CONTROL, regmap.STAT_CONTROL_SPEC_START))
     case.poll(regmap.STAT_SPECTRUM_COUNT, runs, 0xFFFFFFFF, OOB_RUN_CYCLES)
     case.commands.append("logw %05x %08x" % (CONTROL, regmap.STAT_CONTROL_SPEC_STOP))
@@ -857,6 +937,7 @@ CASES = {
     "stat_carriers_3": Entry(carrier_case(3), 8103, "spectrum, three carriers after the clip"),
     "stat_carriers_4": Entry(carrier_case(4), 8104, "spectrum, four carriers with regrowth"),
     "stat_spectrum_clamp": Entry(spectrum_clamp, 8105, "clamped bin and 40-bit sums"),
+    "stat_obs_tap": Entry(obs_tap_case, 8113, "spectrum and histogram of the observation input"),
     "stat_apply_carriers": Entry(apply_carriers, 8112, "carriers and tap changed by applies between runs"),
     "stat_ccdf": Entry(ccdf_case, 8106, "histogram CCDF against the measured PAPR"),
     "stat_trip_stopped": Entry(trip_stopped, 8107, "trips with adaptation stopped"),
