@@ -166,6 +166,10 @@ Command                        Action
 ``record ADDR``                APB read that must complete without ``pslverr``. The
                                address and data are appended to ``record.txt`` in
                                the case folder, and the post-check judges them.
+``obsrecord N``                Append the observation beat of each of the next N
+                               edges to ``obs_record.txt`` as ``EDGE V DATA``, with
+                               ``s_axis_obs_tvalid`` as V and the edge counted as for
+                               ``log``. A later ``obsrecord`` sets a new end.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:
@@ -491,7 +495,7 @@ Statistics
 The statistics cases drive the whole block and read the statistics window
 with logged transfers (``log`` and ``logw``), so that every read is placed
 against the transmit stream and the last reset. The post-check replays the
-unit from its three taps and compares every logged read of the window with
+unit from its four taps and compares every logged read of the window with
 the value that the Statistics section gives at the edge that takes the
 read. The bit-exact model is ``dv/model/tdpd_model/stat.py`` (meters, trip,
 window table, FFT, bin powers, carrier sums, histogram levels and
@@ -500,7 +504,10 @@ counters), and the replay is ``dv/model/tdpd_model/statcheck.py``.
 The output tap is taken from the dump, so the meters and the trip follow the
 gain that the block actually applied. The input tap holds the stream's beats
 without those offered in reset or in the first cycle after it, and the CFR
-tap comes from the transmit model. An apply logged under traffic takes
+tap comes from the transmit model. The observation tap holds the beats that
+the testbench recorded with ``obsrecord``, in the same way, so the noise of
+the observation path needs no model. A run or a histogram that reads the
+observation tap at an edge that was not recorded fails the check. An apply logged under traffic takes
 effect within 64 cycles of its command, a run whose snapshots start in that
 interval is open, and every other run uses the configuration at its
 snapshots. A read is compared only when the
@@ -512,21 +519,24 @@ open and is not compared. Every case must compare at least one read.
 
 The post-checks are listed in the table below.
 
-==============  ==========================================================================
-Check           Pass condition
-==============  ==========================================================================
-``stat_reads``  Every compared read of the statistics window equals the replay, and each
-                supervisor event counter equals the supervisor's own count read next to it
-``stat_ccdf``   The PAPR at 1e-4 taken from the 256 bins of the first histogram run, as
-                read, lies within 0.2 dB of NumPy's PAPR of the same counted samples, and
-                the bins hold every counted sample
-``stat_trip``   Around every trip and clear, the output equals the actuator output of the
-                model times a gain that follows the ramp of the Actuator section exactly,
-                with its first step down two edges after the trip flag sets and its first
-                step up one edge after the clear command completes
-``stat_oob``    The carrier and out-of-band powers of each logged run equal the replay of
-                its snapshots on the dump lines
-==============  ==========================================================================
+=================  ==========================================================================
+Check              Pass condition
+=================  ==========================================================================
+``stat_reads``     Every compared read of the statistics window equals the replay, and each
+                   supervisor event counter equals the supervisor's own count read next to it
+``stat_ccdf``      The PAPR at 1e-4 taken from the 256 bins of the first histogram run, as
+                   read, lies within 0.2 dB of NumPy's PAPR of the same counted samples, and
+                   the bins hold every counted sample
+``stat_trip``      Around every trip and clear, the output equals the actuator output of the
+                   model times a gain that follows the ramp of the Actuator section exactly,
+                   with its first step down two edges after the trip flag sets and its first
+                   step up one edge after the clear command completes
+``stat_oob``       The carrier and out-of-band powers of each logged run equal the replay of
+                   its snapshots on the dump lines (output tap) or on the recorded
+                   observation beats (observation tap)
+``stat_oob_fall``  The out-of-band to carrier power of the last logged run lies at least
+                   the case's limit below that of the first
+=================  ==========================================================================
 
 The cases are listed in the table below, with the wall time of each case
 (simulation and post-check) when three run in parallel on the CI machine.
@@ -535,9 +545,15 @@ The cases are listed in the table below, with the wall time of each case
 Case                       Checks                                                              Time
 =========================  ==================================================================  ==========
 ``stat_carriers_1`` to     One to four carriers at the output, the input, the CFR output with  21 to 29 s
-``stat_carriers_4``        the clip, and the output of a compressive set (tap code 3), runs
-                           of four snapshots, every bin of a run, the powers of unused
-                           carriers, the ``SPECTRUM`` event
+``stat_carriers_4``        the clip, and the output of a compressive set, runs of four
+                           snapshots, every bin of a run, the powers of unused carriers, the
+                           ``SPECTRUM`` event
+``stat_obs_tap``           Spectrum and histogram on the observation tap, with the             13 s
+                           testbench path enabled (Wiener-Hammerstein PA, delay 175.25
+                           samples, gain 0.9 at 25 degrees, 50 dB SNR), its valid following
+                           the transmit gaps so that snapshots hold beats without tvalid, 37
+                           dropped beats inside the histogram run, every bin of a run and
+                           of the histogram, the CCDF against NumPy
 ``stat_apply_carriers``    Carrier count, ranges (one through bin 0, two overlapping) and      27 s
                            spectrum tap changed by applies under traffic between runs, each
                            run against the configuration at its snapshots
@@ -579,21 +595,34 @@ Out-of-band estimate of a closed-loop case
 ------------------------------------------
 
 ``dv/tests/cases/stat_cases.py`` provides two functions for a closed-loop
-case. ``oob_configure(case)`` writes the shadow statistics fields (output
-tap, one carrier whose range is the 100 MHz carrier widened by three bins on
-each side for the window's main lobe) and sets 16 snapshots per run. It must
-come before the case's own configuration apply. ``oob_measure(case, line,
-label)`` starts the spectrum engine at ``line``, waits for one run, stops the
-engine and logs the carrier and out-of-band powers. It needs about 40,000
-lines of steady output from ``line`` on, such as the windows before the cold
-start and after the final stop of ``loop_learn_wh``. Both work with
-``LoopCase`` and ``Case``. ``oob_configure`` adds the post-check ``stat_oob``
-to the case's checks, which must keep it. The check takes the carrier range
-and the averages from the logged writes and the labels from the comments of
-the command file, reads only the snapshot lines of the dump, and prints the
-out-of-band to carrier power of each run. The measurement is taken at the
-block output, so learning raises it by the predistorter's own spectral
-regrowth. The powers at the PA output are the subject of ``loop_acpr``.
+case. ``oob_configure(case)`` writes the shadow statistics fields (the
+observation tap by default, one carrier whose range is the 100 MHz carrier
+widened by three bins on each side for the window's main lobe) and sets 16
+snapshots per run. It must come before the case's own configuration apply.
+``oob_measure(case, line, label)`` starts the spectrum engine at ``line``,
+waits for one run, stops the engine and logs the carrier and out-of-band
+powers. On the observation tap it also records the observation beats of the
+run (``obsrecord``). It needs about 40,000 lines of steady output from
+``line`` on, such as the windows before the cold start and after the final
+stop of ``loop_learn_wh``. Both work with ``LoopCase`` and ``Case``.
+``oob_configure`` adds the post-check ``stat_oob`` to the case's checks,
+which must keep it. The check takes the tap, the carrier range and the
+averages from the logged writes and the labels from the comments of the
+command file, reads only the snapshot lines of the dump or of the record,
+and prints the out-of-band to carrier power of each run.
+
+The observation tap shows the PA output as the path delivers it, so its
+out-of-band power falls as learning linearizes the PA, while that of the
+block output rises by the predistorter's own spectral regrowth.
+``loop_learn_wh`` measures it before the cold start and after the final
+stop, and ``stat_oob_fall`` requires a fall of at least 10 dB. The
+estimator sums every bin outside the widened carrier over 16 snapshots of
+256 samples, where the path noise at 60 dB SNR and the CFR's own regrowth
+set a floor that no predistorter lowers (-59.8 dB below the carrier for an
+ideal PA, from the model of the path and the estimator on the same
+stimulus, against -31.4 dB with the identity set). Its fall is therefore a
+check that the block's own estimator sees learning work, and not the
+adjacent-channel figure, whose 15 dB target ``loop_acpr`` measures.
 
 Reference model
 ===============
@@ -792,7 +821,9 @@ Case                     Checks
                          last one, adaptation is stopped in the pass that follows the
                          verdict and a window of 2^16 lines is measured.
                          ``SUP_COMMITS`` must then read 34, ``SUP_ROLLBACKS`` below 8,
-                         with no timeout or freeze
+                         with no timeout or freeze. The statistics spectrum of the
+                         observation tap is read before the cold start and after the
+                         stop (``stat_oob``, ``stat_oob_fall``)
 ``loop_pa_step``         Learn as above, rollback limit 0. After six commits the PA
                          gain steps by -1 dB and its phase by 20 degrees. A rollback
                          event and then an accepted event must follow. Adaptation is
