@@ -15,6 +15,7 @@ from tdpd_model.obs import ObsSettings
 from tdpd_model.stream import LANES, beat_hex, expect_lines
 
 from .common import Entry
+from .stat_cases import oob_configure, oob_measure
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -583,6 +584,14 @@ LEARN_ROLLBACKS = 6
 STATE_EVALUATE_PASS = 5
 STATE_LEARN_PASS = 13
 VERIFY_PENDING = 1 << 14
+# Least fall of the out-of-band to carrier power on the observation tap.
+# The estimator sums every bin outside the widened carrier over 16 snapshots
+# of 256 samples, so the path noise at 60 dB SNR and the CFR's own regrowth
+# set a floor near -60 dB below the carrier that no predistorter lowers,
+# and its fall is not the adjacent-channel figure. The 15 dB target is
+# measured by loop_acpr; this limit only checks that the block's own
+# estimator sees learning work.
+OOB_FALL_DB = 10.0
 
 
 def learn_settings(seed):
@@ -630,6 +639,7 @@ def build_learn_wh(name, seed):
     case = LoopCase(name, seed, "learn from a cold start, Wiener-Hammerstein PA, order 13, "
                     "memory 3, 2^19 updates", settings)
     case.read(regmap.ID, 0x54445044)
+    oob_configure(case)
     case.configure(MODE_LEARN)
     case.obspath(path_settings(obs.PA_WH))
     verify, char, learn, budget = learn_plan(case, LEARN_COMMITS, LEARN_ROLLBACKS)
@@ -637,6 +647,7 @@ def build_learn_wh(name, seed):
     measure = start + budget + 2 * verify + 6000 + 20000
     lines = measure + MEASURE_LINES + 1000
     case.start_stream(loop_stimulus(seed, lines))
+    oob_measure(case, SETTLE_LINES, "before learning")
 
     case.at(start)
     case.comment("cold start in learn mode")
@@ -650,11 +661,12 @@ def build_learn_wh(name, seed):
     case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
     case.read(SUP_TIMEOUTS, 0)
     case.read(regmap.STATUS, 0x400, 0x400)
-    case.at(measure)
+    oob_measure(case, measure, "after learning")
     # the first commit needs a char pass and a learn pass, each of B tuples at most one per cycle
     case.finish(start + 2 * BLOCK)
     case.max_cycles = lines + 3 * learn
     case.checks = ["loop_clean", "loop_nmse", "loop_acpr"]
+    case.checks += ["stat_oob", "stat_oob_fall"]
     case.loop = {
         "pa": "wh", "before": [SETTLE_LINES, SETTLE_LINES + MEASURE_LINES],
         "after": [measure, measure + MEASURE_LINES], "nmse_target": -40.0, "twin_margin": 1.5,
@@ -663,7 +675,7 @@ def build_learn_wh(name, seed):
         "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS, "snr": SNR_DB, "block": BLOCK,
         "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
         "rollback_limit": settings.rollback_limit,
-        "measure_samples": MEASURE_LINES * LANES,
+        "measure_samples": MEASURE_LINES * LANES, "oob_fall_db": OOB_FALL_DB,
     }
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
