@@ -69,6 +69,7 @@ class Taps:
     saturation_edges: list
     clip_edges: list
     obs_known: np.ndarray = None
+    stages_enabled: bool = False
 
     def require(self, tap, lo, hi):
         """Fail when the observation tap is read at an edge that was not recorded."""
@@ -182,7 +183,8 @@ def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge
 
     return Taps(valid, data, power,
                 saturation_edges=events(saturated, CFR_DELAY + SAT_EDGES[0], CFR_DELAY + SAT_EDGES[1]),
-                clip_edges=events(clipped, CLIP_EDGE, CLIP_EDGE), obs_known=obs_known)
+                clip_edges=events(clipped, CLIP_EDGE, CLIP_EDGE), obs_known=obs_known,
+                stages_enabled=any(any(r.cfr.stage_enable) for r in regimes))
 
 
 # -----------------------------------------------------------------------------
@@ -470,8 +472,11 @@ class Segment:
             counted = self._count_events(self.taps.saturation_edges, clear, edge)
         elif index == stat.COUNT_CFR_CLIPPED:
             counted = self._count_events(self.taps.clip_edges, clear, edge)
+        elif index == stat.COUNT_CFR_DROPPED and self.taps.stages_enabled:
+            # the edge of a dropped peak is the CFR unit's, and is not replayed
+            counted = None
         elif index == stat.COUNT_CFR_DROPPED or not self.supervised:
-            # no CFR stage is enabled, so no peak is dropped, and the
+            # no CFR stage is enabled, so neither stage drops a peak, and the
             # supervisor's events need a running supervisor
             counted = 0
         else:
