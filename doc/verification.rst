@@ -875,21 +875,26 @@ Case                     Figure
 ``loop_char_arctan``     Passes. Float LMS PA NMSE per block -20.8, -34.3 and -37.9 dB
 ``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
 ``loop_unusable``        Passes, in 1.47 million cycles
-``loop_learn_wh``        Fails. Only 29 of the 34 commits fit the budget, with 12
-                         rollbacks against 2 for the float twin. The window after
-                         the stop is at -51.28 dB against G u (-51.51 dB with G
-                         fitted) and the ACPR improves from -33.21 to -49.38 dBc
-                         (16.18 dB). The float twin gives -56.14 dB after 539,104
-                         updates, 4.86 dB better
+``loop_learn_wh``        Fails. All 34 commits fit the budget, with fewer than 8
+                         rollbacks. The window after the stop is at -42.08 dB
+                         against G u (-42.09 dB with G fitted) and the ACPR improves
+                         from -33.21 to -49.60 dBc (16.39 dB). The float twin gives
+                         -56.14 dB after 539,104 updates, 14.06 dB better. The
+                         out-of-band estimate of the observation tap falls from
+                         -33.61 to -53.59 dB against the carrier (19.98 dB), and both
+                         runs equal the replay
 ``loop_pa_step``         Passes. -13.86 dB before learning, -30.53 dB after the step
                          and the resumed learning
 =======================  ===============================================================
 
 The figures above are from the make target
-``$(BUILD)/test/loop_learn_wh/result``, in which the simulation ends
-with the commit poll expired after 19.6 million cycles, and the post-checks
-of ``loop_learn_wh`` were run on its dump with
-``dv/model/check_case.py``. With the verdict against the best accepted NMSE
+``$(BUILD)/test/loop_learn_wh/result``. Its simulation of 19.9 million
+cycles passed every read of the case, and the whole target took about 13
+minutes beside two shorter runs. A run on the tree before the actuator's
+22-bit power rows and the CFR peak cancellation gave -44.25 dB against G u,
+an ACPR improvement of 16.37 dB and an out-of-band fall of 19.92 dB. An
+earlier run, whose commit poll expired after 19.6 million cycles with 29
+commits and 12 rollbacks, gave -51.28 dB and 16.18 dB. With the verdict against the best accepted NMSE
 alone the same case gave 29 commits, 12 rollbacks and -53.74 dB. A run with
 the correlation window at 4096 samples reached the 34 commits with fewer
 than 8 rollbacks, but its window was at -36.49 dB against G u (ACPR
