@@ -24,7 +24,10 @@ set cell_libs [list \
     $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
 set macro_libs [list \
     $lib_dir/fakeram7_64x256.lib \
-    $lib_dir/fakeram_256x128.lib]
+    $lib_dir/fakeram_256x128.lib \
+    $lib_dir/fakeram7_128x64.lib \
+    $lib_dir/fakeram7_256x32.lib \
+    $lib_dir/fakeregfile_64x64.lib]
 
 read_liberty {*}$cell_libs {*}$macro_libs
 
