@@ -1454,8 +1454,8 @@ Run                  Reason
 ``loop_pa_step``     About 10 million cycles, for the same reason
 ``learn_arctan``     About 6 million cycles, for the same reason. The same units run in
                      ``loop_char_arctan`` and ``learn_mode_changes``
-``unit_cap_macros``  The RTL is that of ``unit_cap``, and the macro models lie outside
-                     ``rtl/``
+``unit_*_macros``    The RTL is that of the same unit's behavioural build, and the macro
+                     models lie outside ``rtl/``
 ===================  ==================================================================
 
 The files below are left out of the figures. The checker modules hold

@@ -8,13 +8,17 @@
 
 COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
+# The run-once code is compiled without optimization, because at -Os the
+# compiler spends over twenty minutes on the top testbench's initial blocks.
 COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
-             --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-             -O2 -CFLAGS -O1 -j $(COV_JOBS) rtl/lint_waivers.vlt
+             --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+             -j $(COV_JOBS) rtl/lint_waivers.vlt
 
 # Runs left out of the coverage run, each with its reason in
 # doc/verification.rst (Section "Coverage").
-COV_SKIP := loop_learn_wh loop_pa_step learn_arctan unit_cap_macros
+COV_SKIP := loop_learn_wh loop_pa_step learn_arctan unit_cap_macros unit_cfr_macros \
+            unit_stat_macros
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))

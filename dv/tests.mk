@@ -143,6 +143,25 @@ UNIT_TESTS += $(LEARN_CASES:%=unit_learn_%)
 unit_learn_full_ARGS    += +MAX_PERIOD=48
 unit_learn_order13_ARGS += +MAX_PERIOD=24
 
+# statistics unit against its cycle model, each from a random start state
+STAT_CASES := spectrum meter hist counters reset
+define stat_case
+unit_stat_$(1)_FILES  := dv/unit/stat/tdpd_stat_tb.f
+unit_stat_$(1)_TOP    := tdpd_stat_tb
+unit_stat_$(1)_PREP   := $(PYTHON) dv/unit/stat/gen_stat_case.py $(1) --seed 1 --out $(TEST_DIR)/unit_stat_$(1)/case
+unit_stat_$(1)_ARGS   := +case=$(TEST_DIR)/unit_stat_$(1)/case
+unit_stat_$(1)_RANDOM := tdpd_stat
+endef
+$(foreach c,$(STAT_CASES),$(eval $(call stat_case,$(c))))
+UNIT_TESTS += $(STAT_CASES:%=unit_stat_%)
+
+# the spectrum case on the ASAP7 macro models behind the RAM wrapper
+unit_stat_macros_FILES := dv/unit/stat/tdpd_stat_tb.f syn/macros/macros.f
+unit_stat_macros_TOP   := tdpd_stat_tb
+unit_stat_macros_PREP  := $(PYTHON) dv/unit/stat/gen_stat_case.py spectrum --seed 2 --out $(TEST_DIR)/unit_stat_macros/case
+unit_stat_macros_ARGS  := +define+TDPD_ASAP7_MACROS +case=$(TEST_DIR)/unit_stat_macros/case
+UNIT_TESTS += unit_stat_macros
+
 # the update equations in float64, which catch a sign or conjugation slip
 $(TEST_DIR)/learn_float/result: FORCE
 	@mkdir -p $(@D)
@@ -224,22 +243,3 @@ FORCE:
 # a target that fails when the named test fails, for the mutants
 check-%: $(TEST_DIR)/%/result
 	@grep -q '^PASS' $<
-
-# statistics unit against its cycle model, each from a random start state
-STAT_CASES := spectrum meter hist counters reset
-define stat_case
-unit_stat_$(1)_FILES  := dv/unit/stat/tdpd_stat_tb.f
-unit_stat_$(1)_TOP    := tdpd_stat_tb
-unit_stat_$(1)_PREP   := $(PYTHON) dv/unit/stat/gen_stat_case.py $(1) --seed 1 --out $(TEST_DIR)/unit_stat_$(1)/case
-unit_stat_$(1)_ARGS   := +case=$(TEST_DIR)/unit_stat_$(1)/case
-unit_stat_$(1)_RANDOM := tdpd_stat
-endef
-$(foreach c,$(STAT_CASES),$(eval $(call stat_case,$(c))))
-UNIT_TESTS += $(STAT_CASES:%=unit_stat_%)
-
-# the spectrum case on the ASAP7 macro models behind the RAM wrapper
-unit_stat_macros_FILES := dv/unit/stat/tdpd_stat_tb.f syn/macros/macros.f
-unit_stat_macros_TOP   := tdpd_stat_tb
-unit_stat_macros_PREP  := $(PYTHON) dv/unit/stat/gen_stat_case.py spectrum --seed 2 --out $(TEST_DIR)/unit_stat_macros/case
-unit_stat_macros_ARGS  := +define+TDPD_ASAP7_MACROS +case=$(TEST_DIR)/unit_stat_macros/case
-UNIT_TESTS += unit_stat_macros

@@ -38,16 +38,20 @@ The table below lists what is built and tested in this release.
 
 | Unit | Built | Tested by |
 |---|---|---|
-| `tdpd_cfr` | Input register, two stages with half-band interpolation and threshold counters, hard clip with a reciprocal square-root table, final latency. Peak cancellation is not built. | `unit_cfr`, `unit_halfband`, `cfr_clip_counters` |
-| `tdpd_act` | Four-lane GMP of order 1 to 13, memory 0 to 7, lagging and leading cross terms, interpolated power table, output saturation count, output gain ramp | `unit_act`, `act_*` cases |
-| `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `swap_atomic` |
+| `tdpd_cfr` | Input register, two peak-cancellation stages (half-band interpolation by two, peak search across beat edges, one allocation per beat to up to eight pulse generators, each with its own copy of the stage's 256-tap pulse table, drain before an apply), hard clip with a reciprocal square-root table | `unit_cfr*`, `unit_halfband`, `cfr_*` cases |
+| `tdpd_act` | Four-lane GMP of order 1 to 13, memory 0 to 7, lagging and leading cross terms, interpolated power table with 22-bit rows, output saturation count, output gain ramp | `unit_act*`, `act_*` cases |
+| `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `swap_atomic`, proofs |
 | `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, shared read port, ASAP7 fakeram mapping | `unit_cap`, `unit_cap_macros`, `capture_*` cases |
-| `tdpd_align` | Correlation over plus or minus 257 lags, fractional delay in 1/64 sample, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align`, `align_*` cases |
+| `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align*`, `align_*` cases |
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes | `unit_pachar_*`, `loop_char_*` |
-| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against the best NMSE, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*` and `learn_*` cases |
+| `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_wh`, `learn_*` cases |
+| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against a level of accepted NMSEs and the best one, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*`, `learn_*` and `stat_trip_*` cases, proofs |
+| `tdpd_stat` | Output power meter and trip, 256-point windowed FFT of snapshots with one to four carrier powers and the out-of-band power, CCDF histogram, eight event counters, on the transmit input, the CFR output, the transmit output or the observation input | `unit_stat*`, `stat_*` cases |
 | `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point, command and interrupt registers, unit windows | `unit_regs`, `static_*` cases |
-| `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_wh` |
-| `tdpd_stat` | Not built. Its window answers with an error and it never raises the trip. | none |
+
+The engines' bit-exact reference models (`dv/model/tdpd_model/pachar.py`,
+`learn.py`) and the CFR and statistics parts of the model were written from
+the specification without reading the RTL.
 
 ## Running
 
@@ -56,12 +60,18 @@ top-level case and closes with a line `tests: N passed, N failed`. `make
 lint` runs Verilator and slang on both shipped builds (behavioural RAMs and
 ASAP7 macros) and renders the documents, and `make elab` reads the design
 with the synthesis lint for latches, loops, and undriven or multiply driven
-nets. `make mutants` applies each planted fault of `dv/mutants/mutants.tsv`
-(deliberate test bugs) to a copy of the tree and runs its test. `bash
-.ci/run` installs the Python packages and runs lint, test, elab and the
-mutants. `make formal` runs the SymbiYosys proofs of bank exclusivity, swap
-atomicity and supervisor recovery. The simulator and the synthesis lint are called through
-`tools/tools.mk` only.
+nets. `make formal` runs the SymbiYosys proofs of bank exclusivity, swap
+atomicity and supervisor recovery (`doc/formal.rst`). `make coverage`, after
+`make test`, runs the tests again under Verilator and sums line and branch
+coverage per unit against 90 % (`doc/verification.rst`, "Line and branch
+coverage"). `make mutants` applies each planted fault of
+`dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and
+runs its test. `bash .ci/run` installs the Python packages and runs lint,
+test, formal, elab, the mutants and coverage. `make synth` synthesizes the
+whole block and each unit for ASAP7 at the slow corner and times them at
+368.64 MHz (`syn/README.rst`). It runs outside CI, as layout would. The
+simulator and synthesis are called through `tools/tools.mk` only, and
+`tools/README.rst` lists the tools and their versions.
 
 The transmit model, the case generator and the float twin of the loop are
 Python packages under `dv/model/` (NumPy, with SciPy for the Welch
@@ -75,29 +85,57 @@ The figures below were measured on this release by the make target named.
 |---|---|---|---|
 | Input-to-output latency | 96 cycles or fewer, one value in every mode | 94 cycles in every top-level case, across modes, applies and swaps | `make test` (every top-level case) |
 | Actuator error against the float GMP, same coefficients | -70 dBc or better | -86.1 dBc (100 MHz carrier), -86.1 dBc (four carriers over 400 MHz) | `make test` (`act_dbc_100m`, `act_dbc_400m`) |
+| The same, sets learned by the float twin (order 13, memory 3 and 7) and orders 10 to 13 at the largest magnitudes at full-scale input | -70 dBc or better | -84.4 dBc, -84.4 dBc, -81.8 dBc | `make test` (`unit_act_dbc_twin_m3`, `unit_act_dbc_twin_m7`, `unit_act_dbc_high_order`) |
 | Learning engine cycles per sample, full size | 48 or fewer | 35.5 | `make test` (`unit_learn_full`) |
 | Learning engine cycles per sample, order 13, memory 3 | 24 or fewer | 23.7 | `make test` (`unit_learn_order13`) |
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
-| Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 70,560 cycles | `make test` (`unit_align`) |
-| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start | -40 dB or better after 2^19 updates | -53.7 dB after 29 commits (about 460,000 updates) | `make test` (`loop_learn_wh`) |
-| The same, against the float twin with the same settings | within 1.5 dB | 3.6 dB short (twin -57.4 dB) | `make test` (`loop_learn_wh`) |
-| Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.1 dB | `make test` (`loop_learn_wh`) |
-| NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.5 dB | `make test` (`loop_pa_step`) |
-| System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.1 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
+| Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 70,886 cycles at most | `make test` (`unit_align`) |
+| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start | -40 dB or better after 2^19 updates | -42.1 dB after 2^19 updates | `make test` (`loop_learn_wh`) |
+| The same, against the float twin with the same settings | within 1.5 dB | 14.1 dB short (twin -56.1 dB) | `make test` (`loop_learn_wh`) |
+| Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.4 dB | `make test` (`loop_learn_wh`) |
+| NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -34.1 dB | `make test` (`loop_pa_step`) |
+| System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.9 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
+| PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
+COVERAGE_ROW
+
+### Synthesis
+
+The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
+ASAP7 slow corner, from `make synth`, which synthesizes the whole block and
+then each unit alone. The estimate is the synthesis tool's estimate of the
+layout (wires, clock tree and the buffers that layout inserts). The worst
+slack and the count of negative endpoints come from its timer with ideal
+clocks and unbuffered nets. The run fails, because the whole block misses the
+clock by 13 ps and the alignment unit by 29 ps by the estimate.
+
+| Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints |
+|---|---|---|---|---|---|
+| `tdpd_top` | 2,592,983 | 466,281 | -13 | -620 | 10,467 |
+| `tdpd_act` | 1,127,308 | 171,988 | +1 | -317 | 3,382 |
+| `tdpd_learn` | 869,480 | 124,983 | +67 | -304 | 2,689 |
+| `tdpd_cfr` | 245,767 | 44,286 | +19 | -388 | 444 |
+| `tdpd_align` | 166,124 | 24,277 | -29 | -317 | 209 |
+| `tdpd_pachar` | 162,494 | 23,123 | +18 | -305 | 923 |
+| `tdpd_coef` | 50,238 | 7,604 | +291 | +514 | 0 |
+| `tdpd_stat` | 29,209 | 9,754 | +2 | -203 | 99 |
+| `tdpd_cap` | 12,235 | 67,797 | +272 | +5 | 0 |
+| `tdpd_sup` | 7,029 | 915 | +7 | -189 | 19 |
+| `tdpd_regs` | 6,551 | 882 | +48 | +118 | 0 |
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- Peak cancellation is not built. The CFR stages interpolate and count peaks but cancel none, so the PAPR and EVM targets are not measured, and design-review rows DR-11 and DR-15 have no test.
-- The statistics unit is not built. There are no power meters, spectrum, CCDF histogram or event counters, and nothing raises the output-power trip, whose handling is tested only in the supervisor's unit testbench.
-- The closed-loop case `loop_learn_wh` fails and is listed in `dv/known_issues.txt`. The block rolls back 12 learned sets where the float twin rolls back 5, so only 29 of the 34 commits needed for 2^19 updates fit the case, and its NMSE is 3.6 dB short of the twin, outside the 1.5 dB margin.
-- The fractional delay comes from the parabola through the correlation peak only. The refinement by balanced Farrow correlations is not built, and the 1/64-sample step limits the evaluate NMSE to about -42 dB on 400 MHz signals at fractional delays.
-- No synthesis, timing or layout target is built yet (`make synth`, `make pnr`). Paths suspected to miss 368.64 MHz are the alignment divider's 69-bit compare, a 26 by 26 multiply in the alignment solver, and several multiply-and-add stages of the learning engine.
-- The actuator meets -70 dBc with the realistic coefficient set of the test. Its designer's analysis gives about -60 to -67 dBc when coefficients of orders 10 and above approach full scale, which no test covers yet.
-- Line and branch coverage is not measured. The formal proofs (`make formal`, results in `doc/formal.rst`) run outside the per-landing checks.
-- The mutant table holds 27 of the 30 rows (nine units of three). The statistics unit's share will be drawn when it is built. Rows M04, M06 and M27 are proved equivalent with eqy, and rows M05 and M14 are waived with their reasons in the table.
-- `rtl/sup/tdpd_sup.sv` holds about 640 lines of logic, a little over the house limit of about 600.
-
+- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. A delay held across captures is not built. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
+- The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
+- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps and the alignment unit by 29 ps, where the worst alignment path runs through the delay refinement's interpolation product (`u_refine.select_tap` to `early_re`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. No RTL path has been re-pipelined for these yet.
+- No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
+- Synthesis warns that some array reads in the learning and PA engines could pass the end of their arrays, where simulation and a netlist would differ. Whether they can be reached is not checked.
+- The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
+- The mixed-set check of the learning cases sees only changes to or from the identity set, because the testbench cannot know the learned sets.
+- Two clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, so no test reaches them.
+- The test plan's cover points are not collected as covergroups.
+- A change of the statistics meter window in the middle of a window, or of the trip level or histogram tap by an apply, is not tested.
+- Rows M04, M06 and M27 of the mutant table are proved equivalent with eqy, and rows M05 and M14 are waived with their reasons in the table. The equivalence proof of M14 decides only the partition that reads its register.
