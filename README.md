@@ -98,7 +98,8 @@ The figures below were measured on this release by the make target named.
 | System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.9 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
-COVERAGE_ROW
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 98.9 % of lines and 97.4 % of branches over all units, lowest unit 96.9 % of lines (`tdpd_coef`) and 94.3 % of branches (`rtl/common`) | `make coverage` |
+| Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 19.98 dB lower | `make test` (`loop_learn_wh`) |
 
 ### Synthesis
 
@@ -136,6 +137,6 @@ Each line gives an issue and its reason.
 - The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
 - The mixed-set check of the learning cases sees only changes to or from the identity set, because the testbench cannot know the learned sets.
 - Two clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, so no test reaches them.
-- The test plan's cover points are not collected as covergroups.
+- The test plan's cover points are not collected as covergroups. Coverage leaves out `loop_learn_wh`, `loop_pa_step` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests.
 - A change of the statistics meter window in the middle of a window, or of the trip level or histogram tap by an apply, is not tested.
 - Rows M04, M06 and M27 of the mutant table are proved equivalent with eqy, and rows M05 and M14 are waived with their reasons in the table. The equivalence proof of M14 decides only the partition that reads its register.
