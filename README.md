@@ -131,7 +131,7 @@ Each line gives an issue and its reason.
 
 - The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. A delay held across captures is not built. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
 - The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
-- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps and the alignment unit by 29 ps, where the worst alignment path runs through the delay refinement's interpolation product (`u_refine.select_tap` to `early_re`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. No RTL path has been re-pipelined for these yet.
+- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps and the alignment unit by 29 ps, where the worst alignment path runs through the delay refinement's interpolation product (`u_refine.select_tap` to `early_re`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Apart from the alignment divider, solver multiply and solver configuration input, no path has been re-pipelined for these yet.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
 - Synthesis warns that some array reads in the learning and PA engines could pass the end of their arrays, where simulation and a netlist would differ. Whether they can be reached is not checked.
 - The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
