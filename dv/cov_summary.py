@@ -6,15 +6,10 @@ import pathlib
 import subprocess
 import sys
 
+from summary import known_issues
+
 TARGET = 90.0
 HERE = pathlib.Path(__file__).parent
-
-
-def known_issue(name):
-    for line in (HERE / "known_issues.txt").read_text().splitlines():
-        if line.split(" ", 1)[0] == name:
-            return line.partition(" ")[2].strip()
-    return None
 
 
 def exclusions():
@@ -119,7 +114,7 @@ def main():
     print(f"coverage: lines {line_all:.1f} %, branches {branch_all:.1f} %, target {TARGET:.0f} %"
           f" in every unit")
     if below:
-        reason = known_issue("coverage")
+        reason = known_issues(HERE / "known_issues.txt").get("coverage")
         if reason is None:
             print("coverage: FAILED, below target in " + ", ".join(below))
             sys.exit(1)

@@ -16,7 +16,7 @@ COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
              -j $(COV_JOBS) rtl/lint_waivers.vlt
 
 # Runs left out of the coverage run, each with its reason in
-# doc/verification.rst (Section "Coverage").
+# doc/verification.rst (Section "Line and branch coverage").
 COV_SKIP := loop_learn_wh loop_pa_step learn_arctan unit_cap_macros unit_cfr_macros \
             unit_stat_macros
 
