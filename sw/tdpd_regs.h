@@ -235,6 +235,10 @@
 #define TDPD_ALIGN_NORM_IM_RESET            0u
 #define TDPD_ALIGN_NORM_IM_MASK             0x0003FFFFu
 
+#define TDPD_ALIGN_DELAY_SHIFT              0x178u        /* Delay hold smoothing, log2 of the step divisor, 0 tracks every correlation */
+#define TDPD_ALIGN_DELAY_SHIFT_RESET        0u
+#define TDPD_ALIGN_DELAY_SHIFT_MASK         0x00Fu
+
 #define TDPD_ENG_PA_ORDER                   0x180u        /* PA model order */
 #define TDPD_ENG_PA_ORDER_RESET             5u
 #define TDPD_ENG_PA_ORDER_MASK              0x00Fu

@@ -175,12 +175,47 @@ measured delay is l_pk + r / 64 samples. The refinement never fails an
 alignment. It reads C(l) for l_pk - 5 to l_pk + 5 only, and at most 17
 balances are evaluated.
 
+Delay hold
+----------
+
+The stream does not use the refined delay d_r of each correlation
+directly. It uses the applied delay d_a, which is held across captures and
+moves toward new estimates by a programmed fraction. A predistorter that is
+learning can take on part of the loop delay, and a delay measured afresh on
+every capture would measure that part away, so the delay the learning sees
+would drift from capture to capture.
+
+The delay hold is released by reset, by every configuration apply
+(``cfg.apply``), and by a correlation that fails for any reason,
+``ALIGN_STOPPED`` included, exactly as the phase hold below. A successful
+correlation updates d_a from its d_r as the table below gives, with
+s = ``cfg.align.delay_shift`` (0 to 15) and D = d_r - d_a.
+
+====================================  ======================================
+Condition                             New d_a
+====================================  ======================================
+Hold released                         d_r, and the hold is set
+Hold set, \|D\| greater than 64       d_r, and the phase hold is released
+Hold set, \|D\| 64 or less, s = 0     d_r
+Hold set, \|D\| 64 or less, s > 0     d_a + floor((D + 2^(s-1)) / 2^s)
+====================================  ======================================
+
+The new d_a is then clamped to -16448 to +16447, so the stream lag stays
+within -257 to +256. A jump of more than one sample is taken as a new loop delay. It sets d_a to
+the new estimate at once and releases the phase hold, so the phase and the
+factor N of the same correlation are measured afresh (below). After every
+update d_a is within 64 of d_r. With s = 0 the stream follows every
+correlation, and a shift of 4 (one sixteenth) is suited to adaptation. The
+field is applied with the rest of the configuration, so a new value always
+meets a released hold.
+
 Farrow interpolator
 -------------------
 
 The interpolator of the stream works with the integer lag
-l_i = floor(d_r / 64) and the fraction m = d_r - 64 l_i (0 to 63) of the
-refined delay, so l_i is l_pk - 1 or l_pk. Its eight real taps h(k),
+l_i = floor(d_a / 64) and the fraction m = d_a - 64 l_i (0 to 63) of the
+applied delay, so l_i is between l_pk - 2 and l_pk + 1, and between -257
+and +256. Its eight real taps h(k),
 k = -3 to +4, are evaluated from the cubic coefficient table A_d(k) as
 
 .. math::
@@ -271,21 +306,21 @@ phase of the observation against u, so that a wrong programmed phase cannot
 rotate the learning target and fade the transmitter.
 
 At every successful correlation the unit measures the residual phase phi of
-the observation, after the programmed factor, against u. It forms the
-interpolated correlation and its product with the programmed factor,
+the observation, after the programmed factor, against u, at the refined
+delay of that correlation. It forms the interpolated correlation and its
+product with the programmed factor,
 
 .. math::
 
-   c_f = \sum_{k=-3}^{4} h(k)\, C(l_i + k), \qquad
-   c_s = \mathrm{sat}_{24}(\lfloor c_f / 2^{16} \rfloor), \qquad
+   c_s = A(d_r), \qquad
    v = c_s \cdot \mathrm{norm}
 
-and phi = arg(v) by the vectoring CORDIC below. Note that c_s equals
-A(d_r) of the refinement. The applied factor N is
+and phi = arg(v) by the vectoring CORDIC below. The applied factor N is
 recomputed from phi only when the phase hold is released. The hold is
-released by reset, by every configuration apply (``cfg.apply``), and by a correlation that fails for any reason,
-``ALIGN_STOPPED`` included. A successful correlation with the hold released
-computes
+released by reset, by every configuration apply (``cfg.apply``), by a
+correlation that fails for any reason, ``ALIGN_STOPPED`` included, and by a
+delay jump of the delay hold. A successful correlation with the hold
+released computes
 
 .. math::
 
@@ -396,7 +431,9 @@ The alignment window is at APB base 0x60000. Its registers are listed in
 the table below. Writes to read-only registers are ignored, and an access
 to an unlisted offset completes with ``pslverr``. LAG, FRACTION, PEAK,
 SIDE, QUALITY, CURVATURE, PHASE, WINDOW, CYCLES and PARABOLA are updated
-when the checks of an evaluate pass end, whether they pass or fail. BLOCK
+when the checks of an evaluate pass end, whether they pass or fail. DELAY
+changes only with d_a, so it keeps the last applied delay after a failure
+and reads zero after reset. BLOCK
 and the evaluate sums are updated when its stream ends, and GAIN after them.
 NORM_RE and NORM_IM show the applied factor N. All results hold until they
 are next updated, so a stopped pass, a stream pass or a correlation refused
@@ -413,7 +450,8 @@ Offset   Name          Type  Content
 0x004    LENGTH        RW    [14:0] capture length L of a manual pass, reset 16384
 0x008    STATUS        R     [0] busy, [1] done since the last start, [2] fail,
                              [6:4] reason, [8] phase hold set, [9] block valid,
-                             [13:12] pass, [16] last pass was manual
+                             [10] delay hold set, [13:12] pass,
+                             [16] last pass was manual
 0x00C    LAG           R     l_pk, signed
 0x010    FRACTION      R     r, signed
 0x014    PEAK_LO       R     P_pk [31:0]
@@ -436,6 +474,7 @@ Offset   Name          Type  Content
 0x058    OBS_HI        R     ``obs_energy`` [47:32]
 0x05C    CYCLES        R     Cycles from start to the end of the phase measurement
 0x060    PARABOLA      R     f, signed
+0x064    DELAY         R     d_a in 1/64 sample, signed
 =======  ============  ====  =====================================================
 
 The window raises two events for the interrupt logic: bit 0 pulses when any

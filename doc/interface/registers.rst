@@ -196,6 +196,7 @@ Offset  Name                         Width  Reset        Meaning and range
 0x16C   ``ALIGN_MIN_CURVATURE``      16     0x0100       Minimum parabola curvature
 0x170   ``ALIGN_NORM_RE``            18     32768        Observation gain normalization, re, signed
 0x174   ``ALIGN_NORM_IM``            18     0            Observation gain normalization, im, signed
+0x178   ``ALIGN_DELAY_SHIFT``        4      0            Delay hold smoothing (alignment, "Delay hold")
 0x180   ``ENG_PA_ORDER``             4      5            PA model order, 1 to 13
 0x184   ``ENG_PA_MEMORY``            3      2            PA model memory, 0 to 7
 0x1A0   ``SUP_MODE``                 2      0            Adaptation mode, 0 to 2

@@ -210,6 +210,7 @@ package tdpd_pkg;
     logic [7:0]  unique_ratio;
     logic [15:0] min_curvature;
     coef_t       norm;
+    logic [3:0]  delay_shift;
   } align_cfg_t;
 
   typedef struct packed {

@@ -59,6 +59,7 @@ module tdpd_regs_cfg
     REG_ALIGN_MIN_CURVATURE    = 16'h016C,
     REG_ALIGN_NORM_RE          = 16'h0170,
     REG_ALIGN_NORM_IM          = 16'h0174,
+    REG_ALIGN_DELAY_SHIFT      = 16'h0178,
     REG_ENG_PA_ORDER           = 16'h0180,
     REG_ENG_PA_MEMORY          = 16'h0184,
     REG_SUP_MODE               = 16'h01A0,
@@ -114,6 +115,7 @@ module tdpd_regs_cfg
     c.align.min_curvature    = 16'h0100;
     c.align.norm.re          = CoefOne;
     c.align.norm.im          = '0;
+    c.align.delay_shift      = 4'd0;
     c.eng.pa_order           = 4'd5;
     c.eng.pa_memory          = 3'd2;
     c.sup.mode               = MODE_FROZEN;
@@ -175,6 +177,7 @@ module tdpd_regs_cfg
       REG_ALIGN_MIN_CURVATURE:    r.data = 32'(c.align.min_curvature);
       REG_ALIGN_NORM_RE:          r.data = 32'(c.align.norm.re);
       REG_ALIGN_NORM_IM:          r.data = 32'(c.align.norm.im);
+      REG_ALIGN_DELAY_SHIFT:      r.data = 32'(c.align.delay_shift);
       REG_ENG_PA_ORDER:           r.data = 32'(c.eng.pa_order);
       REG_ENG_PA_MEMORY:          r.data = 32'(c.eng.pa_memory);
       REG_SUP_MODE:               r.data = 32'(c.sup.mode);
@@ -252,6 +255,7 @@ module tdpd_regs_cfg
       REG_ALIGN_MIN_CURVATURE:    n.align.min_curvature = w[15:0];
       REG_ALIGN_NORM_RE:          n.align.norm.re = w[CoefWidth-1:0];
       REG_ALIGN_NORM_IM:          n.align.norm.im = w[CoefWidth-1:0];
+      REG_ALIGN_DELAY_SHIFT:      n.align.delay_shift = w[3:0];
       REG_ENG_PA_ORDER:           n.eng.pa_order = w[3:0];
       REG_ENG_PA_MEMORY:          n.eng.pa_memory = w[2:0];
       REG_SUP_MODE:               n.sup.mode = adapt_mode_e'(w[1:0]);
