@@ -20,6 +20,13 @@ unit_align_refine_TOP   := tdpd_align_tb
 unit_align_refine_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_refine/cases --refine
 unit_align_refine_ARGS  := +CASES=$(TEST_DIR)/unit_align_refine/cases
 
+# one unit through sequences of correlations with the delay hold at shifts 0, 4 and 15
+unit_align_hold_FILES := dv/unit/align/files.f
+unit_align_hold_TOP   := tdpd_align_tb
+unit_align_hold_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_hold/cases --hold
+unit_align_hold_ARGS  := +CASES=$(TEST_DIR)/unit_align_hold/cases
+UNIT_TESTS += unit_align_hold
+
 # random neighbour sets through the refinement alone, step limit and saturation included
 unit_align_balance_FILES := dv/unit/align/refine_files.f
 unit_align_balance_TOP   := tdpd_align_refine_tb

@@ -20,6 +20,7 @@ module tdpd_align
   localparam int unsigned EnergyWidth = 44;
   localparam int unsigned SumWidth = 48;
   localparam int unsigned LagWidth = 10;
+  localparam int unsigned DelayWidth = LagWidth + FracBits;
   localparam int unsigned Neighbours = 11;
   localparam int unsigned Taps = 8;
   localparam int unsigned TapWidth = 18;
@@ -33,6 +34,7 @@ module tdpd_align
   localparam int unsigned LastLagIndex = CapLeadIn + AlignMaxLag + 1;
 
   typedef logic [LengthWidth-1:0] length_t;
+  typedef logic signed [DelayWidth-1:0] delay_t;
 
   typedef enum logic [3:0] {
     ALIGN_IDLE,
@@ -56,6 +58,8 @@ module tdpd_align
   length_t                                window;
   logic          [ 4:0]                   pass_index;
   logic                                   hold;
+  logic                                   delay_hold;
+  delay_t                                 applied;
   logic                                   block_valid;
   align_reason_e                          block_reason;
   logic                                   finish_fail;
@@ -203,6 +207,7 @@ module tdpd_align
   logic          [        15:0]               solve_curvature;
   logic signed   [  FracBits:0]               solve_fraction;
   logic signed   [  FracBits:0]               solve_refined;
+  delay_t                                     solve_delay;
   logic signed   [LagWidth-1:0]               tap_lag;
   logic signed   [    Taps-1:0][TapWidth-1:0] taps;
   logic          [        19:0]               solve_phase;
@@ -240,6 +245,9 @@ module tdpd_align
       .curvature_limit(cfg.cfg.align.min_curvature),
       .programmed     (cfg.cfg.align.norm),
       .hold           (hold),
+      .delay_hold     (delay_hold),
+      .applied        (applied),
+      .delay_shift    (cfg.cfg.align.delay_shift),
       .gain_start     (gain_start),
       .cross_re       (cross_re),
       .cross_im       (cross_im),
@@ -252,6 +260,7 @@ module tdpd_align
       .curvature      (solve_curvature),
       .fraction       (solve_fraction),
       .refined        (solve_refined),
+      .delay          (solve_delay),
       .tap_lag        (tap_lag),
       .taps           (taps),
       .phase          (solve_phase),
@@ -399,6 +408,8 @@ module tdpd_align
       window        <= '0;
       pass_index    <= '0;
       hold          <= 1'b0;
+      delay_hold    <= 1'b0;
+      applied       <= '0;
       block_valid   <= 1'b0;
       block_reason  <= ALIGN_QUALITY;
       finish_fail   <= 1'b0;
@@ -415,7 +426,8 @@ module tdpd_align
         cycles <= cycles + 1'b1;
       end
       if (cfg.apply) begin
-        hold <= 1'b0;
+        hold       <= 1'b0;
+        delay_hold <= 1'b0;
       end
 
       if (stop_request) begin
@@ -441,6 +453,7 @@ module tdpd_align
                 block_valid   <= 1'b0;
                 block_reason  <= ALIGN_QUALITY;
                 hold          <= 1'b0;
+                delay_hold    <= 1'b0;
                 finish_fail   <= 1'b1;
                 finish_reason <= ALIGN_QUALITY;
                 state         <= ALIGN_FINISH;
@@ -482,11 +495,14 @@ module tdpd_align
               counting <= 1'b0;
               if (solve_fail) begin
                 hold          <= 1'b0;
+                delay_hold    <= 1'b0;
                 block_reason  <= solve_reason;
                 finish_fail   <= 1'b1;
                 finish_reason <= solve_reason;
                 state         <= ALIGN_FINISH;
               end else begin
+                applied     <= solve_delay;
+                delay_hold  <= 1'b1;
                 block_valid <= 1'b1;
                 state       <= ALIGN_STREAM_LOAD;
               end
@@ -523,6 +539,7 @@ module tdpd_align
             if (reader_idle) begin
               if (pass == PASS_EVALUATE) begin
                 hold         <= 1'b0;
+                delay_hold   <= 1'b0;
                 block_valid  <= 1'b0;
                 block_reason <= ALIGN_STOPPED;
               end
@@ -567,6 +584,8 @@ module tdpd_align
       .manual       (manual),
       .pass         (pass),
       .hold         (hold),
+      .delay_hold   (delay_hold),
+      .applied      (applied),
       .block_valid  (block_valid),
       .factor       (factor),
       .cycles       (cycles),

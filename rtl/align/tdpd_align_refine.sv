@@ -18,6 +18,8 @@ module tdpd_align_refine
     input  logic signed [    FracBits:0]                              start_fraction,
     input  logic                                                      start_hold,
     input  logic signed [Neighbours-1:0][         1:0][CorrWidth-1:0] neighbours,
+    input  logic                                                      taps_start,
+    input  logic        [  FracBits-1:0]                              taps_fraction,
     output logic                                                      done,
     output logic signed [    FracBits:0]                              fraction,
     output logic signed [      Taps-1:0][TapWidth-1:0]                taps,
@@ -89,6 +91,7 @@ module tdpd_align_refine
 
   refine_state_e                    state;
   logic                             final_pass;
+  logic                             taps_only;
   logic signed   [      FracBits:0] position;
   logic signed   [      FracBits:0] count;
   logic                             downward;
@@ -149,6 +152,7 @@ module tdpd_align_refine
     if (!rst_n || abort) begin
       state          <= REFINE_IDLE;
       final_pass     <= 1'b0;
+      taps_only      <= 1'b0;
       position       <= '0;
       count          <= '0;
       downward       <= 1'b0;
@@ -182,10 +186,18 @@ module tdpd_align_refine
             position   <= start_fraction;
             count      <= '0;
             final_pass <= start_hold;
+            taps_only  <= 1'b0;
             tap        <= '0;
             degree     <= 2'd3;
             horner     <= HornerWidth'(signed'(Farrow[3][0]));
             state      <= REFINE_HORNER_MUL;
+          end else if (taps_start) begin
+            position  <= signed'({1'b0, taps_fraction});
+            taps_only <= 1'b1;
+            tap       <= '0;
+            degree    <= 2'd3;
+            horner    <= HornerWidth'(signed'(Farrow[3][0]));
+            state     <= REFINE_HORNER_MUL;
           end
         end
 
@@ -203,7 +215,7 @@ module tdpd_align_refine
             taps[tap] <= TapWidth'(total >>> 18);
             if (tap == 3'(Taps - 1)) begin
               issue <= '0;
-              state <= REFINE_DOT;
+              state <= taps_only ? REFINE_FINISH : REFINE_DOT;
             end else begin
               tap    <= tap + 1'b1;
               degree <= 2'd3;
@@ -297,12 +309,15 @@ module tdpd_align_refine
           state  <= REFINE_HORNER_MUL;
         end
 
+        // a taps request leaves the refined delay and its correlation alone
         REFINE_FINISH: begin
-          fraction <= position;
-          corr_re  <= signed'(late[0]);
-          corr_im  <= signed'(late[1]);
-          done     <= 1'b1;
-          state    <= REFINE_IDLE;
+          if (!taps_only) begin
+            fraction <= position;
+            corr_re  <= signed'(late[0]);
+            corr_im  <= signed'(late[1]);
+          end
+          done  <= 1'b1;
+          state <= REFINE_IDLE;
         end
         default: state <= REFINE_IDLE;
       endcase

@@ -10,6 +10,7 @@ module tdpd_align_solve
     localparam int unsigned ScaledWidth = 26,
     localparam int unsigned SumWidth = 48,
     localparam int unsigned LagWidth = 10,
+    localparam int unsigned DelayWidth = LagWidth + FracBits,
     localparam int unsigned Neighbours = 11,
     localparam int unsigned Taps = 8,
     localparam int unsigned TapWidth = 18,
@@ -35,6 +36,9 @@ module tdpd_align_solve
     input logic        [           15:0]                     curvature_limit,
     input coef_t                                             programmed,
     input logic                                              hold,
+    input logic                                              delay_hold,
+    input logic signed [ DelayWidth-1:0]                     applied,
+    input logic        [            3:0]                     delay_shift,
 
     // residual gain after the evaluate stream
     input logic                       gain_start,
@@ -50,6 +54,7 @@ module tdpd_align_solve
     output logic          [          15:0]               curvature,
     output logic signed   [    FracBits:0]               fraction,
     output logic signed   [    FracBits:0]               refined,
+    output logic signed   [DelayWidth-1:0]               delay,
     output logic signed   [  LagWidth-1:0]               tap_lag,
     output logic signed   [      Taps-1:0][TapWidth-1:0] taps,
     output logic          [AngleWidth-1:0]               phase,
@@ -69,6 +74,10 @@ module tdpd_align_solve
   localparam logic signed [LagWidth-1:0] EdgeLag = LagWidth'(AlignMaxLag + 1);
   // the balance reads five lags either side, all within the correlated range
   localparam logic signed [LagWidth-1:0] RefineLag = LagWidth'(AlignMaxLag - 4);
+  localparam int unsigned StepWidth = DelayWidth + 1;
+  localparam logic signed [StepWidth-1:0] OneSample = StepWidth'(1 << FracBits);
+  localparam logic signed [StepWidth-1:0] DelayMax = StepWidth'((AlignMaxLag + 1) * 64 - 1);
+  localparam logic signed [StepWidth-1:0] DelayMin = -StepWidth'((AlignMaxLag + 1) * 64);
 
   typedef enum logic [4:0] {
     SOLVE_IDLE,
@@ -80,6 +89,10 @@ module tdpd_align_solve
     SOLVE_CURVATURE_CHECK,
     SOLVE_FRACTION,
     SOLVE_REFINE,
+    SOLVE_DELAY_DIFF,
+    SOLVE_DELAY_STEP,
+    SOLVE_DELAY_CLAMP,
+    SOLVE_TAPS,
     SOLVE_VECTOR_MUL,
     SOLVE_VECTOR_ADD,
     SOLVE_VECTORING,
@@ -126,6 +139,8 @@ module tdpd_align_solve
   logic signed [CorrWidth-1:0]               refine_re;
   logic signed [CorrWidth-1:0]               refine_im;
 
+  logic                                      taps_start;
+
   tdpd_align_refine u_refine (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -134,6 +149,8 @@ module tdpd_align_solve
       .start_fraction(fraction),
       .start_hold    ((peak_lag < -RefineLag) || (peak_lag > RefineLag)),
       .neighbours    (neighbours),
+      .taps_start    (taps_start),
+      .taps_fraction (delay[FracBits-1:0]),
       .done          (refine_done),
       .fraction      (refine_fraction),
       .taps          (refine_taps),
@@ -188,6 +205,11 @@ module tdpd_align_solve
   logic signed [           CoefWidth+18:0] scale_im;
   logic signed [          CordicWidth-1:0] scaled_re;
   logic signed [          CordicWidth-1:0] scaled_im;
+  logic signed [            StepWidth-1:0] measured;
+  logic signed [            StepWidth-1:0] difference;
+  logic signed [            StepWidth-1:0] step;
+  logic                                    follow;
+  logic                                    jump;
 
   function automatic logic signed [CoefWidth-1:0] sat_coef(
       input logic signed [CordicWidth-1:0] value);
@@ -196,6 +218,13 @@ module tdpd_align_solve
     if (value > Max) return Max[CoefWidth-1:0];
     if (value < Min) return Min[CoefWidth-1:0];
     return value[CoefWidth-1:0];
+  endfunction
+
+  function automatic logic signed [DelayWidth-1:0] clamp_delay(
+      input logic signed [StepWidth-1:0] value);
+    if (value > DelayMax) return DelayMax[DelayWidth-1:0];
+    if (value < DelayMin) return DelayMin[DelayWidth-1:0];
+    return value[DelayWidth-1:0];
   endfunction
 
   function automatic logic [SumWidth:0] magnitude(input logic signed [SumWidth:0] value);
@@ -222,6 +251,7 @@ module tdpd_align_solve
       quality          <= '0;
       curvature        <= '0;
       fraction         <= '0;
+      delay            <= '0;
       tap_lag          <= '0;
       taps             <= '0;
       phase            <= '0;
@@ -245,7 +275,13 @@ module tdpd_align_solve
       bend             <= '0;
       slope            <= '0;
       refine_start     <= 1'b0;
+      taps_start       <= 1'b0;
       refined          <= '0;
+      measured         <= '0;
+      difference       <= '0;
+      step             <= '0;
+      follow           <= 1'b0;
+      jump             <= 1'b0;
       cs_re            <= '0;
       cs_im            <= '0;
       vector_rr        <= '0;
@@ -260,6 +296,7 @@ module tdpd_align_solve
       done         <= 1'b0;
       div_start    <= 1'b0;
       refine_start <= 1'b0;
+      taps_start   <= 1'b0;
       cordic_start <= 1'b0;
       norm_update  <= 1'b0;
       case (state)
@@ -368,11 +405,35 @@ module tdpd_align_solve
         end
         SOLVE_REFINE: begin
           if (refine_done) begin
-            refined <= refine_fraction;
-            tap_lag <= peak_lag + LagWidth'(refine_fraction >>> FracBits);
+            refined  <= refine_fraction;
+            measured <= (StepWidth'(peak_lag) <<< FracBits) + StepWidth'(refine_fraction);
+            cs_re    <= refine_re;
+            cs_im    <= refine_im;
+            state    <= SOLVE_DELAY_DIFF;
+          end
+        end
+
+        // applied delay from the refined one
+        SOLVE_DELAY_DIFF: begin
+          difference <= measured - StepWidth'(applied);
+          state      <= SOLVE_DELAY_STEP;
+        end
+        SOLVE_DELAY_STEP: begin
+          jump <= delay_hold && ((difference > OneSample) || (difference < -OneSample));
+          follow <= !delay_hold || (difference > OneSample) || (difference < -OneSample)
+              || (delay_shift == '0);
+          step <= (difference + ((StepWidth'(1) <<< delay_shift) >>> 1)) >>> delay_shift;
+          state <= SOLVE_DELAY_CLAMP;
+        end
+        SOLVE_DELAY_CLAMP: begin
+          delay      <= clamp_delay(follow ? measured : StepWidth'(applied) + step);
+          taps_start <= 1'b1;
+          state      <= SOLVE_TAPS;
+        end
+        SOLVE_TAPS: begin
+          if (refine_done) begin
+            tap_lag <= LagWidth'(delay >>> FracBits);
             taps    <= refine_taps;
-            cs_re   <= refine_re;
-            cs_im   <= refine_im;
             state   <= SOLVE_VECTOR_MUL;
           end
         end
@@ -396,7 +457,7 @@ module tdpd_align_solve
         SOLVE_VECTORING: begin
           if (cordic_done) begin
             phase <= cordic_angle_out;
-            state <= hold ? SOLVE_FINISH : SOLVE_SCALE_MUL;
+            state <= (hold && !jump) ? SOLVE_FINISH : SOLVE_SCALE_MUL;
           end
         end
 

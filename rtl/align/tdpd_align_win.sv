@@ -8,6 +8,7 @@ module tdpd_align_win
     parameter int unsigned PowerWidth  = 48,
     parameter int unsigned SumWidth    = 48,
     parameter int unsigned LagWidth    = 10,
+    parameter int unsigned DelayWidth  = LagWidth + FracBits,
     parameter int unsigned LengthWidth = CapAddrWidth + 1
 ) (
     input  logic                                    clk,
@@ -25,6 +26,8 @@ module tdpd_align_win
     input  logic                                    manual,
     input  pass_e                                   pass,
     input  logic                                    hold,
+    input  logic                                    delay_hold,
+    input  logic signed           [ DelayWidth-1:0] applied,
     input  logic                                    block_valid,
     input  coef_t                                   factor,
     input  logic                  [           31:0] cycles,
@@ -78,7 +81,8 @@ module tdpd_align_win
     REG_OBS_LO    = 8'h54,
     REG_OBS_HI    = 8'h58,
     REG_CYCLES    = 8'h5C,
-    REG_PARABOLA  = 8'h60
+    REG_PARABOLA  = 8'h60,
+    REG_DELAY     = 8'h64
   } reg_offset_e;
 
   // ---------------------------------------------------------------------------
@@ -180,7 +184,7 @@ module tdpd_align_win
 
   always_comb begin
     offset_known = (win.addr[WinAddrWidth-1:8] == '0) && (offset[1:0] == 2'b00)
-        && (offset <= REG_PARABOLA);
+        && (offset <= REG_DELAY);
     read_value = '0;
     case (offset)
       REG_LENGTH:    read_value = 32'(manual_length);
@@ -191,6 +195,7 @@ module tdpd_align_win
         read_value[6:4]   = alignctl.reason;
         read_value[8]     = hold;
         read_value[9]     = block_valid;
+        read_value[10]    = delay_hold;
         read_value[13:12] = pass;
         read_value[16]    = manual;
       end
@@ -216,6 +221,7 @@ module tdpd_align_win
       REG_OBS_HI:    read_value = 32'(result_obs[SumWidth-1:32]);
       REG_CYCLES:    read_value = result_cycles;
       REG_PARABOLA:  read_value = 32'(result_parabola);
+      REG_DELAY:     read_value = 32'(applied);
       default:       read_value = '0;
     endcase
   end

@@ -31,8 +31,29 @@ module tdpd_align_chk
     input logic signed [      FracBits:0] parabola,
     input logic signed [      FracBits:0] refined,
     input logic signed [             9:0] peak_lag,
-    input logic signed [             9:0] tap_lag
+    input logic signed [             9:0] tap_lag,
+    input logic signed [    9+FracBits:0] delay,
+    input logic signed [    9+FracBits:0] applied
 );
+
+  localparam int DelayReach = 64 * (AlignMaxLag + 1);
+
+  logic signed [10+FracBits:0] measured;
+  logic signed [10+FracBits:0] applied_wide;
+
+  assign measured     = ((11 + FracBits)'(peak_lag) <<< FracBits) + (11 + FracBits)'(refined);
+  assign applied_wide = (11 + FracBits)'(applied);
+
+  // the update lands in applied one cycle after the solver ends
+  logic                        update_q;
+  logic signed [ 9+FracBits:0] delay_q;
+  logic signed [10+FracBits:0] measured_q;
+
+  always_ff @(posedge clk) begin
+    update_q   <= rst_n && solve_finish && !stop;
+    delay_q    <= delay;
+    measured_q <= measured;
+  end
 
   logic pending;
   logic stop_q;
@@ -95,14 +116,24 @@ module tdpd_align_chk
   a_done_single :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
 
-  // refinement at most 16 steps from the parabola, stream lag from the refined delay
+  // refinement at most 16 steps from the parabola, stream lag from the applied delay
   a_refine_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
     solve_finish |-> (refined - parabola <= 16) && (parabola - refined <= 16));
 
   a_refine_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    solve_finish |-> tap_lag == peak_lag + 10'(refined >>> FracBits));
+    solve_finish |-> tap_lag == 10'(delay >>> FracBits));
+
+  // delay hold
+  a_delay_near_refined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_q |-> (applied == delay_q) && (applied_wide - measured_q <= 64)
+      && (measured_q - applied_wide <= 64));
+
+  a_delay_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(applied) >= -DelayReach) && (int'(applied) < DelayReach));
 
   a_busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n) pending && !busy |-> done || $past(done));
@@ -136,5 +167,7 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .parabola    (solve_fraction),
     .refined     (solve_refined),
     .peak_lag    (peak_lag),
-    .tap_lag     (tap_lag)
+    .tap_lag     (tap_lag),
+    .delay       (solve_delay),
+    .applied     (applied)
 );

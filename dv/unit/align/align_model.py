@@ -14,6 +14,8 @@ FARROW = np.array([
 ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163,
         81, 41, 20, 10, 5, 3, 1]
 INVERSE_GAIN = 79594
+DELAY_MIN = -64 * MAX_LAG
+DELAY_MAX = 64 * MAX_LAG - 1
 
 QUALITY, UNIQUE, CURVATURE, EDGE, STOPPED = 1, 2, 3, 4, 5
 
@@ -124,20 +126,42 @@ def divide(num, den, bits):
     return min((1 << bits) - 1, num // den)
 
 
+def hold_delay(applied, refined, held, shift):
+    """New applied delay, and whether the update is a jump that releases the phase hold."""
+    difference = refined - applied
+    jump = held and abs(difference) > 64
+    if not held or jump or shift == 0:
+        delay = refined
+    else:
+        delay = applied + ((difference + (1 << (shift - 1))) >> shift)
+    return max(DELAY_MIN, min(DELAY_MAX, delay)), jump
+
+
 class AlignModel:
     def __init__(self):
         self.hold = False
         self.factor = (0, 0)
         self.block_valid = False
+        self.delay_hold = False
+        self.delay = 0
+
+    def release(self):
+        self.hold = False
+        self.delay_hold = False
 
     def apply(self):
-        self.hold = False
+        self.release()
+
+    def stop(self):
+        """An evaluate pass stopped before its stream ends."""
+        self.release()
+        self.block_valid = False
 
     def evaluate(self, u, y, o, length, cfg):
         """One evaluate pass. Returns a result dict, with 'z' when it streams."""
         res = {'fail': 0, 'reason': 0}
         if length < 1024 or length > 16384 or length % 4:
-            self.hold = False
+            self.release()
             self.block_valid = False
             res.update(fail=1, reason=QUALITY)
             return res
@@ -201,7 +225,7 @@ class AlignModel:
             # figures that the failed checks did not form read zero
             res.update(curvature=kappa if reason == CURVATURE else 0, fraction=0, parabola=0,
                        phase=0)
-            self.hold = False
+            self.release()
             self.block_valid = False
             res.update(fail=1, reason=reason)
             return res
@@ -217,9 +241,14 @@ class AlignModel:
             refined, steps = refine(corr_at, 64 * peak_lag + f)
         res.update(curvature=kappa, parabola=f, fraction=refined - 64 * peak_lag, steps=steps)
 
-        # Farrow taps and phase
-        tap_lag = refined // 64
-        taps = farrow_taps(refined - 64 * tap_lag)
+        # applied delay, its Farrow taps, and the phase at the refined delay
+        self.delay, jump = hold_delay(self.delay, refined, self.delay_hold,
+                                      cfg.get('delay_shift', 0))
+        self.delay_hold = True
+        if jump:
+            self.hold = False
+        tap_lag = self.delay // 64
+        taps = farrow_taps(self.delay - 64 * tap_lag)
         cs_re, cs_im = interpolate(corr_at, refined)
         n_re, n_im = cfg['norm']
         v_re = cs_re * n_re - cs_im * n_im
@@ -259,5 +288,6 @@ class AlignModel:
         g_re = divide(abs(s_re) << 14, ref, 15) * (-1 if s_re < 0 else 1)
         g_im = divide(abs(s_im) << 14, ref, 15) * (-1 if s_im < 0 else 1)
         res.update(block=block, z_re=z_re, z_im=z_im, err=err, ref=ref, obs=obs,
-                   gain=(g_re, g_im), tap_lag=tap_lag, taps=taps)
+                   gain=(g_re, g_im), tap_lag=tap_lag, taps=taps, delay=self.delay,
+                   jump=jump)
         return res

@@ -8,7 +8,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from align_model import AlignModel, LEAD_IN  # noqa: E402
+from align_model import AlignModel, LEAD_IN, STOPPED  # noqa: E402
 
 SAMPLE_RATE_MHZ = 1474.56
 CFG = {'window': 1024, 'quality': 16384, 'unique_ratio': 32, 'min_curvature': 16}
@@ -98,6 +98,8 @@ def main():
     parser.add_argument('--long', action='store_true', help='add a 16K capture at a 4K window')
     parser.add_argument('--refine', action='store_true',
                         help='wideband cases whose delay must come out within 1/64 sample')
+    parser.add_argument('--hold', action='store_true',
+                        help='a sequence of correlations through the delay hold')
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(7)
@@ -107,6 +109,9 @@ def main():
     norm2 = (int(round(32768 / 0.7 * np.cos(0.3))), int(round(32768 / 0.7 * np.sin(0.3))))
     if args.refine:
         run(args.out, np.random.default_rng(11), refine_plan(g1, g2, norm1, norm2), True)
+        return
+    if args.hold:
+        run(args.out, np.random.default_rng(13), hold_plan(g1, g2, norm1, norm2), False)
         return
     plan = [
         # name, kind, length, delay, gain, norm, apply
@@ -119,7 +124,8 @@ def main():
         ('tone', 'tone', 2048, 10.0, g1, norm1, 0),
         ('dead', 'dead', 2048, 0.0, g1, norm1, 0),
         ('rotated', 'noise', 2048, -100.45, g2, norm2, 0),
-        ('held', 'noise', 2048, 12.6, g1, norm2, 0),
+        # within one sample of the last delay, so the phase stays held
+        ('held', 'noise', 2048, -100.1, g1, norm2, 0),
         ('applied', 'ofdm', 3072, 150.85, g2, norm2, 1),
         ('frac_plus', 'noise', 2048, 3.25, g2, norm2, 0),
         ('frac_minus', 'noise', 2048, -3.4, g2, norm2, 0),
@@ -143,12 +149,43 @@ def refine_plan(g1, g2, norm1, norm2):
     return plan
 
 
+def hold_plan(g1, g2, norm1, norm2):
+    """Correlations on one unit with the delay hold at shifts 0, 4 and 15."""
+    plan = [
+        # name, kind, length, delay, gain, norm, apply, shift, stop
+        ('s0_first', 'noise', 2048, 10.30, g1, norm1, 1, 0, 0),
+        ('s0_follow', 'noise', 2048, 10.62, g1, norm1, 0, 0, 0),
+        ('s4_first', 'noise', 2048, 10.62, g2, norm1, 1, 4, 0),
+        ('s4_up', 'noise', 2048, 10.95, g1, norm1, 0, 4, 0),
+        ('s4_down', 'noise', 2048, 10.30, g1, norm1, 0, 4, 0),
+        ('s4_jump', 'noise', 2048, 14.40, g1, norm1, 0, 4, 0),
+        ('s4_dead', 'dead', 2048, 14.40, g1, norm1, 0, 4, 0),
+        ('s4_released', 'noise', 2048, 14.70, g2, norm1, 0, 4, 0),
+        ('s4_small', 'noise', 2048, 14.90, g2, norm1, 0, 4, 0),
+        ('s15_first', 'noise', 2048, 15.00, g1, norm2, 1, 15, 0),
+        ('s15_up', 'noise', 2048, 15.60, g2, norm2, 0, 15, 0),
+        ('s15_down', 'noise', 2048, 14.25, g2, norm2, 0, 15, 0),
+        ('s15_stop', 'noise', 2048, 14.25, g2, norm2, 0, 15, 1),
+        ('s15_released', 'noise', 2048, 14.25, g2, norm2, 0, 15, 0),
+        # stream lags -257 and +256 need an applied delay past the last whole lag
+        ('s0_low_limit', 'noise', 2048, -256.30, g1, norm1, 1, 0, 0),
+        ('s4_low_first', 'noise', 2048, -255.80, g1, norm1, 1, 4, 0),
+        ('s4_low_edge', 'noise', 2048, -256.30, g1, norm1, 0, 4, 0),
+        ('s4_high_jump', 'noise', 2048, 255.80, g2, norm1, 0, 4, 0),
+        ('s4_high_edge', 'noise', 2048, 256.30, g2, norm1, 0, 4, 0),
+        ('s0_high_limit', 'noise', 2048, 256.40, g1, norm1, 1, 0, 0),
+    ]
+    return plan
+
+
 def run(out, rng, plan, accuracy):
     model = AlignModel()
     lines = []
-    for index, (name, kind, length, delay, gain, norm, apply) in enumerate(plan):
+    for index, entry in enumerate(plan):
+        name, kind, length, delay, gain, norm, apply = entry[:7]
+        shift, stop = entry[7:9] if len(entry) > 7 else (0, 0)
         u, y, o = make_case(rng, kind, length, delay, gain)
-        cfg = dict(CFG, norm=norm)
+        cfg = dict(CFG, norm=norm, delay_shift=shift)
         if length == 16384:
             cfg['window'] = 4096
         if kind == 'carriers':
@@ -156,7 +193,12 @@ def run(out, rng, plan, accuracy):
             cfg['unique_ratio'] = 20
         if apply:
             model.apply()
-        res = model.evaluate(u, y, o, length, cfg)
+        if stop:
+            model.stop()
+            res = {'fail': 1, 'reason': STOPPED, 'lag': 0, 'fraction': 0, 'quality': 0,
+                   'curvature': 0, 'phase': 0, 'parabola': 0}
+        else:
+            res = model.evaluate(u, y, o, length, cfg)
         base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
         write_hex(base + '_y.hex', y)
@@ -180,8 +222,13 @@ def run(out, rng, plan, accuracy):
             fields += [res['lag'], res['fraction'], res['quality'], res['curvature'],
                        res['phase']] + [0] * 8 + [res['parabola']]
             print(f'{name:11s} delay {delay:8.3f} fails with reason {res["reason"]}')
+        if not res['fail'] and (shift or res['jump'] or model.delay != 64 * res['lag'] + res['fraction']):
+            print(f'{"":11s} applied delay {model.delay} refined {64 * res["lag"] + res["fraction"]} '
+                  f'stream lag {res["tap_lag"]}{" jump" if res["jump"] else ""}')
         # true delay in 1/4096 sample, and whether the testbench holds the estimate to it
         fields += [int(round(4096 * delay)), int(accuracy)]
+        # delay hold: shift and stop, then the applied delay and both holds afterwards
+        fields += [shift, stop, model.delay, int(model.delay_hold), int(model.hold)]
         lines.append(' '.join(str(int(v)) for v in fields))
     with open(os.path.join(out, 'cases.txt'), 'w') as handle:
         handle.write(f'{len(lines)}\n')

@@ -72,7 +72,9 @@ def main():
         limits += steps == 16 and abs(delay - start) == 16
         taps = farrow_taps(delay % 64)
         corr = interpolate(corr_at, delay)
+        other = int(rng.integers(0, 64))
         fields = [hold, start] + [v for pair in values for v in pair] + [delay] + taps + list(corr)
+        fields += [other] + farrow_taps(other)
         lines.append(' '.join(str(v) for v in fields))
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, 'w') as handle:

@@ -20,6 +20,8 @@ module tdpd_align_refine_tb;
   logic                                                      start_hold;
   logic signed [    FracBits:0]                              start_fraction;
   logic signed [Neighbours-1:0][         1:0][CorrWidth-1:0] neighbours;
+  logic                                                      taps_start;
+  logic        [  FracBits-1:0]                              taps_fraction;
   logic                                                      done;
   logic signed [    FracBits:0]                              fraction;
   logic signed [      Taps-1:0][TapWidth-1:0]                taps;
@@ -34,6 +36,8 @@ module tdpd_align_refine_tb;
       .start_fraction(start_fraction),
       .start_hold    (start_hold),
       .neighbours    (neighbours),
+      .taps_start    (taps_start),
+      .taps_fraction (taps_fraction),
       .done          (done),
       .fraction      (fraction),
       .taps          (taps),
@@ -56,9 +60,10 @@ module tdpd_align_refine_tb;
   int     count;
   longint value;
   longint expect_fraction;
-  longint expect_taps     [Taps];
+  longint expect_taps         [Taps];
   longint expect_re;
   longint expect_im;
+  longint expect_fraction_taps[Taps];
 
   initial begin
     errors         = 0;
@@ -67,6 +72,8 @@ module tdpd_align_refine_tb;
     start_hold     = 1'b0;
     start_fraction = '0;
     neighbours     = '0;
+    taps_start     = 1'b0;
+    taps_fraction  = '0;
     if (!$value$plusargs("VECTORS=%s", path)) path = "build/align/refine_vectors.txt";
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
@@ -77,7 +84,8 @@ module tdpd_align_refine_tb;
     for (int v = 0; v < count; v++) begin
       int unsigned cycles;
 
-      // hold, start, neighbours, then the expected delay, taps and interpolated correlation
+      // hold, start, neighbours, then the expected delay, taps and interpolated correlation,
+      // then a fraction and its taps
       void'($fscanf(file, "%d", value));
       start_hold = value[0];
       void'($fscanf(file, "%d", value));
@@ -92,6 +100,9 @@ module tdpd_align_refine_tb;
       for (int t = 0; t < Taps; t++) void'($fscanf(file, "%d", expect_taps[t]));
       void'($fscanf(file, "%d", expect_re));
       void'($fscanf(file, "%d", expect_im));
+      void'($fscanf(file, "%d", value));
+      taps_fraction = FracBits'(value);
+      for (int t = 0; t < Taps; t++) void'($fscanf(file, "%d", expect_fraction_taps[t]));
 
       @(posedge clk);
       start <= 1'b1;
@@ -111,6 +122,25 @@ module tdpd_align_refine_tb;
       end
       check($sformatf("set %0d correlation re", v), corr_re, expect_re);
       check($sformatf("set %0d correlation im", v), corr_im, expect_im);
+
+      // taps alone at another fraction, refined delay and correlation kept
+      @(posedge clk);
+      taps_start <= 1'b1;
+      @(posedge clk);
+      taps_start <= 1'b0;
+      cycles = 1;
+      while (!done && cycles < MaxCycles) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (!done) $fatal(1, "set %0d: no done of the taps within %0d cycles", v, MaxCycles);
+      for (int t = 0; t < Taps; t++) begin
+        check($sformatf("set %0d tap %0d at fraction %0d", v, t, taps_fraction), signed'(taps[t]),
+              expect_fraction_taps[t]);
+      end
+      check($sformatf("set %0d fraction kept", v), fraction, expect_fraction);
+      check($sformatf("set %0d correlation re kept", v), corr_re, expect_re);
+      check($sformatf("set %0d correlation im kept", v), corr_im, expect_im);
     end
 
     $fclose(file);

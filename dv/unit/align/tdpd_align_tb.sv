@@ -6,7 +6,7 @@ module tdpd_align_tb;
   import tdpd_pkg::*;
 
   localparam int unsigned MaxLength = CapDepth;
-  localparam int unsigned Fields = 27;
+  localparam int unsigned Fields = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -166,6 +166,25 @@ module tdpd_align_tb;
     reason = alignctl.reason;
   endtask
 
+  // an evaluate pass stopped 3000 cycles into its correlation
+  task automatic stop_pass(input int unsigned length, output logic fail,
+                           output align_reason_e reason);
+    @(posedge clk);
+    alignctl.start      <= 1'b1;
+    alignctl.pass       <= PASS_EVALUATE;
+    alignctl.cap_length <= (CapAddrWidth + 1)'(length);
+    @(posedge clk);
+    alignctl.start <= 1'b0;
+    repeat (3000) @(posedge clk);
+    alignctl.stop <= 1'b1;
+    @(posedge clk);
+    alignctl.stop <= 1'b0;
+    for (int t = 0; t < 64 && !alignctl.done; t++) @(posedge clk);
+    check("stop done", alignctl.done, 1);
+    fail   = alignctl.fail;
+    reason = alignctl.reason;
+  endtask
+
   string                dir;
   int                   plan;
   int                   count;
@@ -199,6 +218,12 @@ module tdpd_align_tb;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
+    // delay hold after reset
+    window_access(1'b0, 16'h0064, '0, value);
+    check("delay after reset", sign_extend(value, 32), 0);
+    window_access(1'b0, 16'h0008, '0, value);
+    check("delay hold after reset", value[10], 0);
+
     for (int c = 0; c < count; c++) begin
       for (int f = 0; f < Fields; f++) void'($fscanf(plan, "%d", field[f]));
       $readmemh($sformatf("%s/case%0d_u.hex", dir, c), mem_u);
@@ -212,6 +237,7 @@ module tdpd_align_tb;
       cfg.cfg.align.min_curvature = 16'(field[5]);
       cfg.cfg.align.norm.re       = CoefWidth'(field[6]);
       cfg.cfg.align.norm.im       = CoefWidth'(field[7]);
+      cfg.cfg.align.delay_shift   = 4'(field[27]);
       if (field[8] != 0) begin
         @(posedge clk);
         cfg.apply <= 1'b1;
@@ -219,14 +245,21 @@ module tdpd_align_tb;
         cfg.apply <= 1'b0;
       end
 
-      // evaluate pass
+      // evaluate pass, or one stopped in its correlation
       received     = 0;
       expect_block = (field[9] == 0) ? int'(field[18]) : 0;
       check_stream = 1'b1;
-      run_pass(PASS_EVALUATE, capture_length, fail, reason);
+      if (field[28] != 0) begin
+        stop_pass(capture_length, fail, reason);
+      end else begin
+        run_pass(PASS_EVALUATE, capture_length, fail, reason);
+      end
       check($sformatf("case %0d fail", c), fail, field[9]);
       check($sformatf("case %0d reason", c), reason, field[10]);
-      if (field[9] == 0) begin
+      if (field[28] != 0) begin
+        check($sformatf("case %0d tuples", c), received, 0);
+        $display("case %0d: stopped in the correlation", c);
+      end else if (field[9] == 0) begin
         check($sformatf("case %0d tuples", c), received, expect_block);
         check($sformatf("case %0d block", c), alignctl.block_length, field[18]);
         check($sformatf("case %0d err", c), alignctl.err_energy, field[19]);
@@ -297,23 +330,19 @@ module tdpd_align_tb;
         run_pass(PASS_CHAR, capture_length, fail, reason);
         check($sformatf("case %0d char after failure", c), fail, 1);
       end
+
+      // applied delay and both holds
+      window_access(1'b0, 16'h0064, '0, value);
+      check($sformatf("case %0d delay", c), sign_extend(value, 32), field[29]);
+      window_access(1'b0, 16'h0008, '0, value);
+      check($sformatf("case %0d delay hold", c), value[10], field[30]);
+      check($sformatf("case %0d phase hold", c), value[8], field[31]);
       check_stream = 1'b0;
     end
 
     // stop in the middle of a correlation
-    @(posedge clk);
-    alignctl.start      <= 1'b1;
-    alignctl.pass       <= PASS_EVALUATE;
-    alignctl.cap_length <= (CapAddrWidth + 1)'(capture_length);
-    @(posedge clk);
-    alignctl.start <= 1'b0;
-    repeat (3000) @(posedge clk);
-    alignctl.stop <= 1'b1;
-    @(posedge clk);
-    alignctl.stop <= 1'b0;
-    for (int t = 0; t < 64 && !alignctl.done; t++) @(posedge clk);
-    check("stop done", alignctl.done, 1);
-    check("stop reason", alignctl.reason, ALIGN_STOPPED);
+    stop_pass(capture_length, fail, reason);
+    check("stop reason", reason, ALIGN_STOPPED);
     @(posedge clk);
     check("stop busy", alignctl.busy, 0);
 
@@ -322,7 +351,7 @@ module tdpd_align_tb;
     window_access(1'b1, 16'h0000, 32'h1, value);
     do window_access(1'b0, 16'h0008, '0, value); while (value[0]);
     check("manual done", value[1], 1);
-    window_access(1'b0, 16'h0064, '0, value);
+    window_access(1'b0, 16'h0068, '0, value);
     check("unmapped error", win.err, 1);
 
     $fclose(plan);

@@ -42,7 +42,7 @@ The table below lists what is built and tested in this release.
 | `tdpd_act` | Four-lane GMP of order 1 to 13, memory 0 to 7, lagging and leading cross terms, interpolated power table with 22-bit rows, output saturation count, output gain ramp | `unit_act*`, `act_*` cases |
 | `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `swap_atomic`, proofs |
 | `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, shared read port, ASAP7 fakeram mapping | `unit_cap`, `unit_cap_macros`, `capture_*` cases |
-| `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align*`, `align_*` cases |
+| `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, delay hold across captures, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align*`, `align_*` cases |
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes | `unit_pachar_*`, `loop_char_*` |
 | `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_wh`, `learn_*` cases |
 | `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against a level of accepted NMSEs and the best one, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*`, `learn_*` and `stat_trip_*` cases, proofs |
@@ -90,7 +90,7 @@ The figures below were measured on this release by the make target named.
 | Learning engine cycles per sample, order 13, memory 3 | 24 or fewer | 23.7 | `make test` (`unit_learn_order13`) |
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
-| Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 70,886 cycles at most | `make test` (`unit_align`) |
+| Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 70,967 cycles at most | `make test` (`unit_align`) |
 | System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start | -40 dB or better after 2^19 updates | -42.1 dB after 2^19 updates | `make test` (`loop_learn_wh`) |
 | The same, against the float twin with the same settings | within 1.5 dB | 14.1 dB short (twin -56.1 dB) | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.4 dB | `make test` (`loop_learn_wh`) |
@@ -129,7 +129,7 @@ clock by 13 ps and the alignment unit by 29 ps by the estimate.
 
 Each line gives an issue and its reason.
 
-- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. A delay held across captures is not built. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
+- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. The alignment now holds the applied delay across captures (`ALIGN_DELAY_SHIFT`), but the closed-loop cases run at its reset value of zero, which follows every estimate, and have not been run with a hold. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
 - The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
 - `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps and the alignment unit by 29 ps, where the worst alignment path runs through the delay refinement's interpolation product (`u_refine.select_tap` to `early_re`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Apart from the alignment divider, solver multiply and solver configuration input, no path has been re-pipelined for these yet.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
