@@ -44,11 +44,14 @@ rtl/cap/tdpd_cap_seq.sv
 rtl/cap/tdpd_cap_port.sv
 rtl/cap/tdpd_cap.sv
 rtl/align/tdpd_align_fifo.sv
+rtl/align/tdpd_align_accumulator.sv
+rtl/align/tdpd_align_square.sv
 rtl/align/tdpd_align_reader.sv
 rtl/align/tdpd_align_unpack.sv
 rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv
+rtl/align/tdpd_align_figures.sv
 rtl/align/tdpd_align_cordic.sv
 rtl/align/tdpd_align_refine.sv
 rtl/align/tdpd_align_solve.sv

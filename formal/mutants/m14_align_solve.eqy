@@ -8,12 +8,12 @@
 # state transition and not a free state value.
 
 [gold]
-read_slang --top tdpd_align_solve rtl/pkg/tdpd_pkg.sv rtl/align/tdpd_align_divider.sv rtl/align/tdpd_align_cordic.sv rtl/align/tdpd_align_refine.sv rtl/align/tdpd_align_solve.sv
+read_slang --top tdpd_align_solve rtl/pkg/tdpd_pkg.sv rtl/align/tdpd_align_divider.sv rtl/align/tdpd_align_figures.sv rtl/align/tdpd_align_cordic.sv rtl/align/tdpd_align_square.sv rtl/align/tdpd_align_refine.sv rtl/align/tdpd_align_solve.sv
 prep -top tdpd_align_solve
 memory_map
 
 [gate]
-read_slang --top tdpd_align_solve rtl/pkg/tdpd_pkg.sv rtl/align/tdpd_align_divider.sv rtl/align/tdpd_align_cordic.sv rtl/align/tdpd_align_refine.sv build/mutants/M14/rtl/align/tdpd_align_solve.sv
+read_slang --top tdpd_align_solve rtl/pkg/tdpd_pkg.sv rtl/align/tdpd_align_divider.sv rtl/align/tdpd_align_figures.sv rtl/align/tdpd_align_cordic.sv rtl/align/tdpd_align_square.sv rtl/align/tdpd_align_refine.sv build/mutants/M14/rtl/align/tdpd_align_solve.sv
 prep -top tdpd_align_solve
 memory_map
 

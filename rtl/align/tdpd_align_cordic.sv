@@ -4,6 +4,7 @@
 
 module tdpd_align_cordic #(
     parameter int unsigned Width = 48,
+    localparam int unsigned LowWidth = Width / 2,
     localparam int unsigned AngleWidth = 20,
     localparam int unsigned Iterations = 18
 ) (
@@ -24,10 +25,12 @@ module tdpd_align_cordic #(
   localparam logic signed [AngleWidth-1:0] Quarter = AngleWidth'(1 << (AngleWidth - 2));
   localparam logic signed [AngleWidth-1:0] Half = AngleWidth'(1 << (AngleWidth - 1));
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CORDIC_IDLE,
     CORDIC_PRE,
-    CORDIC_ITERATE
+    CORDIC_SHIFT,
+    CORDIC_LOW,
+    CORDIC_HIGH
   } cordic_state_e;
 
   // atan(2^-i) in 2^-20 turn
@@ -52,21 +55,38 @@ module tdpd_align_cordic #(
     20'd131072
   };
 
-  cordic_state_e                  state;
-  logic                           mode_rotate;
-  logic signed   [     Width-1:0] x;
-  logic signed   [     Width-1:0] y;
-  logic signed   [AngleWidth-1:0] angle;
-  logic          [           4:0] index;
-  logic                           go_positive;
+  cordic_state_e                      state;
+  logic                               mode_rotate;
+  logic signed   [         Width-1:0] x;
+  logic signed   [         Width-1:0] y;
+  logic signed   [    AngleWidth-1:0] angle;
+  logic          [               4:0] index;
+  logic                               go_positive;
+  logic                               positive;
+  logic                               x_adds;
+  logic signed   [         Width-1:0] x_step;
+  logic signed   [         Width-1:0] y_step;
+  logic          [      LowWidth-1:0] x_operand;
+  logic          [      LowWidth-1:0] y_operand;
+  logic          [Width-LowWidth-1:0] x_operand_high;
+  logic          [Width-LowWidth-1:0] y_operand_high;
+  logic                               x_carry;
+  logic                               y_carry;
 
-  assign busy        = (state != CORDIC_IDLE);
-  assign x_out       = x;
-  assign y_out       = y;
-  assign angle_out   = angle;
+  assign busy           = (state != CORDIC_IDLE);
+  assign x_out          = x;
+  assign y_out          = y;
+  assign angle_out      = angle;
 
   // rotating drives the residual angle to zero, vectoring drives y to zero
-  assign go_positive = mode_rotate ? !angle[AngleWidth-1] : !y[Width-1];
+  assign go_positive    = mode_rotate ? !angle[AngleWidth-1] : !y[Width-1];
+
+  // each step adds or subtracts the shifted other coordinate, one half per cycle
+  assign x_adds         = mode_rotate ^ positive;
+  assign x_operand      = x_adds ? y_step[LowWidth-1:0] : ~y_step[LowWidth-1:0];
+  assign y_operand      = x_adds ? ~x_step[LowWidth-1:0] : x_step[LowWidth-1:0];
+  assign x_operand_high = x_adds ? y_step[Width-1:LowWidth] : ~y_step[Width-1:LowWidth];
+  assign y_operand_high = x_adds ? ~x_step[Width-1:LowWidth] : x_step[Width-1:LowWidth];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,6 +96,11 @@ module tdpd_align_cordic #(
       y           <= '0;
       angle       <= '0;
       index       <= '0;
+      positive    <= 1'b0;
+      x_step      <= '0;
+      y_step      <= '0;
+      x_carry     <= 1'b0;
+      y_carry     <= 1'b0;
       done        <= 1'b0;
     end else begin
       done <= 1'b0;
@@ -106,26 +131,37 @@ module tdpd_align_cordic #(
             angle <= Half;
           end
           index <= '0;
-          state <= CORDIC_ITERATE;
+          state <= CORDIC_SHIFT;
         end
-        CORDIC_ITERATE: begin
-          if (mode_rotate ^ go_positive) begin
-            x <= x + (y >>> index);
-            y <= y - (x >>> index);
-          end else begin
-            x <= x - (y >>> index);
-            y <= y + (x >>> index);
-          end
-          if (go_positive) begin
+        CORDIC_SHIFT: begin
+          x_step   <= x >>> index;
+          y_step   <= y >>> index;
+          positive <= go_positive;
+          state    <= CORDIC_LOW;
+        end
+        CORDIC_LOW: begin
+          {x_carry, x[LowWidth-1:0]} <= {1'b0, x[LowWidth-1:0]} + {1'b0, x_operand}
+              + (LowWidth + 1)'(!x_adds);
+          {y_carry, y[LowWidth-1:0]} <= {1'b0, y[LowWidth-1:0]} + {1'b0, y_operand}
+              + (LowWidth + 1)'(x_adds);
+          if (positive) begin
             angle <= mode_rotate ? angle - Atan[index] : angle + Atan[index];
           end else begin
             angle <= mode_rotate ? angle + Atan[index] : angle - Atan[index];
           end
+          state <= CORDIC_HIGH;
+        end
+        CORDIC_HIGH: begin
+          x[Width-1:LowWidth] <= x[Width-1:LowWidth] + x_operand_high
+              + (Width - LowWidth)'(x_carry);
+          y[Width-1:LowWidth] <= y[Width-1:LowWidth] + y_operand_high
+              + (Width - LowWidth)'(y_carry);
           if (index == 5'(Iterations - 1)) begin
             state <= CORDIC_IDLE;
             done  <= 1'b1;
           end else begin
             index <= index + 1'b1;
+            state <= CORDIC_SHIFT;
           end
         end
         default: state <= CORDIC_IDLE;

@@ -145,8 +145,8 @@ module tdpd_align_corr
     logic signed [      ProductWidth-1:0] prod_iq;
     logic signed [         TermWidth-1:0] term_re;
     logic signed [         TermWidth-1:0] term_im;
-    logic signed [          AccWidth-1:0] acc_re;
-    logic signed [          AccWidth-1:0] acc_im;
+    logic        [          AccWidth-1:0] acc_re;
+    logic        [          AccWidth-1:0] acc_im;
     logic signed [AccWidth-CorrShift-1:0] scaled_re;
     logic signed [AccWidth-CorrShift-1:0] scaled_im;
 
@@ -164,18 +164,35 @@ module tdpd_align_corr
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || start) begin
-        acc_re <= '0;
-        acc_im <= '0;
-      end else if (mac_2) begin
-        acc_re <= acc_re + AccWidth'(term_re);
-        acc_im <= acc_im + AccWidth'(term_im);
-      end
-    end
+    // the drain covers the carry of the last term
+    tdpd_align_accumulator #(
+        .Width(AccWidth)
+    ) u_acc_re (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (start),
+        .enable(mac_2),
+        .addend(AccWidth'(term_re)),
+        .sum   (acc_re)
+    );
 
-    assign scaled_re  = acc_re[AccWidth-1:CorrShift];
-    assign scaled_im  = acc_im[AccWidth-1:CorrShift];
+    tdpd_align_accumulator #(
+        .Width(AccWidth)
+    ) u_acc_im (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (start),
+        .enable(mac_2),
+        .addend(AccWidth'(term_im)),
+        .sum   (acc_im)
+    );
+
+    // the bits below the correlation scale only feed the sums
+    logic [CorrShift-1:0] fraction_unused;
+
+    assign fraction_unused = acc_re[CorrShift-1:0] ^ acc_im[CorrShift-1:0];
+    assign scaled_re = signed'(acc_re[AccWidth-1:CorrShift]);
+    assign scaled_im = signed'(acc_im[AccWidth-1:CorrShift]);
     assign corr[j][0] = saturate(scaled_re);
     assign corr[j][1] = saturate(scaled_im);
   end
@@ -210,21 +227,26 @@ module tdpd_align_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      energy_u   <= '0;
-      energy_obs <= '0;
-    end else if (start) begin
-      if (start_energy_u) begin
-        energy_u <= '0;
-      end
-      energy_obs <= '0;
-    end else if (mac_2) begin
-      if (with_energy_u) begin
-        energy_u <= energy_u + EnergyWidth'(unsigned'(u_mag));
-      end
-      energy_obs <= energy_obs + EnergyWidth'(unsigned'(o_mag));
-    end
-  end
+  tdpd_align_accumulator #(
+      .Width(EnergyWidth)
+  ) u_energy_u (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (start && start_energy_u),
+      .enable(mac_2 && with_energy_u && !start),
+      .addend(EnergyWidth'(unsigned'(u_mag))),
+      .sum   (energy_u)
+  );
+
+  tdpd_align_accumulator #(
+      .Width(EnergyWidth)
+  ) u_energy_obs (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (start),
+      .enable(mac_2),
+      .addend(EnergyWidth'(unsigned'(o_mag))),
+      .sum   (energy_obs)
+  );
 
 endmodule

@@ -36,6 +36,7 @@ module tdpd_align_peak
 );
 
   localparam int unsigned SquareWidth = 2 * CorrWidth;
+  localparam int unsigned HalfWidth = PowerWidth / 2;
   localparam int unsigned Lookahead = (Neighbours - 1) / 2;
 
   typedef logic signed [1:0][CorrWidth-1:0] corr_t;
@@ -58,8 +59,14 @@ module tdpd_align_peak
   item_t                         stage_1;
   item_t                         stage_2;
   item_t                         stage_3;
-  logic signed [SquareWidth-1:0] square_re;
-  logic signed [SquareWidth-1:0] square_im;
+  item_t                         stage_4;
+  item_t                         stage_5;
+  logic        [SquareWidth-1:0] square_re;
+  logic        [SquareWidth-1:0] square_im;
+  logic        [  HalfWidth-1:0] power_low;
+  logic                          power_carry;
+  logic        [  HalfWidth-1:0] high_re;
+  logic        [  HalfWidth-1:0] high_im;
   logic        [ PowerWidth-1:0] power;
 
   assign ready = (remaining == '0);
@@ -97,20 +104,44 @@ module tdpd_align_peak
     end
   end
 
-  // squared magnitude
+  // squared magnitude, each square in two stages and the sum in two halves
+  tdpd_align_square #(
+      .Width(CorrWidth)
+  ) u_square_re (
+      .clk   (clk),
+      .value (stage_1.corr[0]),
+      .square(square_re)
+  );
+
+  tdpd_align_square #(
+      .Width(CorrWidth)
+  ) u_square_im (
+      .clk   (clk),
+      .value (stage_1.corr[1]),
+      .square(square_im)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      stage_2   <= '0;
-      stage_3   <= '0;
-      square_re <= '0;
-      square_im <= '0;
-      power     <= '0;
+      stage_2     <= '0;
+      stage_3     <= '0;
+      stage_4     <= '0;
+      stage_5     <= '0;
+      power_low   <= '0;
+      power_carry <= 1'b0;
+      high_re     <= '0;
+      high_im     <= '0;
+      power       <= '0;
     end else begin
-      stage_2   <= stage_1;
-      square_re <= signed'(stage_1.corr[0]) * signed'(stage_1.corr[0]);
-      square_im <= signed'(stage_1.corr[1]) * signed'(stage_1.corr[1]);
-      stage_3   <= stage_2;
-      power     <= PowerWidth'(unsigned'(square_re)) + PowerWidth'(unsigned'(square_im));
+      stage_2 <= stage_1;
+      stage_3 <= stage_2;
+      {power_carry, power_low} <= {1'b0, square_re[HalfWidth-1:0]}
+          + {1'b0, square_im[HalfWidth-1:0]};
+      high_re <= square_re[SquareWidth-1:HalfWidth];
+      high_im <= square_im[SquareWidth-1:HalfWidth];
+      stage_4 <= stage_3;
+      power <= {high_re + high_im + HalfWidth'(power_carry), power_low};
+      stage_5 <= stage_4;
     end
   end
 
@@ -129,16 +160,16 @@ module tdpd_align_peak
   logic                   new_peak;
   logic                   close_lobe;
 
-  assign new_peak   = stage_3.valid && (!have_peak || (power > peak_power));
-  assign close_lobe = stage_3.valid && !first && falling && (power > previous);
+  assign new_peak   = stage_5.valid && (!have_peak || (power > peak_power));
+  assign close_lobe = stage_5.valid && !first && falling && (power > previous);
 
   always_comb begin
     history_next = history;
-    if (stage_3.valid || closing) begin
+    if (stage_5.valid || closing) begin
       for (int k = 0; k < Neighbours - 1; k++) begin
         history_next[k] = history[k+1];
       end
-      history_next[Neighbours-1] = closing ? '0 : stage_3.corr;
+      history_next[Neighbours-1] = closing ? '0 : stage_5.corr;
     end
   end
 
@@ -179,7 +210,7 @@ module tdpd_align_peak
       second = side_power;
       done <= 1'b0;
 
-      if (stage_3.valid) begin
+      if (stage_5.valid) begin
         first    <= 1'b0;
         previous <= power;
         history  <= history_next;
@@ -196,9 +227,9 @@ module tdpd_align_peak
 
         if (new_peak) begin
           have_peak   <= 1'b1;
-          peak_lag    <= stage_3.lag;
+          peak_lag    <= stage_5.lag;
           peak_power  <= power;
-          peak_energy <= stage_3.energy;
+          peak_energy <= stage_5.energy;
           minus_power <= first ? '0 : previous;
           plus_power  <= '0;
           want_plus   <= 1'b1;
@@ -217,7 +248,7 @@ module tdpd_align_peak
         end
 
         // the last lobe closes after the last lag
-        if (stage_3.last) begin
+        if (stage_5.last) begin
           if (close_lobe) begin
             rank(power, top, second);
           end else begin

@@ -31,7 +31,13 @@ module tdpd_align_refine
   localparam int unsigned HornerWidth = 42;
   localparam int unsigned ProductWidth = CorrWidth + TapWidth;
   localparam int unsigned AccWidth = ProductWidth + 4;
+  localparam int unsigned SplitWidth = CorrWidth / 2;
+  localparam int unsigned HighWidth = TapWidth + CorrWidth - SplitWidth + 3;
+  localparam int unsigned LowWidth = TapWidth + SplitWidth + 4;
+  localparam int unsigned Channels = 4;
+  localparam int unsigned HornerSplit = HornerWidth / 2;
   localparam int unsigned PowerWidth = 2 * CorrWidth;
+  localparam int unsigned PowerHalf = PowerWidth / 2;
   localparam int unsigned BalanceWidth = PowerWidth + 1;
   localparam int unsigned PairWidth = BalanceWidth + 1;
   localparam int unsigned IndexWidth = $clog2(Neighbours);
@@ -72,16 +78,21 @@ module tdpd_align_refine
     18'sd12
   };
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     REFINE_IDLE,
     REFINE_HORNER_MUL,
+    REFINE_HORNER_JOIN,
     REFINE_HORNER_ADD,
     REFINE_DOT,
     REFINE_DRAIN,
+    REFINE_COMBINE,
     REFINE_SATURATE,
     REFINE_SQUARE,
+    REFINE_SQUARE_WAIT,
     REFINE_POWER,
+    REFINE_POWER_HIGH,
     REFINE_BALANCE,
+    REFINE_BALANCE_HIGH,
     REFINE_COMPARE,
     REFINE_CHOOSE,
     REFINE_FINISH
@@ -89,46 +100,50 @@ module tdpd_align_refine
 
   typedef logic signed [1:0][CorrWidth-1:0] corr_t;
 
-  refine_state_e                    state;
-  logic                             final_pass;
-  logic                             taps_only;
-  logic signed   [      FracBits:0] position;
-  logic signed   [      FracBits:0] count;
-  logic                             downward;
-  logic          [             2:0] tap;
-  logic          [             1:0] degree;
-  logic signed   [ HornerWidth-1:0] horner;
-  logic signed   [ HornerWidth-1:0] horner_product;
-  logic          [             3:0] issue;
-  logic                             select_valid;
-  logic                             select_first;
-  logic signed   [    TapWidth-1:0] select_tap;
-  corr_t                            select_late;
-  corr_t                            select_early;
-  logic                             dot_valid;
-  logic                             dot_first;
-  logic          [  IndexWidth-1:0] late_base;
-  logic          [  IndexWidth-1:0] early_base;
-  logic signed   [ProductWidth-1:0] late_re;
-  logic signed   [ProductWidth-1:0] late_im;
-  logic signed   [ProductWidth-1:0] early_re;
-  logic signed   [ProductWidth-1:0] early_im;
-  logic signed   [    AccWidth-1:0] late_acc_re;
-  logic signed   [    AccWidth-1:0] late_acc_im;
-  logic signed   [    AccWidth-1:0] early_acc_re;
-  logic signed   [    AccWidth-1:0] early_acc_im;
-  corr_t                            late;
-  corr_t                            early;
-  logic          [  PowerWidth-1:0] late_sq_re;
-  logic          [  PowerWidth-1:0] late_sq_im;
-  logic          [  PowerWidth-1:0] early_sq_re;
-  logic          [  PowerWidth-1:0] early_sq_im;
-  logic          [  PowerWidth-1:0] late_power;
-  logic          [  PowerWidth-1:0] early_power;
-  logic signed   [BalanceWidth-1:0] balance;
-  logic signed   [BalanceWidth-1:0] previous;
-  logic signed   [   PairWidth-1:0] pair;
-  logic                             crossed;
+  refine_state_e                                           state;
+  logic                                                    final_pass;
+  logic                                                    taps_only;
+  logic signed   [              FracBits:0]                position;
+  logic signed   [              FracBits:0]                count;
+  logic                                                    downward;
+  logic          [                     2:0]                tap;
+  logic          [                     1:0]                degree;
+  logic signed   [         HornerWidth-1:0]                horner;
+  logic signed   [         HornerWidth-1:0]                horner_product;
+  logic signed   [  HornerSplit+FracBits:0]                horner_high;
+  logic          [HornerSplit+FracBits-1:0]                horner_low;
+  logic                                                    late_carry;
+  logic                                                    early_carry;
+  logic                                                    borrow;
+  logic          [                     3:0]                issue;
+  logic                                                    select_valid;
+  logic                                                    select_first;
+  logic                                                    dot_valid;
+  logic                                                    dot_first;
+  logic          [          IndexWidth-1:0]                late_base;
+  logic          [          IndexWidth-1:0]                early_base;
+  corr_t                                                   late;
+  corr_t                                                   early;
+  logic          [          PowerWidth-1:0]                late_sq_re;
+  logic          [          PowerWidth-1:0]                late_sq_im;
+  logic          [          PowerWidth-1:0]                early_sq_re;
+  logic          [          PowerWidth-1:0]                early_sq_im;
+  logic          [          PowerWidth-1:0]                late_power;
+  logic          [          PowerWidth-1:0]                early_power;
+  logic signed   [        BalanceWidth-1:0]                balance;
+  logic signed   [        BalanceWidth-1:0]                previous;
+  logic signed   [           PairWidth-1:0]                pair;
+  logic                                                    crossed;
+
+  logic signed   [            Channels-1:0][ TapWidth-1:0] channel_tap;
+  logic signed   [            Channels-1:0][CorrWidth-1:0] channel_corr;
+  logic signed   [            Channels-1:0][HighWidth-1:0] product_high;
+  logic signed   [            Channels-1:0][ LowWidth-1:0] product_low;
+  logic signed   [            Channels-1:0][HighWidth-1:0] sum_high;
+  logic signed   [            Channels-1:0][ LowWidth-1:0] sum_low;
+  logic signed   [            Channels-1:0][ AccWidth-1:0] channel_sum;
+  corr_t                                                   select_late;
+  corr_t                                                   select_early;
 
   function automatic logic signed [CorrWidth-1:0] sat_corr(input logic signed [AccWidth-1:0] value);
     localparam logic signed [AccWidth-1:0] Max = (1 <<< (CorrWidth - 1)) - 1;
@@ -160,14 +175,15 @@ module tdpd_align_refine
       degree         <= '0;
       horner         <= '0;
       horner_product <= '0;
+      horner_high    <= '0;
+      horner_low     <= '0;
+      late_carry     <= 1'b0;
+      early_carry    <= 1'b0;
+      borrow         <= 1'b0;
       issue          <= '0;
       taps           <= '0;
       late           <= '0;
       early          <= '0;
-      late_sq_re     <= '0;
-      late_sq_im     <= '0;
-      early_sq_re    <= '0;
-      early_sq_im    <= '0;
       late_power     <= '0;
       early_power    <= '0;
       balance        <= '0;
@@ -201,9 +217,15 @@ module tdpd_align_refine
           end
         end
 
-        // taps at the fraction of the position, by Horner's rule
+        // taps at the fraction of the position, by Horner's rule, each product in two halves
         REFINE_HORNER_MUL: begin
-          horner_product <= horner * signed'({1'b0, position[FracBits-1:0]});
+          horner_high <= signed'(horner[HornerWidth-1:HornerSplit])
+              * signed'({1'b0, position[FracBits-1:0]});
+          horner_low <= horner[HornerSplit-1:0] * position[FracBits-1:0];
+          state <= REFINE_HORNER_JOIN;
+        end
+        REFINE_HORNER_JOIN: begin
+          horner_product <= (HornerWidth'(horner_high) <<< HornerSplit) + HornerWidth'(horner_low);
           state          <= REFINE_HORNER_ADD;
         end
         REFINE_HORNER_ADD: begin
@@ -239,33 +261,51 @@ module tdpd_align_refine
         end
         REFINE_DRAIN: begin
           if (!select_valid && !dot_valid) begin
-            state <= REFINE_SATURATE;
+            state <= REFINE_COMBINE;
           end
         end
+        REFINE_COMBINE: begin
+          state <= REFINE_SATURATE;
+        end
         REFINE_SATURATE: begin
-          late[0]  <= sat_corr(late_acc_re);
-          late[1]  <= sat_corr(late_acc_im);
-          early[0] <= sat_corr(early_acc_re);
-          early[1] <= sat_corr(early_acc_im);
+          late[0]  <= sat_corr(channel_sum[0]);
+          late[1]  <= sat_corr(channel_sum[1]);
+          early[0] <= sat_corr(channel_sum[2]);
+          early[1] <= sat_corr(channel_sum[3]);
           state    <= final_pass ? REFINE_FINISH : REFINE_SQUARE;
         end
 
         // balance of the two sides
+        // the squares take two cycles
         REFINE_SQUARE: begin
-          late_sq_re  <= PowerWidth'(signed'(late[0]) * signed'(late[0]));
-          late_sq_im  <= PowerWidth'(signed'(late[1]) * signed'(late[1]));
-          early_sq_re <= PowerWidth'(signed'(early[0]) * signed'(early[0]));
-          early_sq_im <= PowerWidth'(signed'(early[1]) * signed'(early[1]));
-          state       <= REFINE_POWER;
+          state <= REFINE_SQUARE_WAIT;
+        end
+        REFINE_SQUARE_WAIT: begin
+          state <= REFINE_POWER;
         end
         REFINE_POWER: begin
-          late_power  <= late_sq_re + late_sq_im;
-          early_power <= early_sq_re + early_sq_im;
-          state       <= REFINE_BALANCE;
+          {late_carry, late_power[PowerHalf-1:0]} <= {1'b0, late_sq_re[PowerHalf-1:0]}
+              + {1'b0, late_sq_im[PowerHalf-1:0]};
+          {early_carry, early_power[PowerHalf-1:0]} <= {1'b0, early_sq_re[PowerHalf-1:0]}
+              + {1'b0, early_sq_im[PowerHalf-1:0]};
+          state <= REFINE_POWER_HIGH;
+        end
+        REFINE_POWER_HIGH: begin
+          late_power[PowerWidth-1:PowerHalf] <= late_sq_re[PowerWidth-1:PowerHalf]
+              + late_sq_im[PowerWidth-1:PowerHalf] + PowerHalf'(late_carry);
+          early_power[PowerWidth-1:PowerHalf] <= early_sq_re[PowerWidth-1:PowerHalf]
+              + early_sq_im[PowerWidth-1:PowerHalf] + PowerHalf'(early_carry);
+          state <= REFINE_BALANCE;
         end
         REFINE_BALANCE: begin
-          balance <= signed'({1'b0, late_power}) - signed'({1'b0, early_power});
-          state   <= REFINE_COMPARE;
+          {borrow, balance[PowerHalf-1:0]} <= {1'b0, late_power[PowerHalf-1:0]}
+              - {1'b0, early_power[PowerHalf-1:0]};
+          state <= REFINE_BALANCE_HIGH;
+        end
+        REFINE_BALANCE_HIGH: begin
+          balance[BalanceWidth-1:PowerHalf] <= {1'b0, late_power[PowerWidth-1:PowerHalf]}
+              - {1'b0, early_power[PowerWidth-1:PowerHalf]} - (PowerHalf + 1)'(borrow);
+          state <= REFINE_COMPARE;
         end
         REFINE_COMPARE: begin
           pair    <= PairWidth'(previous) + PairWidth'(balance);
@@ -324,43 +364,82 @@ module tdpd_align_refine
     end
   end
 
-  // dot products, late side at x + 64 (or x itself in the final pass), early side at x - 64
+  tdpd_align_square #(
+      .Width(CorrWidth)
+  ) u_late_re (
+      .clk   (clk),
+      .value (late[0]),
+      .square(late_sq_re)
+  );
+
+  tdpd_align_square #(
+      .Width(CorrWidth)
+  ) u_late_im (
+      .clk   (clk),
+      .value (late[1]),
+      .square(late_sq_im)
+  );
+
+  tdpd_align_square #(
+      .Width(CorrWidth)
+  ) u_early_re (
+      .clk   (clk),
+      .value (early[0]),
+      .square(early_sq_re)
+  );
+
+  tdpd_align_square #(
+      .Width(CorrWidth)
+  ) u_early_im (
+      .clk   (clk),
+      .value (early[1]),
+      .square(early_sq_im)
+  );
+
+  // Dot products, late side at x + 64 (or x itself in the final pass), early
+  // side at x - 64. Channels 0 and 1 are the late re and im, 2 and 3 the early
+  // ones. Each product is split at the middle of the correlation word into two
+  // shorter products that are summed apart and joined after the last tap.
+
+  assign select_late  = neighbours[late_base+IndexWidth'(issue)];
+  assign select_early = neighbours[early_base+IndexWidth'(issue)];
+
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       select_valid <= 1'b0;
       select_first <= 1'b0;
-      select_tap   <= '0;
-      select_late  <= '0;
-      select_early <= '0;
       dot_valid    <= 1'b0;
       dot_first    <= 1'b0;
-      late_re      <= '0;
-      late_im      <= '0;
-      early_re     <= '0;
-      early_im     <= '0;
-      late_acc_re  <= '0;
-      late_acc_im  <= '0;
-      early_acc_re <= '0;
-      early_acc_im <= '0;
+      channel_tap  <= '0;
+      channel_corr <= '0;
+      product_high <= '0;
+      product_low  <= '0;
+      sum_high     <= '0;
+      sum_low      <= '0;
+      channel_sum  <= '0;
     end else begin
       select_valid <= (state == REFINE_DOT);
       select_first <= (issue == '0);
-      select_tap <= taps[issue[2:0]];
-      select_late <= neighbours[late_base+IndexWidth'(issue)];
-      select_early <= neighbours[early_base+IndexWidth'(issue)];
+      dot_valid    <= select_valid;
+      dot_first    <= select_first;
+      for (int c = 0; c < Channels; c++) begin
+        channel_tap[c] <= taps[issue[2:0]];
+        channel_corr[c] <= (c < 2) ? select_late[c%2] : select_early[c%2];
 
-      dot_valid <= select_valid;
-      dot_first <= select_first;
-      late_re <= signed'(select_tap) * signed'(select_late[0]);
-      late_im <= signed'(select_tap) * signed'(select_late[1]);
-      early_re <= signed'(select_tap) * signed'(select_early[0]);
-      early_im <= signed'(select_tap) * signed'(select_early[1]);
+        product_high[c] <= HighWidth'(signed'(channel_tap[c])
+            * signed'(channel_corr[c][CorrWidth-1:SplitWidth]));
+        product_low[c] <= LowWidth'(signed'(channel_tap[c])
+            * signed'({1'b0, channel_corr[c][SplitWidth-1:0]}));
 
-      if (dot_valid) begin
-        late_acc_re  <= (dot_first ? '0 : late_acc_re) + AccWidth'(late_re);
-        late_acc_im  <= (dot_first ? '0 : late_acc_im) + AccWidth'(late_im);
-        early_acc_re <= (dot_first ? '0 : early_acc_re) + AccWidth'(early_re);
-        early_acc_im <= (dot_first ? '0 : early_acc_im) + AccWidth'(early_im);
+        if (dot_valid) begin
+          sum_high[c] <= (dot_first ? '0 : sum_high[c]) + product_high[c];
+          sum_low[c]  <= (dot_first ? '0 : sum_low[c]) + product_low[c];
+        end
+
+        if (state == REFINE_COMBINE) begin
+          channel_sum[c] <= (AccWidth'(signed'(sum_high[c])) <<< SplitWidth)
+              + AccWidth'(signed'(sum_low[c]));
+        end
       end
     end
   end

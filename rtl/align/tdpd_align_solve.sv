@@ -67,9 +67,11 @@ module tdpd_align_solve
   localparam int unsigned DenWidth = 52;
   localparam int unsigned NumWidth = 68;
   localparam int unsigned QuotWidth = 16;
-  localparam int unsigned HalfWidth = ScaledWidth / 2;
   localparam int unsigned VectorWidth = CorrWidth + CoefWidth + 1;
+  localparam int unsigned CorrHalf = CorrWidth / 2;
+  localparam int unsigned PartWidth = CoefWidth + CorrHalf + 1;
   localparam int unsigned CordicWidth = 48;
+  localparam int unsigned CordicHalf = CordicWidth / 2;
   localparam int unsigned InverseGain = 79594;
   localparam logic signed [LagWidth-1:0] EdgeLag = LagWidth'(AlignMaxLag + 1);
   // the balance reads five lags either side, all within the correlated range
@@ -94,7 +96,9 @@ module tdpd_align_solve
     SOLVE_DELAY_CLAMP,
     SOLVE_TAPS,
     SOLVE_VECTOR_MUL,
+    SOLVE_VECTOR_JOIN,
     SOLVE_VECTOR_ADD,
+    SOLVE_VECTOR_HIGH,
     SOLVE_VECTORING,
     SOLVE_SCALE_MUL,
     SOLVE_SCALE_ROUND,
@@ -188,28 +192,39 @@ module tdpd_align_solve
   );
 
   // working registers
-  logic        [             DenWidth-1:0] denominator;
-  logic        [ScaledWidth+HalfWidth-1:0] denominator_low;
-  logic        [ScaledWidth+HalfWidth-1:0] denominator_high;
-  logic        [           PowerWidth+8:0] side_scaled;
-  logic        [           PowerWidth+1:0] bend;
-  logic signed [           PowerWidth+1:0] slope;
-  logic                                    div_pending;
-  logic signed [            CorrWidth-1:0] cs_re;
-  logic signed [            CorrWidth-1:0] cs_im;
-  logic signed [          VectorWidth-1:0] vector_rr;
-  logic signed [          VectorWidth-1:0] vector_ii;
-  logic signed [          VectorWidth-1:0] vector_ri;
-  logic signed [          VectorWidth-1:0] vector_ir;
-  logic signed [           CoefWidth+18:0] scale_re;
-  logic signed [           CoefWidth+18:0] scale_im;
-  logic signed [          CordicWidth-1:0] scaled_re;
-  logic signed [          CordicWidth-1:0] scaled_im;
-  logic signed [            StepWidth-1:0] measured;
-  logic signed [            StepWidth-1:0] difference;
-  logic signed [            StepWidth-1:0] step;
-  logic                                    follow;
-  logic                                    jump;
+  logic                                         div_pending;
+  logic signed [  CorrWidth-1:0]                cs_re;
+  logic signed [  CorrWidth-1:0]                cs_im;
+  logic signed [VectorWidth-1:0]                vector_rr;
+  logic signed [VectorWidth-1:0]                vector_ii;
+  logic signed [VectorWidth-1:0]                vector_ri;
+  logic signed [VectorWidth-1:0]                vector_ir;
+  logic signed [ CoefWidth+18:0]                scale_re;
+  logic signed [ CoefWidth+18:0]                scale_im;
+  logic signed [CordicWidth-1:0]                scaled_re;
+  logic signed [CordicWidth-1:0]                scaled_im;
+  logic signed [  StepWidth-1:0]                measured;
+  logic signed [  StepWidth-1:0]                difference;
+  logic signed [  StepWidth-1:0]                step;
+  logic                                         follow;
+  logic                                         jump;
+
+  // products of the programmed factor with the halves of c_s, in the order rr, ii, ri, ir
+  logic signed [            3:0][PartWidth-1:0] part_high;
+  logic signed [            3:0][PartWidth-1:0] part_low;
+  logic                                         x_carry;
+  logic                                         y_carry;
+
+  // phasor v = c_s n sign-extended for the CORDIC, ii inverted for the subtract
+  logic        [CordicWidth-1:0]                rr_wide;
+  logic        [CordicWidth-1:0]                ii_inverse;
+  logic        [CordicWidth-1:0]                ri_wide;
+  logic        [CordicWidth-1:0]                ir_wide;
+
+  assign rr_wide    = CordicWidth'(vector_rr);
+  assign ii_inverse = ~CordicWidth'(vector_ii);
+  assign ri_wide    = CordicWidth'(vector_ri);
+  assign ir_wide    = CordicWidth'(vector_ir);
 
   function automatic logic signed [CoefWidth-1:0] sat_coef(
       input logic signed [CordicWidth-1:0] value);
@@ -227,71 +242,119 @@ module tdpd_align_solve
     return value[DelayWidth-1:0];
   endfunction
 
+  // c times n as c_high 2^12 n + c_low n, with c_low taken unsigned
+  function automatic logic signed [PartWidth-1:0] split_high(
+      input logic signed [CorrHalf-1:0] high, input logic signed [CoefWidth-1:0] factor);
+    return PartWidth'(high * factor);
+  endfunction
+
+  function automatic logic signed [PartWidth-1:0] split_low(
+      input logic [CorrHalf-1:0] low, input logic signed [CoefWidth-1:0] factor);
+    return PartWidth'(signed'({1'b0, low}) * factor);
+  endfunction
+
+  function automatic logic signed [VectorWidth-1:0] join_parts(
+      input logic signed [PartWidth-1:0] high, input logic signed [PartWidth-1:0] low);
+    return (VectorWidth'(high) <<< CorrHalf) + VectorWidth'(low);
+  endfunction
+
   function automatic logic [SumWidth:0] magnitude(input logic signed [SumWidth:0] value);
     return value[SumWidth] ? unsigned'(-value) : unsigned'(value);
   endfunction
 
-  // The programmed factor is registered here because it arrives from the
-  // register file on a net of high fan-out, ahead of two multiplies.
-  coef_t factor_q;
+  // The programmed factor and ratio are registered here because they arrive
+  // from the register file on nets of high fan-out, ahead of multiplies.
+  coef_t       factor_q;
+  logic  [7:0] ratio_q;
 
   always_ff @(posedge clk) begin
     factor_q <= programmed;
+    ratio_q  <= unique_ratio;
   end
 
   assign busy = (state != SOLVE_IDLE);
-  assign denominator = DenWidth'(denominator_low) + (DenWidth'(denominator_high) << HalfWidth);
+
+  // wide operands of the checks, formed over several cycles from the start
+  logic                         figures_ready;
+  logic        [  DenWidth-1:0] denominator;
+  logic        [PowerWidth+8:0] side_scaled;
+  logic        [PowerWidth+1:0] bend;
+  logic signed [PowerWidth+1:0] slope;
+  logic        [  NumWidth-1:0] fraction_numerator;
+
+  tdpd_align_figures #(
+      .ScaledWidth(ScaledWidth),
+      .PowerWidth (PowerWidth),
+      .DenWidth   (DenWidth),
+      .NumWidth   (NumWidth)
+  ) u_figures (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (solve_start && (state == SOLVE_IDLE)),
+      .energy_u   (energy_u),
+      .energy_obs (energy_obs),
+      .peak_power (peak_power),
+      .side_power (side_power),
+      .minus_power(minus_power),
+      .plus_power (plus_power),
+      .ratio      (ratio_q),
+      .ready      (figures_ready),
+      .denominator(denominator),
+      .side_scaled(side_scaled),
+      .bend       (bend),
+      .slope      (slope),
+      .numerator  (fraction_numerator)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      state            <= SOLVE_IDLE;
-      done             <= 1'b0;
-      fail             <= 1'b0;
-      reason           <= ALIGN_OK;
-      quality          <= '0;
-      curvature        <= '0;
-      fraction         <= '0;
-      delay            <= '0;
-      tap_lag          <= '0;
-      taps             <= '0;
-      phase            <= '0;
-      norm_update      <= 1'b0;
-      norm             <= '0;
-      gain_re          <= '0;
-      gain_im          <= '0;
-      div_start        <= 1'b0;
-      div_numerator    <= '0;
-      div_denominator  <= '0;
-      div_bits         <= '0;
-      div_pending      <= 1'b0;
-      cordic_start     <= 1'b0;
-      cordic_rotate    <= 1'b0;
-      cordic_x         <= '0;
-      cordic_y         <= '0;
-      cordic_angle     <= '0;
-      denominator_low  <= '0;
-      denominator_high <= '0;
-      side_scaled      <= '0;
-      bend             <= '0;
-      slope            <= '0;
-      refine_start     <= 1'b0;
-      taps_start       <= 1'b0;
-      refined          <= '0;
-      measured         <= '0;
-      difference       <= '0;
-      step             <= '0;
-      follow           <= 1'b0;
-      jump             <= 1'b0;
-      cs_re            <= '0;
-      cs_im            <= '0;
-      vector_rr        <= '0;
-      vector_ii        <= '0;
-      vector_ri        <= '0;
-      vector_ir        <= '0;
-      scale_re         <= '0;
-      scale_im         <= '0;
-      scaled_re        <= '0;
-      scaled_im        <= '0;
+      state           <= SOLVE_IDLE;
+      done            <= 1'b0;
+      fail            <= 1'b0;
+      reason          <= ALIGN_OK;
+      quality         <= '0;
+      curvature       <= '0;
+      fraction        <= '0;
+      delay           <= '0;
+      tap_lag         <= '0;
+      taps            <= '0;
+      phase           <= '0;
+      norm_update     <= 1'b0;
+      norm            <= '0;
+      gain_re         <= '0;
+      gain_im         <= '0;
+      div_start       <= 1'b0;
+      div_numerator   <= '0;
+      div_denominator <= '0;
+      div_bits        <= '0;
+      div_pending     <= 1'b0;
+      cordic_start    <= 1'b0;
+      cordic_rotate   <= 1'b0;
+      cordic_x        <= '0;
+      cordic_y        <= '0;
+      cordic_angle    <= '0;
+      refine_start    <= 1'b0;
+      taps_start      <= 1'b0;
+      refined         <= '0;
+      measured        <= '0;
+      difference      <= '0;
+      step            <= '0;
+      follow          <= 1'b0;
+      jump            <= 1'b0;
+      cs_re           <= '0;
+      cs_im           <= '0;
+      vector_rr       <= '0;
+      vector_ii       <= '0;
+      vector_ri       <= '0;
+      vector_ir       <= '0;
+      part_high       <= '0;
+      part_low        <= '0;
+      x_carry         <= 1'b0;
+      y_carry         <= 1'b0;
+      scale_re        <= '0;
+      scale_im        <= '0;
+      scaled_re       <= '0;
+      scaled_im       <= '0;
     end else begin
       done         <= 1'b0;
       div_start    <= 1'b0;
@@ -302,16 +365,13 @@ module tdpd_align_solve
       case (state)
         SOLVE_IDLE: begin
           if (solve_start) begin
-            // the 26 by 26 product is formed in two halves and summed in the next state
-            denominator_low  <= energy_u * energy_obs[HalfWidth-1:0];
-            denominator_high <= energy_u * energy_obs[ScaledWidth-1:HalfWidth];
-            fail             <= 1'b0;
-            reason           <= ALIGN_OK;
-            curvature        <= '0;
-            fraction         <= '0;
-            refined          <= '0;
-            phase            <= '0;
-            state            <= SOLVE_DENOMINATOR;
+            fail      <= 1'b0;
+            reason    <= ALIGN_OK;
+            curvature <= '0;
+            fraction  <= '0;
+            refined   <= '0;
+            phase     <= '0;
+            state     <= SOLVE_DENOMINATOR;
           end else if (gain_start) begin
             div_start       <= 1'b1;
             div_numerator   <= NumWidth'(magnitude(cross_re)) << 14;
@@ -324,22 +384,20 @@ module tdpd_align_solve
 
         // normalized peak
         SOLVE_DENOMINATOR: begin
-          div_start       <= 1'b1;
-          div_numerator   <= NumWidth'(peak_power) << 16;
-          div_denominator <= denominator;
-          div_bits        <= 5'd16;
-          div_pending     <= 1'b1;
-          state           <= SOLVE_QUALITY;
+          if (figures_ready) begin
+            div_start       <= 1'b1;
+            div_numerator   <= NumWidth'(peak_power) << 16;
+            div_denominator <= denominator;
+            div_bits        <= 5'd16;
+            div_pending     <= 1'b1;
+            state           <= SOLVE_QUALITY;
+          end
         end
         SOLVE_QUALITY: begin
           div_pending <= 1'b0;
           if (div_done) begin
             quality <= div_quotient;
-            side_scaled <= (PowerWidth + 9)'(side_power * unique_ratio);
-            bend        <= (PowerWidth + 2)'({peak_power, 1'b0}) - (PowerWidth + 2)'(minus_power)
-                - (PowerWidth + 2)'(plus_power);
-            slope       <= signed'((PowerWidth + 2)'(plus_power)) - signed'((PowerWidth + 2)'(minus_power));
-            state <= SOLVE_RATIO;
+            state   <= SOLVE_RATIO;
           end
         end
         SOLVE_RATIO: begin
@@ -383,7 +441,7 @@ module tdpd_align_solve
             state  <= SOLVE_FINISH;
           end else begin
             div_start <= (bend != '0);
-            div_numerator <= (NumWidth'(magnitude((SumWidth + 1)'(slope))) << 6) + NumWidth'(bend);
+            div_numerator <= fraction_numerator;
             div_denominator <= DenWidth'({bend, 1'b0});
             div_bits <= 5'd6;
             div_pending <= (bend != '0);
@@ -440,19 +498,39 @@ module tdpd_align_solve
 
         // residual phase after the programmed factor
         SOLVE_VECTOR_MUL: begin
-          vector_rr <= cs_re * factor_q.re;
-          vector_ii <= cs_im * factor_q.im;
-          vector_ri <= cs_re * factor_q.im;
-          vector_ir <= cs_im * factor_q.re;
+          part_high[0] <= split_high(cs_re[CorrWidth-1:CorrHalf], factor_q.re);
+          part_high[1] <= split_high(cs_im[CorrWidth-1:CorrHalf], factor_q.im);
+          part_high[2] <= split_high(cs_re[CorrWidth-1:CorrHalf], factor_q.im);
+          part_high[3] <= split_high(cs_im[CorrWidth-1:CorrHalf], factor_q.re);
+          part_low[0]  <= split_low(cs_re[CorrHalf-1:0], factor_q.re);
+          part_low[1]  <= split_low(cs_im[CorrHalf-1:0], factor_q.im);
+          part_low[2]  <= split_low(cs_re[CorrHalf-1:0], factor_q.im);
+          part_low[3]  <= split_low(cs_im[CorrHalf-1:0], factor_q.re);
+          state        <= SOLVE_VECTOR_JOIN;
+        end
+        SOLVE_VECTOR_JOIN: begin
+          vector_rr <= join_parts(part_high[0], part_low[0]);
+          vector_ii <= join_parts(part_high[1], part_low[1]);
+          vector_ri <= join_parts(part_high[2], part_low[2]);
+          vector_ir <= join_parts(part_high[3], part_low[3]);
           state     <= SOLVE_VECTOR_ADD;
         end
         SOLVE_VECTOR_ADD: begin
-          cordic_start  <= 1'b1;
+          {x_carry, cordic_x[CordicHalf-1:0]} <= {1'b0, rr_wide[CordicHalf-1:0]}
+              + {1'b0, ii_inverse[CordicHalf-1:0]} + (CordicHalf + 1)'(1);
+          {y_carry, cordic_y[CordicHalf-1:0]} <= {1'b0, ri_wide[CordicHalf-1:0]}
+              + {1'b0, ir_wide[CordicHalf-1:0]};
+          state <= SOLVE_VECTOR_HIGH;
+        end
+        SOLVE_VECTOR_HIGH: begin
+          cordic_x[CordicWidth-1:CordicHalf] <= rr_wide[CordicWidth-1:CordicHalf]
+              + ii_inverse[CordicWidth-1:CordicHalf] + CordicHalf'(x_carry);
+          cordic_y[CordicWidth-1:CordicHalf] <= ri_wide[CordicWidth-1:CordicHalf]
+              + ir_wide[CordicWidth-1:CordicHalf] + CordicHalf'(y_carry);
+          cordic_start <= 1'b1;
           cordic_rotate <= 1'b0;
-          cordic_x      <= CordicWidth'(vector_rr) - CordicWidth'(vector_ii);
-          cordic_y      <= CordicWidth'(vector_ri) + CordicWidth'(vector_ir);
-          cordic_angle  <= '0;
-          state         <= SOLVE_VECTORING;
+          cordic_angle <= '0;
+          state <= SOLVE_VECTORING;
         end
         SOLVE_VECTORING: begin
           if (cordic_done) begin

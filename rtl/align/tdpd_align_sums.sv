@@ -26,7 +26,7 @@ module tdpd_align_sums
   localparam int unsigned ProductWidth = 2 * SampleWidth;
   localparam int unsigned TermWidth = SquareWidth + 1;
 
-  logic        [             2:0] valid;
+  logic        [             3:0] valid;
   logic signed [   DiffWidth-1:0] diff_re;
   logic signed [   DiffWidth-1:0] diff_im;
   sample_t                        u_reg;
@@ -53,7 +53,7 @@ module tdpd_align_sums
     if (!rst_n || clear) begin
       valid <= '0;
     end else begin
-      valid <= {valid[1:0], in_valid};
+      valid <= {valid[2:0], in_valid};
     end
   end
 
@@ -87,21 +87,66 @@ module tdpd_align_sums
     term_im  <= TermWidth'(product_ir) - TermWidth'(product_ri);
   end
 
-  // accumulators
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      err_energy <= '0;
-      ref_energy <= '0;
-      obs_energy <= '0;
-      cross_re   <= '0;
-      cross_im   <= '0;
-    end else if (valid[2]) begin
-      err_energy <= err_energy + SumWidth'(unsigned'(term_err));
-      ref_energy <= ref_energy + SumWidth'(unsigned'(term_u));
-      obs_energy <= obs_energy + SumWidth'(unsigned'(term_z));
-      cross_re   <= cross_re + (SumWidth + 1)'(term_re);
-      cross_im   <= cross_im + (SumWidth + 1)'(term_im);
-    end
-  end
+  // accumulators, busy for one more cycle while the last carry settles
+  logic [SumWidth:0] cross_re_sum;
+  logic [SumWidth:0] cross_im_sum;
+
+  tdpd_align_accumulator #(
+      .Width(SumWidth)
+  ) u_err (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .enable(valid[2]),
+      .addend(SumWidth'(unsigned'(term_err))),
+      .sum   (err_energy)
+  );
+
+  tdpd_align_accumulator #(
+      .Width(SumWidth)
+  ) u_ref (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .enable(valid[2]),
+      .addend(SumWidth'(unsigned'(term_u))),
+      .sum   (ref_energy)
+  );
+
+  tdpd_align_accumulator #(
+      .Width(SumWidth)
+  ) u_obs (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .enable(valid[2]),
+      .addend(SumWidth'(unsigned'(term_z))),
+      .sum   (obs_energy)
+  );
+
+  tdpd_align_accumulator #(
+      .Width(SumWidth + 1)
+  ) u_cross_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .enable(valid[2]),
+      .addend((SumWidth + 1)'(term_re)),
+      .sum   (cross_re_sum)
+  );
+
+  tdpd_align_accumulator #(
+      .Width(SumWidth + 1)
+  ) u_cross_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .enable(valid[2]),
+      .addend((SumWidth + 1)'(term_im)),
+      .sum   (cross_im_sum)
+  );
+
+  assign cross_re = signed'(cross_re_sum);
+  assign cross_im = signed'(cross_im_sum);
 
 endmodule
