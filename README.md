@@ -90,7 +90,7 @@ The figures below were measured on this release by the make target named.
 | Learning engine cycles per sample, order 13, memory 3 | 24 or fewer | 23.7 | `make test` (`unit_learn_order13`) |
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
-| Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 70,967 cycles at most | `make test` (`unit_align`) |
+| Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 71,200 cycles at most | `make test` (`unit_align`) |
 | System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start | -40 dB or better after 2^19 updates | -42.1 dB after 2^19 updates | `make test` (`loop_learn_wh`) |
 | The same, against the float twin with the same settings | within 1.5 dB | 14.1 dB short (twin -56.1 dB) | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.4 dB | `make test` (`loop_learn_wh`) |
@@ -109,7 +109,10 @@ then each unit alone. The estimate is the synthesis tool's estimate of the
 layout (wires, clock tree and the buffers that layout inserts). The worst
 slack and the count of negative endpoints come from its timer with ideal
 clocks and unbuffered nets. The run fails, because the whole block misses the
-clock by 13 ps and the alignment unit by 29 ps by the estimate.
+clock by 13 ps by the estimate. The `tdpd_align` row comes from a later run
+of that unit alone (`make synth-tdpd_align`) after its wide adds, compares
+and products were split over two cycles. The whole block has not been run
+again since.
 
 | Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints |
 |---|---|---|---|---|---|
@@ -117,7 +120,7 @@ clock by 13 ps and the alignment unit by 29 ps by the estimate.
 | `tdpd_act` | 1,127,308 | 171,988 | +1 | -317 | 3,382 |
 | `tdpd_learn` | 869,480 | 124,983 | +67 | -304 | 2,689 |
 | `tdpd_cfr` | 245,767 | 44,286 | +19 | -388 | 444 |
-| `tdpd_align` | 166,124 | 24,277 | -29 | -317 | 209 |
+| `tdpd_align` | 168,684 | 25,090 | +14 | -228 | 80 |
 | `tdpd_pachar` | 162,494 | 23,123 | +18 | -305 | 923 |
 | `tdpd_coef` | 50,238 | 7,604 | +291 | +514 | 0 |
 | `tdpd_stat` | 29,209 | 9,754 | +2 | -203 | 99 |
@@ -131,7 +134,7 @@ Each line gives an issue and its reason.
 
 - The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. The alignment now holds the applied delay across captures (`ALIGN_DELAY_SHIFT`), but the closed-loop cases run at its reset value of zero, which follows every estimate, and have not been run with a hold. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
 - The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
-- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps and the alignment unit by 29 ps, where the worst alignment path runs through the delay refinement's interpolation product (`u_refine.select_tap` to `early_re`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Apart from the alignment divider, solver multiply and solver configuration input, no path has been re-pipelined for these yet.
+- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps. The alignment unit alone meets it by only 14 ps, and its worst path runs from the applied normalization factor (`factor`) into the products of the stream's normalizer (`u_stream.u_normalize.product_ir`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Outside the alignment unit no path has been re-pipelined for these yet.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
 - Synthesis warns that some array reads in the learning and PA engines could pass the end of their arrays, where simulation and a netlist would differ. Whether they can be reached is not checked.
 - The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
