@@ -209,6 +209,12 @@ correlation, and a shift of 4 (one sixteenth) is suited to adaptation. The
 field is applied with the rest of the configuration, so a new value always
 meets a released hold.
 
+Two events can meet the update of d_a in one cycle. A ``stop`` pulse in the
+cycle in which the checks of a correlation end wins, so the correlation
+counts as stopped, d_a is not updated and both holds are released. A
+configuration apply in the cycle of the update also wins, so both holds are
+released after it and the next correlation acquires afresh.
+
 Farrow interpolator
 -------------------
 

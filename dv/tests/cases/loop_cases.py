@@ -178,6 +178,7 @@ class LoopSettings:
     retry: int = 20000
     margin_db: float = 1.0
     rollback_limit: int = 4
+    delay_shift: int = 4
 
 
 def path_settings(pa, **changes):
@@ -295,6 +296,7 @@ class LoopCase:
         self.write(CAP_POWER_LOW, 0)
         self.write(CAP_LOOP_DELAY, LOOP_DELAY)
         self.write(ALIGN_WINDOW, s.window)
+        self.write(regmap.ALIGN_DELAY_SHIFT, s.delay_shift)
         self.write(ENG_PA_ORDER, s.pa_order)
         self.write(ENG_PA_MEMORY, s.pa_memory)
         self.write(SUP_MODE, mode)
