@@ -139,6 +139,11 @@ module tdpd_learn_array
       position   = slot_position(term.kind, term.offset);
       order      = int'(term.order);
       tap        = int'(term.offset);
+
+      // Groups stop below WeightGroups, so neither clamp ever acts. They keep
+      // the window and row reads inside their arrays for synthesis.
+      position   = (position < WindowDepth) ? position : WindowDepth - 1;
+      order      = (order < MaxOrder) ? order : MaxOrder - 1;
       model_coef = (slot < PaSlots) ? model[slot%PaSlots] : '0;
       next       = '0;
       next.shift = 3'(order / 2);

@@ -354,7 +354,7 @@ module tdpd_pachar
       .first      (forward_first),
       .last       (forward_last),
       .group      (forward_group),
-      .enabled    (slot_enabled[PaLanes*forward_group+:PaLanes]),
+      .enabled    (lanes_of(slot_enabled, forward_group)),
       .coef       (forward_coef),
       .basis      (forward_basis),
       .z          (z_current),
@@ -373,7 +373,7 @@ module tdpd_pachar
       .rst_n           (rst_n),
       .issue           (update_issue),
       .group           (update_group),
-      .enabled         (slot_enabled[PaLanes*update_group+:PaLanes]),
+      .enabled         (lanes_of(slot_enabled, update_group)),
       .error           (error),
       .basis           (update_basis),
       .step            (update_step),
@@ -520,6 +520,13 @@ module tdpd_pachar
       end
     end
     return found;
+  endfunction
+
+  // The sequencers keep every group below PaGroups, so the zero arm is never
+  // taken.
+  function automatic logic [PaLanes-1:0] lanes_of(input logic [PaGroups-1:0][PaLanes-1:0] enabled,
+                                                  input logic [GroupWidth-1:0] group);
+    return (group < GroupWidth'(PaGroups)) ? enabled[group] : '0;
   endfunction
 
 endmodule

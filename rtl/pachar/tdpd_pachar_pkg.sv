@@ -13,7 +13,7 @@ package tdpd_pachar_pkg;
   localparam int unsigned GroupWidth = $clog2(PaGroups);
   localparam int unsigned PaOrders = MaxOrder;
   localparam int unsigned LaneWidthBits = $clog2(PaLanes);
-  localparam int unsigned GroupSlots = PaGroups * PaLanes;
+  localparam int unsigned GroupSlots = 1 << (GroupWidth + LaneWidthBits);
 
   localparam int unsigned BasisWidth = 18;
   localparam int unsigned ErrorWidth = 17;
@@ -67,7 +67,8 @@ package tdpd_pachar_pkg;
     return order_shift(slot_order(slot));
   endfunction
 
-  // s_p of every slot, indexed by {group, lane}
+  // s_p of every slot, indexed by {group, lane}. The table is filled for
+  // every value of that index, so a group past PaGroups still reads inside it.
   function automatic shift_t [GroupSlots-1:0] shift_table();
     shift_t [GroupSlots-1:0] table_value;
     for (int unsigned slot = 0; slot < GroupSlots; slot++) begin

@@ -93,13 +93,17 @@ module tdpd_pachar_win
   logic  [           31:0] read_value;
   coef_t                   model_read;
   logic  [  StepWidth-1:0] step_wdata;
+  logic  [PaSlotWidth-1:0] step_slot;
+  step_t                   step_read;
 
   assign page       = page_e'(addr_q[WinAddrWidth-1-:PageWidth]);
   assign index      = addr_q[2+:IndexWidth];
   assign model_slot = addr_q[3+:PaSlotWidth];
   assign model_im   = addr_q[2];
-  assign model_read = model[model_slot];
+  assign model_read = (model_slot < PaSlotWidth'(PaSlots)) ? model[model_slot] : '0;
   assign step_wdata = wdata_q[StepWidth-1:0];
+  assign step_slot  = addr_q[2+:PaSlotWidth];
+  assign step_read  = (step_slot < PaSlotWidth'(PaSlots)) ? steps[step_slot] : '0;
 
   always_comb begin
     mapped     = 1'b1;
@@ -128,10 +132,9 @@ module tdpd_pachar_win
         read_value = model_im ? 32'(model_read.im) : 32'(model_read.re);
       end
       PAGE_STEP: begin
-        mapped     = (addr_q[IndexWidth+1:2+PaSlotWidth] == '0)
-            && (addr_q[2+:PaSlotWidth] < PaSlotWidth'(PaSlots));
+        mapped = (addr_q[IndexWidth+1:2+PaSlotWidth] == '0) && (step_slot < PaSlotWidth'(PaSlots));
         writable = 1'b1;
-        read_value = 32'(steps[addr_q[2+:PaSlotWidth]]);
+        read_value = 32'(step_read);
       end
       default: mapped = 1'b0;
     endcase
@@ -156,7 +159,7 @@ module tdpd_pachar_win
   assign write_re   = req_q && write_q && !refused && page == PAGE_MODEL && !model_im;
   assign write_im   = req_q && write_q && !refused && page == PAGE_MODEL && model_im;
   assign write_step = req_q && write_q && !refused && page == PAGE_STEP;
-  assign write_slot = (page == PAGE_STEP) ? addr_q[2+:PaSlotWidth] : model_slot;
+  assign write_slot = (page == PAGE_STEP) ? step_slot : model_slot;
   assign write_data = wdata_q;
 
   // ---------------------------------------------------------------------------

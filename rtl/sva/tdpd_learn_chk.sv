@@ -4,32 +4,34 @@
 
 module tdpd_learn_chk
   import tdpd_pkg::*;
+  import tdpd_learn_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    valid,
-    input logic                    take_learn,
-    input logic                    take_pachar,
-    input logic                    ready_pachar,
-    input logic                    ready,
-    input logic                    last,
-    input sample_t                 u,
-    input sample_t                 yc,
-    input sample_t                 z,
-    input logic                    start,
-    input logic                    stop,
-    input logic                    reset_model,
-    input logic                    busy,
-    input logic                    done,
-    input logic                    saturated,
-    input logic                    idle,
-    input logic                    last_seen,
-    input logic                    kept,
-    input logic                    open,
-    input logic                    beat,
-    input logic    [SlotWidth-1:0] slot,
-    input logic                    close,
-    input logic                    abort
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     valid,
+    input logic                     take_learn,
+    input logic                     take_pachar,
+    input logic                     ready_pachar,
+    input logic                     ready,
+    input logic                     last,
+    input sample_t                  u,
+    input sample_t                  yc,
+    input sample_t                  z,
+    input logic                     start,
+    input logic                     stop,
+    input logic                     reset_model,
+    input logic                     busy,
+    input logic                     done,
+    input logic                     saturated,
+    input logic                     idle,
+    input logic                     last_seen,
+    input logic                     kept,
+    input logic                     open,
+    input logic                     beat,
+    input logic    [ SlotWidth-1:0] slot,
+    input logic                     close,
+    input logic                     abort,
+    input logic    [GroupWidth-1:0] group
 );
 
   localparam int unsigned BeatCountWidth = SlotWidth + 1;
@@ -52,6 +54,18 @@ module tdpd_learn_chk
   endfunction
 
   assign take = valid && take_learn && ready && (!take_pachar || ready_pachar);
+
+  // window position and row order that each lane of a group reads, before
+  // the array's clamps
+  function automatic logic select_in_range(input logic [GroupWidth-1:0] issue_group);
+    term_t term;
+    for (int unsigned lane = 0; lane < LearnLanes; lane++) begin
+      term = slot_term(int'(issue_group) * LearnLanes + lane);
+      if (slot_position(term.kind, term.offset) >= WindowDepth) return 1'b0;
+      if (int'(term.order) >= MaxOrder) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +187,15 @@ module tdpd_learn_chk
   assert property (close |-> !saturated)
   else fail("a_close_unsaturated");
 
+  // operand select indices
+  a_group_range :
+  assert property (group < GroupWidth'(WeightGroups))
+  else fail("a_group_range");
+
+  a_select_in_range :
+  assert property (select_in_range(group))
+  else fail("a_select_in_range");
+
   // block
   a_start_raises_busy :
   assert property (start && !busy |=> busy)
@@ -267,5 +290,6 @@ bind tdpd_learn tdpd_learn_chk u_learn_chk (
     .beat        (bankwr.valid),
     .slot        (bankwr.slot),
     .close       (bankwr.close),
-    .abort       (bankwr.abort)
+    .abort       (bankwr.abort),
+    .group       (group)
 );

@@ -4,26 +4,29 @@
 
 module tdpd_pachar_chk
   import tdpd_pkg::*;
+  import tdpd_pachar_pkg::*;
 (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    valid,
-    input logic    take_pachar,
-    input logic    take_learn,
-    input logic    ready,
-    input logic    ready_learn,
-    input logic    first,
-    input sample_t yc,
-    input logic    start,
-    input logic    stop,
-    input logic    busy,
-    input logic    done,
-    input logic    stopping,
-    input logic    last_taken,
-    input logic    work_write,
-    input logic    round_write,
-    input logic    window_write,
-    input logic    saturated
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     valid,
+    input logic                     take_pachar,
+    input logic                     take_learn,
+    input logic                     ready,
+    input logic                     ready_learn,
+    input logic                     first,
+    input sample_t                  yc,
+    input logic                     start,
+    input logic                     stop,
+    input logic                     busy,
+    input logic                     done,
+    input logic                     stopping,
+    input logic                     last_taken,
+    input logic                     work_write,
+    input logic                     round_write,
+    input logic                     window_write,
+    input logic                     saturated,
+    input logic    [GroupWidth-1:0] forward_group,
+    input logic    [GroupWidth-1:0] update_group
 );
 
   default clocking cb @(posedge clk);
@@ -107,26 +110,35 @@ module tdpd_pachar_chk
   a_saturated_cleared_at_start :
   assert property (start && !busy |=> !saturated);
 
+  // group indices of the shift table and the slot enables
+  a_forward_group_range :
+  assert property (forward_group < GroupWidth'(PaGroups));
+
+  a_update_group_range :
+  assert property (update_group < GroupWidth'(PaGroups));
+
 endmodule
 
 bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .valid       (aligned.valid),
-    .take_pachar (aligned.take_pachar),
-    .take_learn  (aligned.take_learn),
-    .ready       (aligned.ready_pachar),
-    .ready_learn (aligned.ready_learn),
-    .first       (aligned.first),
-    .yc          (aligned.yc),
-    .start       (engctl.start),
-    .stop        (engctl.stop),
-    .busy        (busy),
-    .done        (engctl.done),
-    .stopping    (stopping),
-    .last_taken  (last_taken),
-    .work_write  (work_write),
-    .round_write (round_write),
-    .window_write(window_write_re || window_write_im || window_write_step),
-    .saturated   (saturated)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid        (aligned.valid),
+    .take_pachar  (aligned.take_pachar),
+    .take_learn   (aligned.take_learn),
+    .ready        (aligned.ready_pachar),
+    .ready_learn  (aligned.ready_learn),
+    .first        (aligned.first),
+    .yc           (aligned.yc),
+    .start        (engctl.start),
+    .stop         (engctl.stop),
+    .busy         (busy),
+    .done         (engctl.done),
+    .stopping     (stopping),
+    .last_taken   (last_taken),
+    .work_write   (work_write),
+    .round_write  (round_write),
+    .window_write (window_write_re || window_write_im || window_write_step),
+    .saturated    (saturated),
+    .forward_group(forward_group),
+    .update_group (update_group)
 );

@@ -341,6 +341,21 @@ module tdpd_pachar_tb;
     expect_read(AddrModel + 16'(8 * Slots), 32'h0, 1'b1, "slot past the model");
     expect_read(AddrStep + 16'(4 * Slots), 32'h0, 1'b1, "step past the model");
 
+    // last words of the slot field, and writes past the model
+    expect_read(AddrModel + 16'(8 * 127 + 4), 32'h0, 1'b1, "last model word");
+    expect_read(AddrStep + 16'(4 * 127), 32'h0, 1'b1, "last step word");
+    expect_write(AddrModel + 16'(8 * Slots), 32'h0000_1111, 1'b1, "H_RE past the model");
+    expect_write(AddrModel + 16'(8 * 127 + 4), 32'h0000_2222, 1'b1, "H_IM past the model");
+    expect_write(AddrStep + 16'(4 * Slots), 32'd20, 1'b1, "STEP past the model");
+    expect_write(AddrStep + 16'(4 * 127), 32'd21, 1'b1, "STEP at the last word");
+    for (int slot = 0; slot < Slots; slot++) begin
+      expect_read(AddrStep + 16'(4 * slot), 32'd12, 1'b0, "STEP after writes past the model");
+      if (hmodel.h[slot] !== '0) begin
+        $error("slot %0d written by a write past the model", slot);
+        errors++;
+      end
+    end
+
     // slot 0 is enabled at every order, so its writes read back
     expect_write(AddrModel, 32'h0003_FFFF, 1'b0, "H_RE write");
     expect_read(AddrModel, 32'hFFFF_FFFF, 1'b0, "H_RE sign extension");
