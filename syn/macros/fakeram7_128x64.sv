@@ -2,8 +2,6 @@
 // fakeram7_128x64.sv : simulation model of the 128 x 64 fakeram
 // =============================================================================
 
-// The macro has one port and no write mask. rd_out changes only on a read, and
-// is undefined after a write, so the model drives unknowns there.
 module fakeram7_128x64 (
     input  logic        clk,
     input  logic        ce_in,
@@ -13,17 +11,16 @@ module fakeram7_128x64 (
     output logic [63:0] rd_out
 );
 
-  logic [63:0] mem[128];
-
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-        rd_out       <= 'x;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  tdpd_fakeram_core #(
+      .Words(128),
+      .Width(64)
+  ) u_core (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

@@ -1,3 +1,4 @@
+syn/macros/tdpd_fakeram_core.sv
 syn/macros/fakeram_256x128.sv
 syn/macros/fakeram7_64x256.sv
 syn/macros/fakeram7_128x64.sv
