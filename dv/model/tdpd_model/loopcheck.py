@@ -125,6 +125,35 @@ def nmse_against(u, d):
             cross / power)
 
 
+def aligned_nmse(segments):
+    """NMSE of d against G u with |G| = 1, the phase and a delay of u fitted.
+
+    A delay between the PA output and G u is linear and no distortion, and
+    the loop takes on whatever delay its alignment measures, so the delay
+    is searched over plus or minus one sample, first in 1/64 and then in
+    1/1024 sample, with u shifted by the observation path's interpolator.
+    Each segment is a pair (u, d), and its ends are left out by the
+    interpolator's length. Returns the NMSE in dB and the delay in samples.
+    """
+    from .plant import DELAY_TAPS, ObservationPath
+
+    def figure(tau):
+        err = 0.0
+        ref = 0.0
+        for u, d in segments:
+            shifted = ObservationPath.shift(u, tau) if tau else u
+            inner = slice(DELAY_TAPS, -DELAY_TAPS)
+            cross = np.vdot(shifted[inner], d[inner])
+            rotated = np.exp(1j * np.angle(cross)) * shifted[inner]
+            err += float(np.sum(np.abs(d[inner] - rotated) ** 2))
+            ref += float(np.sum(np.abs(shifted[inner]) ** 2))
+        return err / ref
+
+    coarse = min(np.arange(-64, 65) / 64.0, key=figure)
+    fine = min(coarse + np.arange(-16, 17) / 1024.0, key=figure)
+    return db(figure(fine)), float(fine)
+
+
 def acpr(signal):
     """Worse adjacent channel against the carrier, in dB, from a Welch PSD."""
     from scipy.signal import welch
@@ -190,7 +219,12 @@ def twin_figure(meta, arrays):
     if final.updates < loop["updates"] or runner.final_set is None:
         raise RuntimeError("twin stopped after %d updates" % final.updates)
     blocks = -(-loop["measure_samples"] // loop["block"])
-    measured, _ = runner.evaluate(runner.final_set, blocks)
+    segments = []
+    for _ in range(blocks):
+        cap = twin.capture(runner.stimulus, runner.final_set, structure, runner.pa, runner.path,
+                           loop["block"])
+        segments.append((cap.u, cap.d))
+    measured, _ = aligned_nmse(segments)
     return measured, final.updates, final.true_nmse, sum(
         record.verdict == "rolled back" for record in runner.records)
 
@@ -202,10 +236,13 @@ def check_nmse(dump, meta, arrays, twin_nmse=None):
     if signals is None:
         return False, "final window not known and valid in the dump"
     fixed, fitted, gain = nmse_against(*signals)
-    message = ("NMSE against G u %.2f dB (|G| = 1, phase fitted), %.2f dB with G fitted "
-               "(|G| %.4f, %.2f deg), target %.1f dB"
-               % (fixed, fitted, abs(gain), np.degrees(np.angle(gain)), loop["nmse_target"]))
-    ok = fixed <= loop["nmse_target"]
+    aligned, delay = aligned_nmse([signals])
+    message = ("NMSE against G u %.2f dB (|G| = 1, phase and delay fitted, delay %+.4f sample), "
+               "target %.1f dB; without the delay fit %.2f dB (|G| = 1), %.2f dB with G fitted "
+               "(|G| %.4f, %.2f deg)"
+               % (aligned, delay, loop["nmse_target"], fixed, fitted, abs(gain),
+                  np.degrees(np.angle(gain))))
+    ok = aligned <= loop["nmse_target"]
     if twin_nmse is None:
         try:
             twin_nmse, updates, last_block, rollbacks = twin_figure(meta, arrays)
@@ -215,9 +252,9 @@ def check_nmse(dump, meta, arrays, twin_nmse=None):
     else:
         updates = loop["updates"]
         detail = ""
-    ok = ok and abs(fixed - twin_nmse) <= loop["twin_margin"]
+    ok = ok and abs(aligned - twin_nmse) <= loop["twin_margin"]
     message += ("; float twin %.2f dB after %d updates%s, difference %.2f dB "
-                "(within %.1f dB required)" % (twin_nmse, updates, detail, fixed - twin_nmse,
+                "(within %.1f dB required)" % (twin_nmse, updates, detail, aligned - twin_nmse,
                                                loop["twin_margin"]))
     return ok, message
 
