@@ -132,6 +132,31 @@ def meter(power, window_log2):
     return Windows(close=close, mean=sums >> log2)
 
 
+def meter_schedule(power, window_log2):
+    """Windows under a meter window that may change from edge to edge.
+
+    window_log2 holds the active k of every edge. A window closes at every
+    edge j with j mod N(j) = N(j) - 1 and holds every group since the
+    previous closing edge, so a change in mid-window closes a window of
+    another length, whose sum is still divided by 2^k of its closing edge.
+    """
+    log2 = np.maximum(2, np.asarray(window_log2, np.int64))
+    groups = np.left_shift(1, log2 - 2)
+    edges = np.arange(len(power), dtype=np.int64)
+    close = np.flatnonzero(edges % groups == groups - 1)
+    running = np.cumsum(np.asarray(power, np.int64))
+    sums = np.diff(np.concatenate([[0], running[close]]))
+    return Windows(close=close.astype(np.int64), mean=sums >> log2[close])
+
+
+def schedule(length, first, changes):
+    """Per-edge value from a first value and (edge, value) changes, each in force from its edge."""
+    values = np.full(length, first, np.int64)
+    for edge, value in sorted(changes):
+        values[max(0, edge):] = value
+    return values
+
+
 def value_at(edges, values, edge, default=0):
     """The value of the latest entry whose edge is at most edge."""
     index = np.searchsorted(edges, edge, side="right") - 1
@@ -146,10 +171,22 @@ def power_register(windows, edge):
 def trip_sets(windows, trip_level, clears=()):
     """Edges at which the trip flag sets, given the edges of the clear pulses.
 
-    A clear at the edge of a set wins, and a window above the level sets the
-    flag again only when it is clear.
+    trip_level is one level, or the active level of every edge, read at the
+    edge of the set. A clear at the edge of a set wins, and a window above
+    the level sets the flag again only when it is clear.
     """
-    over = set(int(e) for e in windows.close[windows.mean > trip_level] + TRIP_DELAY)
+    # A window that an apply shortens in mid-window can hold a mean of 2^32 or
+    # more. It is compared as 2^32 - 1, which keeps the reset level from ever
+    # tripping as the Statistics section states.
+    mean = np.minimum(windows.mean, COUNT_MAX)
+    edges = windows.close + TRIP_DELAY
+    if np.ndim(trip_level):
+        levels = np.asarray(trip_level, np.int64)
+        edges = edges[edges < len(levels)]
+        above = mean[:len(edges)] > levels[edges]
+    else:
+        above = mean > trip_level
+    over = set(int(e) for e in edges[above])
     clears = set(int(e) for e in clears)
     sets = []
     flag = False

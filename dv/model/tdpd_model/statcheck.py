@@ -11,7 +11,7 @@ from . import actuator, regmap, stat, transmit
 from .case import Window as case_window
 from .stream import LANES, parse_lines, read_stream
 
-CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob", "stat_oob_fall"}
+CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob", "stat_oob_fall", "stat_straddle"}
 # comment of every spectrum run of the out-of-band estimate, followed by its label
 OOB_LABEL = "out-of-band estimate, "
 
@@ -204,13 +204,42 @@ class Segment:
         self.transfers = sorted(transfers, key=lambda t: t.take)
         self.horizon = horizon
         self.power = [p[release:release + horizon] for p in taps.power]
-        self.windows = stat.meter(self.power[stat.TAP_OUTPUT], cfg.window_log2)
-        hist_tap = stat.tap_code(cfg.hist_tap)
-        self.hist_windows = stat.meter(self.power[hist_tap], cfg.window_log2)
-        self._trip()
         self._spectrum()
-        self._histogram()
         self._counters()
+        self.timelines = [Timeline(self, edges) for edges in self._apply_edges()]
+        self.timeline = self.timelines[0]
+
+    def _apply_edges(self):
+        """Apply edges to replay: every logged apply at its earliest edge, and each one moved
+        to every later edge of its spread at which the meters, the trip or the histogram
+        could come out otherwise.
+        """
+        base = [low for low, _, _ in self.changes]
+        variants = [base]
+        previous = self.cfg
+        sizes = sorted({max(2, c.window_log2) for c in [self.cfg] + [c for _, _, c in self.changes]})
+        for index, (low, high, change) in enumerate(self.changes):
+            flips = set()
+            for edge in range(low, min(high, self.horizon)):
+                if change.log2_window != previous.log2_window:
+                    if any(edge % (1 << (k - 2)) == (1 << (k - 2)) - 1
+                           for k in (previous.log2_window, change.log2_window)):
+                        flips.add(edge)
+                if change.trip_level != previous.trip_level:
+                    if any((edge - stat.TRIP_DELAY) % (1 << (k - 2)) == (1 << (k - 2)) - 1 for k in sizes):
+                        flips.add(edge)
+                old_tap, new_tap = stat.tap_code(previous.hist_tap), stat.tap_code(change.hist_tap)
+                if old_tap != new_tap:
+                    at = self.release + edge
+                    if (self.taps.valid[old_tap][at] or self.taps.valid[new_tap][at]
+                            or self.power[old_tap][edge] != self.power[new_tap][edge]):
+                        flips.add(edge)
+            for edge in sorted(flips):
+                variant = list(base)
+                variant[index] = edge + 1
+                variants.append(variant)
+            previous = change
+        return variants
 
     def cfg_at(self, edge):
         """Configuration in force at edge, None while a logged apply may still be taking effect."""
@@ -230,23 +259,6 @@ class Segment:
 
     def writes(self, address):
         return [t for t in self.transfers if t.write and t.addr == address]
-
-    # trip ---------------------------------------------------------------------
-    def _trip(self):
-        clears = [t for t in self.transfers if t.write and t.addr == regmap.COMMAND
-                  and t.data & regmap.COMMAND_CLEAR_TRIP]
-        self.trip_variants = []
-        for delay in CLEAR_TRIP_EDGES:
-            edges = [t.done - self.release + delay for t in clears]
-            self.trip_variants.append((stat.trip_sets(self.windows, self.cfg.trip_level, edges), edges))
-
-    def trip(self, edge):
-        values = {stat.trip_flag(sets, clears, edge) for sets, clears in self.trip_variants}
-        return values.pop() if len(values) == 1 else None
-
-    def trips_counted(self, clear, edge):
-        values = {sum(1 for s in sets if clear <= s <= edge) for sets, _ in self.trip_variants}
-        return values.pop() if len(values) == 1 else None
 
     # spectrum -----------------------------------------------------------------
     def _spectrum(self):
@@ -329,6 +341,122 @@ class Segment:
     def running(self, edge):
         return int(any(start <= edge < stop for start, stop in self.spec_intervals))
 
+    # counters -----------------------------------------------------------------
+    def _counters(self):
+        """(edge, value) at which each counter was cleared or preset, reset first."""
+        self.counter_bases = {i: [(0, 0)] for i in range(stat.COUNTERS)}
+        for t in self.writes(regmap.STAT_COUNTER_CLEAR):
+            for i in range(stat.COUNTERS):
+                if t.data >> i & 1:
+                    self.counter_bases[i].append((t.take, 0))
+        for i in range(stat.COUNTERS):
+            for t in self.writes(regmap.address("STAT_COUNT", i)):
+                self.counter_bases[i].append((t.take, t.data))
+            self.counter_bases[i].sort()
+
+    def counter(self, index, edge):
+        clear, base = [entry for entry in self.counter_bases[index] if entry[0] <= edge][-1]
+        if index == stat.COUNT_TRIPS:
+            counted = self.decided(lambda timeline: timeline.trips_counted(clear, edge))
+        elif index == stat.COUNT_ACT_SATURATED:
+            counted = self._count_events(self.taps.saturation_edges, clear, edge)
+        elif index == stat.COUNT_CFR_CLIPPED:
+            counted = self._count_events(self.taps.clip_edges, clear, edge)
+        elif index == stat.COUNT_CFR_DROPPED and self.taps.stages_enabled:
+            # the edge of a dropped peak is the CFR unit's, and is not replayed
+            counted = None
+        elif index == stat.COUNT_CFR_DROPPED or not self.supervised:
+            # no CFR stage is enabled, so neither stage drops a peak, and the
+            # supervisor's events need a running supervisor
+            counted = 0
+        else:
+            counted = None
+        return None if counted is None else min(base + counted, stat.COUNT_MAX)
+
+    def decided(self, value_of, histogram=False):
+        """The value that every replayed apply edge gives, or None when they differ.
+
+        A histogram value is taken once for every distinct histogram replay.
+        """
+        timelines = self.timelines
+        if histogram:
+            timelines = list({timeline.hist_signature(): timeline for timeline in timelines}.values())
+        values = {value_of(timeline) for timeline in timelines}
+        return values.pop() if len(values) == 1 else None
+
+    def _count_events(self, events, clear, edge):
+        """The count when every placement of the events inside their edge ranges gives one count."""
+        if not events:
+            return 0
+        low, high, sure = (np.array(column) for column in zip(*events))
+        low = low - self.release
+        high = high - self.release
+        least = int(np.sum(sure & (low >= clear) & (high <= edge)))
+        most = int(np.sum((high >= clear) & (low <= edge)))
+        return least if least == most else None
+
+
+
+class Timeline:
+    """Meters, trip and histogram of a segment with its applies at one set of edges."""
+
+    def __init__(self, segment, apply_edges):
+        self.segment = segment
+        self.transfers = segment.transfers
+        self.horizon = segment.horizon
+        self.release = segment.release
+        self.taps = segment.taps
+        self.cfg = segment.cfg
+        changes = [(edge, change) for edge, (_, _, change) in zip(apply_edges, segment.changes)]
+        self.window_log2 = stat.schedule(self.horizon, self.cfg.window_log2,
+                                         [(e, c.window_log2) for e, c in changes])
+        self.trip_level = stat.schedule(self.horizon, self.cfg.trip_level, [(e, c.trip_level) for e, c in changes])
+        self.hist_tap = stat.schedule(self.horizon, stat.tap_code(self.cfg.hist_tap),
+                                      [(e, stat.tap_code(c.hist_tap)) for e, c in changes])
+        self.windows = stat.meter_schedule(segment.power[stat.TAP_OUTPUT], self.window_log2)
+        stacked = np.stack(segment.power)
+        hist_power = stacked[self.hist_tap, np.arange(self.horizon)]
+        self.hist_windows = stat.meter_schedule(hist_power, self.window_log2)
+        self._trip()
+        self._histogram()
+
+    def hist_group(self, edges):
+        """Valid flags and samples of the histogram tap over a slice of edges, tap by edge."""
+        taps = self.hist_tap[edges]
+        valid = np.zeros(len(taps), bool)
+        data = np.zeros((len(taps), LANES), np.complex128)
+        for tap in np.unique(taps):
+            mine = taps == tap
+            tap_valid, tap_data = self.segment.group(int(tap), edges)
+            valid[mine] = tap_valid[mine]
+            data[mine] = tap_data[mine]
+        return valid, data
+
+    def hist_signature(self):
+        """Everything the histogram reads depend on, apart from the meters."""
+        if not hasattr(self, "_signature"):
+            taps = [self.hist_tap[first:last + 1].tobytes() for first, last, _ in self.hist_ranges]
+            self._signature = (tuple(self.hist_events), tuple(self.hist_reference), tuple(self.hist_ranges),
+                               tuple(taps))
+        return self._signature
+
+    # trip ---------------------------------------------------------------------
+    def _trip(self):
+        clears = [t for t in self.transfers if t.write and t.addr == regmap.COMMAND
+                  and t.data & regmap.COMMAND_CLEAR_TRIP]
+        self.trip_variants = []
+        for delay in CLEAR_TRIP_EDGES:
+            edges = [t.done - self.release + delay for t in clears]
+            self.trip_variants.append((stat.trip_sets(self.windows, self.trip_level, edges), edges))
+
+    def trip(self, edge):
+        values = {stat.trip_flag(sets, clears, edge) for sets, clears in self.trip_variants}
+        return values.pop() if len(values) == 1 else None
+
+    def trips_counted(self, clear, edge):
+        values = {sum(1 for s in sets if clear <= s <= edge) for sets, _ in self.trip_variants}
+        return values.pop() if len(values) == 1 else None
+
     # histogram ----------------------------------------------------------------
     def _histogram(self):
         """State changes and counted edge ranges from the commands."""
@@ -356,9 +484,10 @@ class Segment:
                 self.hist_events.append((edge, stat.WAITING))
                 return None
             close = int(later[0])
-            groups = self.cfg.window_groups
-            self.taps.require(stat.tap_code(self.cfg.hist_tap), self.release + close + 1 - groups,
-                              self.release + close + 1)
+            opened = int(self.hist_windows.close[self.hist_windows.close < close][-1]) + 1 \
+                if np.any(self.hist_windows.close < close) else 0
+            for tap in np.unique(self.hist_tap[opened:close + 1]):
+                self.taps.require(int(tap), self.release + opened, self.release + close + 1)
             mean = int(self.hist_windows.mean[self.hist_windows.close == close][0])
             reference = mean if mean else 1
             self.hist_events.append((edge, stat.WAITING))
@@ -413,10 +542,9 @@ class Segment:
     def _counted(self):
         """Edge and bin of every counted sample, in edge order, computed once."""
         if not hasattr(self, "_samples"):
-            tap = stat.tap_code(self.cfg.hist_tap)
             edges, bins = [np.zeros(0, np.int64)], [np.zeros(0, np.int64)]
             for first, last, reference in self.hist_ranges:
-                valid, data = self.group(tap, slice(first, last + 1))
+                valid, data = self.hist_group(slice(first, last + 1))
                 power = stat.sample_power(data)
                 group_edges = np.repeat(np.arange(first, last + 1)[:, None], LANES, axis=1)
                 edges.append(group_edges[valid].ravel())
@@ -451,49 +579,6 @@ class Segment:
     def reference(self, edge):
         return [value for at, value in self.hist_reference if at <= edge][-1]
 
-    # counters -----------------------------------------------------------------
-    def _counters(self):
-        """(edge, value) at which each counter was cleared or preset, reset first."""
-        self.counter_bases = {i: [(0, 0)] for i in range(stat.COUNTERS)}
-        for t in self.writes(regmap.STAT_COUNTER_CLEAR):
-            for i in range(stat.COUNTERS):
-                if t.data >> i & 1:
-                    self.counter_bases[i].append((t.take, 0))
-        for i in range(stat.COUNTERS):
-            for t in self.writes(regmap.address("STAT_COUNT", i)):
-                self.counter_bases[i].append((t.take, t.data))
-            self.counter_bases[i].sort()
-
-    def counter(self, index, edge):
-        clear, base = [entry for entry in self.counter_bases[index] if entry[0] <= edge][-1]
-        if index == stat.COUNT_TRIPS:
-            counted = self.trips_counted(clear, edge)
-        elif index == stat.COUNT_ACT_SATURATED:
-            counted = self._count_events(self.taps.saturation_edges, clear, edge)
-        elif index == stat.COUNT_CFR_CLIPPED:
-            counted = self._count_events(self.taps.clip_edges, clear, edge)
-        elif index == stat.COUNT_CFR_DROPPED and self.taps.stages_enabled:
-            # the edge of a dropped peak is the CFR unit's, and is not replayed
-            counted = None
-        elif index == stat.COUNT_CFR_DROPPED or not self.supervised:
-            # no CFR stage is enabled, so neither stage drops a peak, and the
-            # supervisor's events need a running supervisor
-            counted = 0
-        else:
-            counted = None
-        return None if counted is None else min(base + counted, stat.COUNT_MAX)
-
-    def _count_events(self, events, clear, edge):
-        """The count when every placement of the events inside their edge ranges gives one count."""
-        if not events:
-            return 0
-        low, high, sure = (np.array(column) for column in zip(*events))
-        low = low - self.release
-        high = high - self.release
-        least = int(np.sum(sure & (low >= clear) & (high <= edge)))
-        most = int(np.sum((high >= clear) & (low <= edge)))
-        return least if least == most else None
-
 
 # -----------------------------------------------------------------------------
 # Expected value of one read
@@ -507,15 +592,20 @@ def expected(segment, transfer, high_bits):
     if last_run is not None and last_run["open"] and addr != regmap.STAT_SPECTRUM_COUNT and addr != regmap.STAT_STATUS:
         return None
     if addr == regmap.STAT_STATUS:
-        trip = segment.trip(edge)
-        if trip is None or segment.spectrum_undecided(edge):
+        if segment.spectrum_undecided(edge):
             return None
-        return (trip | segment.running(edge) << 1 | int(bool(runs)) << 2
-                | segment.hist_state(edge) << regmap.STAT_STATUS_HIST_STATE_SHIFT)
+
+        def status(timeline):
+            trip = timeline.trip(edge)
+            return None if trip is None else (trip | timeline.hist_state(edge) << regmap.STAT_STATUS_HIST_STATE_SHIFT)
+        value = segment.decided(status)
+        return None if value is None else value | segment.running(edge) << 1 | int(bool(runs)) << 2
     if addr == regmap.STAT_POWER:
-        return stat.power_register(segment.windows, edge)
+        # the register of a mean of 2^32 or more is not specified
+        value = segment.decided(lambda timeline: stat.power_register(timeline.windows, edge))
+        return None if value is None or value > stat.COUNT_MAX else value
     if addr == regmap.STAT_HIST_REFERENCE:
-        return segment.reference(edge)
+        return segment.decided(lambda timeline: timeline.reference(edge), histogram=True)
     if addr == regmap.STAT_FFT_AVERAGES:
         writes = [t for t in segment.writes(addr) if t.take <= edge]
         return writes[-1].data & 0xF if writes else stat.MAX_AVERAGES // 2
@@ -536,8 +626,10 @@ def expected(segment, transfer, high_bits):
         return high_bits[0]
     if addr == regmap.STAT_HIST_TOTAL:
         # a read while stopped waits for the last adds, any other sees them eight edges late
-        stopped = segment.hist_state(edge) in (stat.STOPPED, stat.CLEARING)
-        return segment.hist_counts(edge, 0 if stopped else stat.HIST_ADD_DELAY)[1]
+        def total(timeline):
+            stopped = timeline.hist_state(edge) in (stat.STOPPED, stat.CLEARING)
+            return timeline.hist_counts(edge, 0 if stopped else stat.HIST_ADD_DELAY)[1]
+        return segment.decided(total, histogram=True)
     if regmap.address("STAT_SPECTRUM", 0) <= addr <= regmap.address("STAT_SPECTRUM", stat.FFT_POINTS - 1):
         if segment.spectrum_undecided(edge):
             return None
@@ -546,8 +638,8 @@ def expected(segment, transfer, high_bits):
             return None
         return int(runs[-1]["bins"][(addr - regmap.address("STAT_SPECTRUM", 0)) // 4]) if runs else 0
     if regmap.address("STAT_HIST", 0) <= addr <= regmap.address("STAT_HIST", stat.HIST_BINS - 1):
-        bins, _ = segment.hist_counts(edge)
-        return int(bins[(addr - regmap.address("STAT_HIST", 0)) // 4])
+        index = (addr - regmap.address("STAT_HIST", 0)) // 4
+        return segment.decided(lambda timeline: int(timeline.hist_counts(edge)[0][index]), histogram=True)
     if regmap.address("STAT_COUNT", 0) <= addr <= regmap.address("STAT_COUNT", stat.COUNTERS - 1):
         return segment.counter((addr - regmap.address("STAT_COUNT", 0)) // 4, edge)
     return None
@@ -624,7 +716,7 @@ def replay(built):
                 failures.append("read %05x at edge %d: %08x, expected %08x" % (t.addr, t.take, t.data, want))
         failures += supervisor_pairs(mine)
         summary["runs %d" % index] = len(segment.runs)
-        summary["trips %d" % index] = len(segment.trip_variants[0][0])
+        summary["trips %d" % index] = len(segment.timeline.trip_variants[0][0])
     return checked, undecided, failures, summary
 
 
@@ -638,9 +730,10 @@ CCDF_TOLERANCE_DB = 0.2
 def ccdf(taps, built):
     """PAPR at 1e-4 from the first run's bins as read, against NumPy on the counted samples."""
     segment, mine = built[0]
-    if not segment.hist_ranges:
+    timeline = segment.timeline
+    if not timeline.hist_ranges:
         return False, "no histogram run"
-    first, last, reference = segment.hist_ranges[0]
+    first, last, reference = timeline.hist_ranges[0]
     stop = last + 1
     bins = np.zeros(stat.HIST_BINS, np.int64)
     seen = set()
@@ -654,8 +747,7 @@ def ccdf(taps, built):
     if len(seen) < stat.HIST_BINS:
         return False, "only %d bins of the first run were read" % len(seen)
 
-    tap = stat.tap_code(segment.cfg.hist_tap)
-    valid, data = segment.group(tap, slice(first, last + 1))
+    valid, data = timeline.hist_group(slice(first, last + 1))
     power = stat.sample_power(data[valid]).ravel().astype(np.float64)
     if bins.sum() != power.size:
         return False, "bins hold %d samples, %d were counted" % (bins.sum(), power.size)
@@ -718,7 +810,9 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
     plan = meta["stat_trip"]
     floor, step, limit = plan["floor"], plan["step"], plan["limit"]
     segment, mine = built[0]
-    sets, _ = segment.trip_variants[0]
+    sets, _ = segment.timeline.trip_variants[0]
+    if any(timeline.trip_variants[0][0] != sets for timeline in segment.timelines):
+        return False, "the trip edges depend on where an apply falls in its spread"
     clears = [t.done for t in mine if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_CLEAR_TRIP]
     if not sets:
         return False, "the model saw no trip"
@@ -876,6 +970,40 @@ def oob_fall(meta, outdir):
         named[0][0], named[0][1], named[-1][0], named[-1][1], fall, limit)
 
 
+# -----------------------------------------------------------------------------
+# Windows that hold a change of the meter window
+# -----------------------------------------------------------------------------
+def straddles(meta, built):
+    """Meter window changes whose straddling window was read and decided.
+
+    The straddling window is the one that holds the earliest edge of the
+    apply. A read of STAT_POWER between its load and the next load, whose
+    value every replayed apply edge agrees on, shows the window that an
+    apply in mid-window closes.
+    """
+    segment, mine = built[0]
+    windows = segment.timeline.windows
+    previous = segment.cfg
+    seen = []
+    for low, _, change in segment.changes:
+        if change.log2_window == previous.log2_window:
+            previous = change
+            continue
+        previous = change
+        later = np.flatnonzero(windows.close >= low)
+        if len(later) < 2:
+            seen.append(False)
+            continue
+        close, following = int(windows.close[later[0]]), int(windows.close[later[1]])
+        reads = [t for t in mine if not t.write and t.addr == regmap.STAT_POWER
+                 and close + stat.POWER_DELAY <= t.take - 1 < following + stat.POWER_DELAY]
+        seen.append(any(expected(segment, t, [0]) is not None for t in reads))
+    wanted = meta.get("stat_straddle", 0)
+    message = "%d of %d window changes read in their straddling window, %d required" % (
+        sum(seen), len(seen), wanted)
+    return sum(seen) >= wanted and wanted > 0, message
+
+
 def run(name, meta, arrays, regimes, outdir):
     if name == "stat_oob":
         return oob_runs(meta, outdir)[:2]
@@ -886,6 +1014,8 @@ def run(name, meta, arrays, regimes, outdir):
         return ccdf(taps, built)
     if name == "stat_trip":
         return trip_ramps(meta, regimes, outdir, taps, built, line0)
+    if name == "stat_straddle":
+        return straddles(meta, built)
     checked, undecided, failures, summary = replay(built)
     if failures:
         return False, "%d of %d reads differ, first: %s" % (len(failures), checked, failures[0])
