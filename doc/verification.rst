@@ -510,7 +510,11 @@ the observation path needs no model. A run or a histogram that reads the
 observation tap at an edge that was not recorded fails the check. An apply logged under traffic takes
 effect within 64 cycles of its command, a run whose snapshots start in that
 interval is open, and every other run uses the configuration at its
-snapshots. A read is compared only when the
+snapshots. The meters, the trip and the histogram are replayed with each
+such apply at every edge of that interval at which their outcome could
+change, and a read on which the replays disagree is open. A window mean of
+2^32 or more, which a lowered meter window can close, is compared with the
+trip level as 2^32 - 1, and a read of it is open. A read is compared only when the
 specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
 reaches a counter (two cycles of spread for the actuator saturation) and a
@@ -536,6 +540,8 @@ Check              Pass condition
                    observation beats (observation tap)
 ``stat_oob_fall``  The out-of-band to carrier power of the last logged run lies at least
                    the case's limit below that of the first
+``stat_straddle``  For at least the case's number of meter window changes, a compared read
+                   of ``STAT_POWER`` returns the window that holds the apply
 =================  ==========================================================================
 
 The cases are listed in the table below, with the wall time of each case
@@ -579,6 +585,16 @@ Case                       Checks                                               
 ``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              34 s
                            ``FREEZE_OVERRANGE``, the freeze counter follows the supervisor's,
                            the meters and spectrum keep the model's values
+``stat_apply_window``      Meter window changed by applies in mid-window: 2^10 to 2^12 and     15 s
+                           back, windows longer and shorter than 2^k samples, 2^1 taken as
+                           2^2, and a change while the histogram waits for its reference
+``stat_apply_trip``        Trip level lowered below the output power (trip, ramp and           15 s
+                           ``irq``), raised above it while tripped (the flag stays until the
+                           clear), and lowered in a quiet stretch (no trip until the power
+                           returns)
+``stat_apply_taps``        Histogram tap changed while counting, spectrum tap and carrier      11 s
+                           ranges changed while a run's first or last snapshot fills and
+                           while its last snapshot is transformed
 =========================  ==================================================================  ==========
 
 The learning-pass trip is placed in time by the stream. A first run
@@ -587,6 +603,15 @@ stretch of low power, a start at a known line then gives a capture at that
 line, and the power step falls in the middle of the learning pass that
 follows. The case polls the supervisor state before the step reaches the
 output, so a pass that has not started fails the case.
+
+The applies of the last three cases are timed from a closing edge of the
+meters or from a publish. The case restarts the histogram and polls for the
+counting state, which begins at a closing edge of the histogram meter, the
+same edge as the output meter's, or polls ``STAT_SPECTRUM_COUNT``, and then
+waits a fixed number of cycles. Each apply that the case needs decided lands
+clear of every closing edge, trip edge and snapshot start within its 64
+cycles. A histogram tap changes only inside a transmit gap that empties the
+old and the new tap, so the counts do not depend on the apply edge.
 
 The limits at 2^32 - 1 are reached through the presets of the counters and
 of the histogram counts, which the Statistics section provides for this.
@@ -1017,6 +1042,11 @@ Case                    Checks
                         actuator and the PA model, 16K capture, window 2,048. Five
                         commits (79,280 updates) from a cold start, then a stop
                         after the verification and a window of 2^16 lines
+``learn_set_change``    A cold start to the first commit and its acceptance, then the
+                        second commit, kept on air for 5,000 cycles and stopped before
+                        its verification, so the stop rolls it back. Both banks must
+                        be marked as learned, and both are read back in full through
+                        the bank window while adaptation is stopped
 ======================  ==============================================================
 
 The post-checks of these cases are listed below.
@@ -1036,6 +1066,12 @@ Check               Pass condition
                     and within 1.5 dB of the float twin with the same structure,
                     steps, block, clip, RMS, SNR, PA limit, margin, rollback limit and
                     number of updates
+``learn_sets``      Every output line equals, in all four lanes, the model's output of
+                    the identity set, then of the active bank's set, then of the
+                    shadow's, then of the active bank's again, as read back, each
+                    switch at the first line that only the next set explains. A line
+                    that neither the set on air nor the next one explains (a group
+                    formed from two sets) fails the check, as does a set never seen
 ==================  ========================================================================
 
 The figures of the last run are given below. The run times are wall-clock
@@ -1052,6 +1088,11 @@ Case                    Lines         Run time     Result
 ``learn_obs_faults``    1,927,159     3.9 min      Passes
 ``learn_arctan``        5,869,238     4.6 min      Passes. -35.11 dB against G u, float twin
                                                    -34.78 dB after 79,280 updates
+``learn_set_change``    610,086       1.5 min      Passes. Switches at lines 429,457 (identity
+                                                   to the first set), 538,994 (to the second)
+                                                   and 544,025 (back to the first), every lane
+                                                   of the 256 lines before each switch telling
+                                                   the two sets apart
 ======================  ============  ===========  ==============================================
 
 Float twin

@@ -2,9 +2,12 @@
 # learncheck.py : post-checks of the learning mode cases
 # =============================================================================
 
+import os
+
 import numpy as np
 
-from . import ofdm
+from . import ofdm, regmap
+from .actuator import actuate, identity_set
 from .cfr import cfr_front
 from .loopcheck import LoopModel, dump_lines, dump_map, nmse_against, window_signals
 from .stream import LANES
@@ -155,7 +158,117 @@ def check_twin(dump, meta, arrays):
     return ok, message
 
 
-CHECKS = {"learn_identity", "learn_twin"}
+# -----------------------------------------------------------------------------
+# Learned sets read back through the bank window
+# -----------------------------------------------------------------------------
+SLOTS = 160
+STATUS_ACTIVE = 1 << 0
+STATUS_LEARNED_ACTIVE = 1 << 3
+STATUS_LEARNED_SHADOW = 1 << 6
+# lines before a switch whose lanes are counted as telling the two sets apart
+SWITCH_SPAN = 256
+
+
+def bank_sets(outdir):
+    """The active and shadow sets as read back last, after the last logged BANK_STATUS.
+
+    Both banks must be marked as learned, so that each holds the set that
+    its last write-back wrote and nothing has written it since.
+    """
+    from .statcheck import read_transfers
+
+    transfers = read_transfers(os.path.join(outdir, "reads.txt"))
+    status = [t for t in transfers if not t.write and t.addr == regmap.BANK_STATUS]
+    if not status:
+        return None, "BANK_STATUS was not logged"
+    word = status[-1].data
+    if not (word & STATUS_LEARNED_ACTIVE and word & STATUS_LEARNED_SHADOW):
+        return None, "BANK_STATUS %08x: a bank is not marked as learned" % word
+    values = {}
+    for t in transfers:
+        if not t.write:
+            values[t.addr] = t.data
+    sets = []
+    for bank in (word & STATUS_ACTIVE, 1 - (word & STATUS_ACTIVE)):
+        coef = np.zeros((SLOTS, 2), np.int64)
+        for slot in range(SLOTS):
+            for part in (0, 1):
+                addr = regmap.slot_address(bank, slot, part == 1)
+                if addr not in values:
+                    return None, "slot %d of bank %d was not read back" % (slot, bank)
+                coef[slot, part] = ((values[addr] + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+        sets.append(coef)
+    return {"active": sets[0], "shadow": sets[1], "identity": identity_set()}, "banks read"
+
+
+def set_matches(dump, model, sets, lo, hi):
+    """Per set, the lines lo..hi-1 whose four lanes all equal the output of that set."""
+    first = max(0, lo - 2)
+    last = min(hi + 1, model.meta["lines"])
+    u = actuator_input(model.meta, model.segment, model.cfr, first, last).ravel()
+    valid, y, known = dump_lines(dump, lo, hi)
+    usable = valid & known
+    matches = {}
+    outputs = {}
+    for name, coef in sets.items():
+        out = actuate(u.real, u.imag, coef, model.act).samples.reshape(-1, LANES)
+        out = out[lo - first:hi - first]
+        outputs[name] = out
+        matches[name] = np.all(out == y, axis=1) & usable
+    return matches, outputs, usable
+
+
+def check_sets(dump, meta, arrays, outdir):
+    """Every output line follows the schedule of sets, switching only between whole groups.
+
+    Each line must equal, in all four lanes, the output of the set on air
+    or of the next set of the schedule, and the schedule moves on at the
+    first line that only the next set explains. A group formed from two sets
+    matches neither and fails the check, as does a set that never appears.
+    """
+    sets, message = bank_sets(outdir)
+    if sets is None:
+        return False, message
+    model = LoopModel(meta, arrays)
+    used = model.act.enabled_slots()
+    active, shadow = sets["active"][used], sets["shadow"][used]
+    identity = sets["identity"][used]
+    if np.array_equal(active, identity) or np.array_equal(shadow, identity) or np.array_equal(active, shadow):
+        return False, "the read-back sets are not two distinct learned sets"
+    schedule = meta["loop"]["set_schedule"]
+    lines = meta["lines"]
+    position = 0
+    switches = []
+    apart = []
+    for lo in range(0, lines, CHUNK):
+        hi = min(lines, lo + CHUNK)
+        matches, outputs, usable = set_matches(dump, model, sets, lo, hi)
+        if not usable.all():
+            bad = lo + int(np.flatnonzero(~usable)[0])
+            return False, "dump line %d is not valid and known" % bad
+        for offset in range(hi - lo):
+            if matches[schedule[position]][offset]:
+                continue
+            if position + 1 < len(schedule) and matches[schedule[position + 1]][offset]:
+                before, after = outputs[schedule[position]], outputs[schedule[position + 1]]
+                span = slice(max(0, offset - SWITCH_SPAN), offset)
+                apart.append(int(np.sum(before[span] != after[span])))
+                position += 1
+                switches.append(lo + offset)
+                continue
+            line = lo + offset
+            return False, "line %d matches neither %s nor %s%s" % (
+                line, schedule[position], schedule[min(position + 1, len(schedule) - 1)],
+                ", after switches at %s" % switches if switches else "")
+    if position + 1 != len(schedule):
+        return False, "%d of %d sets seen, switches at %s" % (position + 1, len(schedule), switches)
+    pairs = ", ".join("%s to %s at line %d (%d lanes of the %d lines before tell them apart)"
+                      % (schedule[i], schedule[i + 1], switches[i], apart[i], SWITCH_SPAN)
+                      for i in range(len(switches)))
+    return True, "%d lines follow the sets %s, no group mixes two: %s" % (lines, schedule, pairs)
+
+
+CHECKS = {"learn_identity", "learn_twin", "learn_sets"}
 
 
 def run(name, meta, arrays, outdir):
@@ -164,6 +277,8 @@ def run(name, meta, arrays, outdir):
         return False, "no dump"
     if name == "learn_identity":
         return check_identity(dump, meta, arrays)
+    if name == "learn_sets":
+        return check_sets(dump, meta, arrays, outdir)
     if name == "learn_twin":
         return check_twin(dump, meta, arrays)
     return False, "unknown check"

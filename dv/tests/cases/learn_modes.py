@@ -15,7 +15,8 @@ from .loop_cases import (CLIP_LEVEL, EVENT_ACCEPTED, EVENT_CAPTURE_DONE, EVENT_F
                          FROZEN, IRQ_STATUS1, IRQ_STATUS3, LEARN_STEP, MODE_CHAR, MODE_LEARN,
                          PA_READY, PACHAR_STEP, REASON_MASK, REASON_SHIFT, RMS_DBFS, RUNNING,
                          SETTLE_LINES, SNR_DB, SUP_BASE, SUP_COMMITS, SUP_FREEZES, SUP_MODE,
-                         SUP_ROLLBACKS, SUP_STATUS, SUP_TIMEOUTS, TIMEOUT_MASK, VERIFY_PENDING,
+                         SUP_ROLLBACKS, SUP_STATUS, SUP_TIMEOUTS, STATE_MASK, STATE_SHIFT,
+                         STATE_STOPPED, TIMEOUT_MASK, VERIFY_PENDING,
                          Built, LoopCase, LoopSettings, capture_cycles, char_pass_cycles,
                          evaluate_cycles, loop_stimulus, nmse_bucket, path_settings, stop_verified)
 
@@ -31,6 +32,7 @@ BANK_VERIFIED = 1 << 2
 BANK_LEARNED_ACTIVE = 1 << 3
 BANK_BUSY = 1 << 4
 BANK_NMSE_KNOWN = 1 << 5
+BANK_LEARNED_SHADOW = 1 << 6
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -102,6 +104,12 @@ class ModeCase(LoopCase):
         super().__init__(name, seed, description, settings)
         self.sections = []
         self.identity_spans = 0
+
+    def log(self, addr):
+        self.commands.append("log %05x" % addr)
+
+    def logw(self, addr, data):
+        self.commands.append("logw %05x %08x" % (addr, data & 0xFFFFFFFF))
 
     def write_folder(self, outdir):
         self.loop["sections"] = self.sections
@@ -426,7 +434,66 @@ def build_obs_faults(name, seed):
     return built
 
 
+# -----------------------------------------------------------------------------
+# Two learned sets meeting on air
+# -----------------------------------------------------------------------------
+SET_TAIL_LINES = 20000
+# well inside the capture and evaluation that would verify the second set
+SECOND_SET_CYCLES = 5000
+SLOTS = 160
+
+
+def build_set_change(name, seed):
+    """Learned set to learned set on air, each read back through the bank window.
+
+    The second commit is stopped before its verification, so the stop rolls
+    it back. The active bank then holds the first learned set and the shadow
+    the second, and the sets on air were the identity, the first, the second
+    and the first again, which the post-check follows through the dump.
+    """
+    settings = mode_settings()
+    timing = Timing(settings)
+    case = new_case(name, seed, "two learned sets on air in turn, read back through the bank window",
+                    settings)
+    begin(case)
+
+    case.comment("first commit, accepted by the next capture")
+    case.poll(SUP_COMMITS, 1, 0xFFFFFFFF, 8 * timing.bound)
+    case.log(SUP_COMMITS)
+    await_accept(case, 2 * timing.bound)
+
+    case.comment("second commit, on air for a while, stopped before its verification")
+    case.poll(SUP_COMMITS, 2, 0xFFFFFFFF, 2 * timing.bound)
+    case.log(SUP_COMMITS)
+    case.read(SUP_ROLLBACKS, 0)
+    case.wait(SECOND_SET_CYCLES)
+    case.read(SUP_STATUS, VERIFY_PENDING, VERIFY_PENDING)
+    case.logw(regmap.COMMAND, regmap.CMD_STOP)
+    case.poll(SUP_STATUS, STATE_STOPPED << STATE_SHIFT, STATE_MASK | RUNNING, 4000)
+    case.log(SUP_COMMITS)
+    case.log(SUP_ROLLBACKS)
+
+    case.comment("first set rolled back in, both banks marked as learned")
+    learned = BANK_VERIFIED | BANK_LEARNED_ACTIVE | BANK_LEARNED_SHADOW
+    case.read(regmap.BANK_STATUS, learned, learned | BANK_BUSY)
+    case.log(regmap.BANK_STATUS)
+    for bank in (0, 1):
+        for slot in range(SLOTS):
+            case.log(regmap.slot_address(bank, slot))
+            case.log(regmap.slot_address(bank, slot, imaginary=True))
+    case.log(regmap.BANK_STATUS)
+    case.read(SUP_TIMEOUTS, 0)
+
+    phase = timing.char + 2 * timing.learn + timing.front
+    built = seal(case, phase, ["loop_clean", "learn_sets"], fixed=SET_TAIL_LINES)
+    case.loop.update({"pa": "wh", "set_schedule": ["identity", "active", "shadow", "active"]})
+    case.figures["lines"] = case.lines
+    return built
+
+
 CASES = {
+    "learn_set_change": Entry(build_set_change, 35, "learned set to learned set on air, sets read "
+                              "through the bank window"),
     "learn_mode_changes": Entry(build_mode_changes, 31, "order, memory, cross terms, steps and "
                                 "modes changed while learning"),
     "learn_arctan": Entry(build_arctan, 32, "learning on the arctangent PA against the float twin"),
