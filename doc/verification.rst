@@ -592,9 +592,10 @@ Case                       Checks                                               
                            ``irq``), raised above it while tripped (the flag stays until the
                            clear), and lowered in a quiet stretch (no trip until the power
                            returns)
-``stat_apply_taps``        Histogram tap changed while counting, spectrum tap and carrier      11 s
-                           ranges changed while a run's first or last snapshot fills and
-                           while its last snapshot is transformed
+``stat_apply_taps``        Histogram tap changed while counting and while waiting for its      10 s
+                           reference, spectrum tap and carrier ranges changed while a run's
+                           first or last snapshot fills and while its last snapshot is
+                           transformed
 =========================  ==================================================================  ==========
 
 The learning-pass trip is placed in time by the stream. A first run
@@ -611,7 +612,9 @@ same edge as the output meter's, or polls ``STAT_SPECTRUM_COUNT``, and then
 waits a fixed number of cycles. Each apply that the case needs decided lands
 clear of every closing edge, trip edge and snapshot start within its 64
 cycles. A histogram tap changes only inside a transmit gap that empties the
-old and the new tap, so the counts do not depend on the apply edge.
+old and the new tap, so the counts do not depend on the apply edge. The
+change while the histogram waits takes the histogram meter as reading the
+tap of each edge, which the Statistics section does not state.
 
 The limits at 2^32 - 1 are reached through the presets of the counters and
 of the histogram counts, which the Statistics section provides for this.

@@ -286,11 +286,14 @@ def sliding_means(data, samples):
 # -----------------------------------------------------------------------------
 # Histogram and spectrum taps and carrier ranges changed while they accumulate
 # -----------------------------------------------------------------------------
-TAPS_LINES = 45000
+TAPS_LINES = 56000
 # the histogram tap changes inside these transmit gaps, where both taps are empty
 TAP_GAPS = ((5000, 400, stat.TAP_INPUT), (9000, 400, stat.TAP_CFR))
+# and once while the histogram waits, with a reference window of 4096 groups
+WAIT_GAP = (15000, 350, stat.TAP_OUTPUT)
+WAIT_LOG2 = 14
 TAP_CLIP = CfrConfig(clip_enable=True, clip_level=14000)
-SPECTRUM_START = 12500
+SPECTRUM_START = 23500
 
 
 def apply_taps(name, seed):
@@ -302,14 +305,17 @@ def apply_taps(name, seed):
     the ranges come from the start edge of the run's last snapshot ("Power
     spectrum and results"). Each histogram tap change falls in a transmit
     gap that empties the old and the new tap, so the counts do not depend on
-    the apply edge.
+    the apply edge. The change while the histogram waits takes the second
+    meter as reading, at each edge, the tap of that edge ("A second meter of
+    the same design ... measures the histogram tap"), which the
+    specification leaves open.
     """
     case = StatCase(name, seed, "histogram and spectrum taps and carrier ranges changed in mid-run")
     rng = case.rng
     centres = (-150e6, -50e6, 50e6, 150e6)
     data = stimulus.ofdm_lines(rng, TAPS_LINES, -14.0, stimulus.FOUR_CARRIERS)
     valid = np.ones(TAPS_LINES, bool)
-    for line, length, _ in TAP_GAPS:
+    for line, length, _ in TAP_GAPS + (WAIT_GAP,):
         valid[line:line + length] = False
     data = stimulus.with_garbage(rng, valid, data)
     ranges = [carrier_range(centre) for centre in centres]
@@ -338,6 +344,31 @@ def apply_taps(name, seed):
     case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
     case.log(regmap.STAT_HIST_TOTAL)
     case.log(regmap.STAT_HIST_REFERENCE)
+
+    # The start falls in the gap, a few lines before the apply, so that the
+    # reference window most likely holds groups of the old tap before the gap
+    # and of the new one after it. It assumes that the meter reads the tap of
+    # each edge (see the questions on this case), and the counts stay exact
+    # wherever the window falls.
+    case.comment("histogram tap changed while the histogram waits for its reference")
+    cfg = StatConfig(**dict(vars(cfg), window_log2=WAIT_LOG2))
+    stage(case, cfg)
+    fire(case, cfg)
+    line, length, tap = WAIT_GAP
+    cfg = StatConfig(**dict(vars(cfg), hist_tap=tap))
+    case.at(line + 100)
+    stage(case, cfg)
+    case.at(line + 140)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    case.at(line + 150)
+    fire(case, cfg)
+    case.log(regmap.STAT_STATUS)
+    case.poll(regmap.STAT_STATUS, COUNTING, STATE, 2 * window_groups(WAIT_LOG2) + POLL_SLACK)
+    case.wait(4)
+    case.log(regmap.STAT_HIST_REFERENCE)
+    case.at(line + 8000)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+    case.log(regmap.STAT_HIST_TOTAL)
 
     run = stat.SNAPSHOT_PERIOD << 1
     publish_to_next = stat.SNAPSHOT_PERIOD - stat.PUBLISH_DELAY
