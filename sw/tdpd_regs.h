@@ -582,6 +582,7 @@
 #define TDPD_ALIGN_STATUS_REASON_MASK       0x070u
 #define TDPD_ALIGN_STATUS_HOLD              (1u << 8)
 #define TDPD_ALIGN_STATUS_BLOCK_VALID       (1u << 9)
+#define TDPD_ALIGN_STATUS_DELAY_HOLD        (1u << 10)
 #define TDPD_ALIGN_STATUS_PASS_SHIFT        12u
 #define TDPD_ALIGN_STATUS_PASS_MASK         0x3000u
 #define TDPD_ALIGN_STATUS_MANUAL            (1u << 16)
@@ -638,7 +639,11 @@
 #define TDPD_ALIGN_OBS_HI                   0x058u        /* obs_energy bits 47:32 */
 #define TDPD_ALIGN_OBS_HI_MASK              0xFFFFu
 
-#define TDPD_ALIGN_CYCLES                   0x05Cu        /* Cycles from start to the end of the checks */
+#define TDPD_ALIGN_CYCLES                   0x05Cu        /* Cycles from start to the end of the phase measurement */
+
+#define TDPD_ALIGN_PARABOLA                 0x060u        /* f, signed */
+
+#define TDPD_ALIGN_DELAY                    0x064u        /* d_a in 1/64 sample, signed */
 
 /* events of window 6, in IRQ_STATUS1 */
 #define TDPD_EVENT_ALIGN_PASS_END           0u            /* A pass ended */
