@@ -15,6 +15,8 @@ LAG_LANES = 32
 FRAC_ONE = 64
 REFINE_STEPS = 16
 REFINE_LAG = 252
+DELAY_MIN = -16448
+DELAY_MAX = 16447
 
 ALIGN_OK = 0
 ALIGN_QUALITY = 1
@@ -77,6 +79,7 @@ class AlignConfig:
     min_curvature: int = 0x0100
     norm_re: int = 32768
     norm_im: int = 0
+    delay_shift: int = 0
 
 
 @dataclass
@@ -330,8 +333,9 @@ def cordic_rotate(x, y, phi):
     return x, y
 
 
-def measured_phase(corr, cfg):
-    s_re, s_im = interpolated_corr(corr, corr.refined)
+def measured_phase(corr, cfg, delay=None):
+    """phi at the refined delay, or at another delay for a comparison."""
+    s_re, s_im = interpolated_corr(corr, corr.refined if delay is None else delay)
     v_re = s_re * cfg.norm_re - s_im * cfg.norm_im
     v_im = s_re * cfg.norm_im + s_im * cfg.norm_re
     return cordic_vector(v_re, v_im)
@@ -345,6 +349,54 @@ def applied_norm(cfg, phi):
 
 
 # -----------------------------------------------------------------------------
+# Aligned stream and its sums
+# -----------------------------------------------------------------------------
+@dataclass
+class StreamSums:
+    err_energy: int = 0
+    ref_energy: int = 0
+    obs_energy: int = 0
+    gain_re: int = 0
+    gain_im: int = 0
+    z: np.ndarray = None
+
+
+def stream_sums(u, obs, block, delay, norm):
+    """Evaluate sums of the block streamed at the applied delay with the factor norm."""
+    lag_int, m = divmod(delay, FRAC_ONE)
+    w_re, w_im = interpolate(obs, lag_int, farrow_taps(m), block)
+    z_re, z_im = normalize(w_re, w_im, *norm)
+    u_re, u_im = split(np.asarray(u)[:block])
+    e_re = u_re - z_re
+    e_im = u_im - z_im
+    sums = StreamSums()
+    sums.err_energy = int(np.dot(e_re, e_re) + np.dot(e_im, e_im))
+    sums.ref_energy = int(np.dot(u_re, u_re) + np.dot(u_im, u_im))
+    sums.obs_energy = int(np.dot(z_re, z_re) + np.dot(z_im, z_im))
+    # S = z u*
+    s_re = int(np.dot(z_re, u_re) + np.dot(z_im, u_im))
+    s_im = int(np.dot(z_im, u_re) - np.dot(z_re, u_im))
+    sums.gain_re = residual_gain(s_re, sums.ref_energy)
+    sums.gain_im = residual_gain(s_im, sums.ref_energy)
+    sums.z = z_re + 1j * z_im
+    return sums
+
+
+def held_delay(applied, refined, shift):
+    """d_a after a successful correlation with the delay hold set, and whether it jumped."""
+    difference = refined - applied
+    if abs(difference) > FRAC_ONE:
+        return refined, True
+    if shift == 0:
+        return refined, False
+    return applied + ((difference + (1 << (shift - 1))) >> shift), False
+
+
+def clamp_delay(delay):
+    return min(max(delay, DELAY_MIN), DELAY_MAX)
+
+
+# -----------------------------------------------------------------------------
 # Unit state across passes
 # -----------------------------------------------------------------------------
 @dataclass
@@ -354,6 +406,8 @@ class EvaluateResult:
     phase: int = 0
     norm_re: int = 0
     norm_im: int = 0
+    delay: int = 0
+    jump: bool = False
     err_energy: int = 0
     ref_energy: int = 0
     obs_energy: int = 0
@@ -367,22 +421,49 @@ class EvaluateResult:
 
 
 class AlignUnit:
-    """Phase hold and applied factor across evaluate passes, as after reset."""
+    """Phase hold, delay hold, applied factor and applied delay, as after reset."""
 
     def __init__(self):
         self.hold = False
         self.norm = (0, 0)
+        self.delay_hold = False
+        self.delay = 0
+
+    def release(self):
+        self.hold = False
+        self.delay_hold = False
 
     def apply(self):
-        self.hold = False
+        self.release()
+
+    def stop(self):
+        self.release()
+
+    def update_delay(self, refined, shift):
+        """Move d_a by the hold table and clamp it. Returns True on a jump."""
+        jump = False
+        if not self.delay_hold:
+            delay = refined
+            self.delay_hold = True
+        else:
+            delay, jump = held_delay(self.delay, refined, shift)
+            if jump:
+                self.hold = False
+        self.delay = clamp_delay(delay)
+        return jump
 
     def evaluate(self, u, y, obs, length, cfg):
         corr = correlate(u, obs, length, cfg)
         result = EvaluateResult(correlation=corr, reason=corr.reason)
         if not corr.ok:
-            self.hold = False
+            self.release()
             result.norm_re, result.norm_im = self.norm
+            result.delay = self.delay
             return result
+
+        # delay first, because a jump releases the phase hold of this pass
+        result.jump = self.update_delay(corr.refined, cfg.delay_shift)
+        result.delay = self.delay
         phi = measured_phase(corr, cfg)
         if not self.hold:
             self.norm = applied_norm(cfg, phi)
@@ -390,22 +471,13 @@ class AlignUnit:
         result.phase = phi
         result.norm_re, result.norm_im = self.norm
 
-        lag_int, m = farrow_split(corr.lag, corr.fraction)
-        taps = farrow_taps(m)
-        w_re, w_im = interpolate(obs, lag_int, taps, corr.block)
-        z_re, z_im = normalize(w_re, w_im, *self.norm)
-        u_re, u_im = split(np.asarray(u)[:corr.block])
-        e_re = u_re - z_re
-        e_im = u_im - z_im
-        result.err_energy = int(np.dot(e_re, e_re) + np.dot(e_im, e_im))
-        result.ref_energy = int(np.dot(u_re, u_re) + np.dot(u_im, u_im))
-        result.obs_energy = int(np.dot(z_re, z_re) + np.dot(z_im, z_im))
-        # S = z u*
-        s_re = int(np.dot(z_re, u_re) + np.dot(z_im, u_im))
-        s_im = int(np.dot(z_im, u_re) - np.dot(z_re, u_im))
-        result.gain_re = residual_gain(s_re, result.ref_energy)
-        result.gain_im = residual_gain(s_im, result.ref_energy)
-        result.z = z_re + 1j * z_im
+        sums = stream_sums(u, obs, corr.block, self.delay, self.norm)
+        result.err_energy = sums.err_energy
+        result.ref_energy = sums.ref_energy
+        result.obs_energy = sums.obs_energy
+        result.gain_re = sums.gain_re
+        result.gain_im = sums.gain_im
+        result.z = sums.z
         return result
 
 

@@ -41,12 +41,14 @@ ALIGN_REGS = {
     "gain": 0x02C, "phase": 0x030, "norm_re": 0x034, "norm_im": 0x038,
     "block": 0x03C, "window": 0x040, "err_lo": 0x044, "err_hi": 0x048,
     "ref_lo": 0x04C, "ref_hi": 0x050, "obs_lo": 0x054, "obs_hi": 0x058,
-    "parabola": 0x060,
+    "parabola": 0x060, "delay": 0x064,
 }
 ALIGN_START = 1 << 0
 ALIGN_STOP = 1 << 1
 # busy, done, fail, reason, hold, manual
 ALIGN_STATUS_MASK = 0x10177
+ALIGN_PHASE_HOLD = 1 << 8
+ALIGN_DELAY_HOLD = 1 << 10
 
 # global window
 COMMAND = 0x0000C
@@ -67,7 +69,7 @@ SHADOW = {
 }
 ALIGN_SHADOW = {
     "window": 0x160, "quality": 0x164, "unique_ratio": 0x168, "min_curvature": 0x16C,
-    "norm_re": 0x170, "norm_im": 0x174,
+    "norm_re": 0x170, "norm_im": 0x174, "delay_shift": 0x178,
 }
 
 # Lines between the arm command and the edge that takes the arm, bounded
@@ -127,6 +129,9 @@ class ObsCase:
         self.use_expect = True
         self.now = 0
         self.path_index = 0
+        # the earlier alignment cases read neither DELAY nor STATUS bit 10
+        self.delay_checks = False
+        self.unchecked = []
 
     # -------------------------------------------------------------------------
     # command helpers
@@ -356,6 +361,8 @@ class ObsCase:
                     self.read(BUFFER_BASE[key] + 4 * n, sample_word(self.buffers[key][n]))
 
     def reset(self, cycles):
+        """Reset at the estimated line. Output lines around it are not compared."""
+        self.unchecked.append((self.now - 100, self.now + cycles + 100))
         self.commands.append("reset %d" % cycles)
         for key in self.known:
             self.known[key][:] = False
@@ -382,9 +389,10 @@ class ObsCase:
         self.read(ALIGN_STATUS, 0x1, 0x3)
         self.write(ALIGN_CONTROL, ALIGN_STOP)
         self.poll(ALIGN_STATUS, 0x2, 0x3, 64 + 4 * ACCESS_CYCLES)
-        self.unit.hold = False
+        self.unit.stop()
         status = 0x2 | 0x4 | (align.ALIGN_STOPPED << 4) | (1 << 16)
-        self.read(ALIGN_STATUS, status, ALIGN_STATUS_MASK)
+        self.read(ALIGN_STATUS, status, self.status_mask())
+        self.read_delay()
         self.read(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
         self.write(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
 
@@ -413,11 +421,12 @@ class ObsCase:
 
         status = 0x2 | (result.reason << 4) | (1 << 16)
         status |= 0x4 if result.fail else 0
-        status |= (1 << 8) if self.unit.hold else 0
-        self.read(ALIGN_STATUS, status, ALIGN_STATUS_MASK)
+        status |= self.hold_bits()
+        self.read(ALIGN_STATUS, status, self.status_mask())
         irq = IRQ_ALIGN_END | (IRQ_ALIGN_FAIL if result.fail else 0)
         self.read(IRQ_STATUS1, irq, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
         self.write(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
+        self.read_delay()
         if not align.length_valid(length):
             return result
 
@@ -453,6 +462,25 @@ class ObsCase:
             % (corr.lag, corr.fraction, corr.parabola, corr.quality, corr.curvature, corr.side, corr.lobes, nmse))
         return result
 
+    def hold_bits(self):
+        bits = ALIGN_PHASE_HOLD if self.unit.hold else 0
+        if self.delay_checks and self.unit.delay_hold:
+            bits |= ALIGN_DELAY_HOLD
+        return bits
+
+    def status_mask(self):
+        return ALIGN_STATUS_MASK | (ALIGN_DELAY_HOLD if self.delay_checks else 0)
+
+    def read_delay(self):
+        """DELAY, the applied delay d_a, in the cases that check the delay hold."""
+        if self.delay_checks:
+            self.read(ALIGN_BASE + ALIGN_REGS["delay"], self.unit.delay)
+
+    def read_holds(self):
+        """Both hold bits of STATUS and DELAY outside a pass."""
+        self.read(ALIGN_STATUS, self.hold_bits(), ALIGN_PHASE_HOLD | ALIGN_DELAY_HOLD)
+        self.read_delay()
+
     def check_delay(self, applied, tolerance=3.0 / 64):
         """The model's delay must match the applied residual delay."""
         corr = self.last_align.correlation
@@ -482,6 +510,8 @@ class ObsCase:
                 handle.write("\n".join(stream_lines(self.obs_valid, self.obs_data)) + "\n")
         # written also when the case does not load it, for the post-check
         compare = np.full(self.lines, self.use_expect)
+        for first, last in self.unchecked:
+            compare[max(first, 0):last] = False
         with open(os.path.join(outdir, "expect.txt"), "w") as handle:
             handle.write("\n".join(expect_lines(self.valid, self.data, compare)) + "\n")
         np.savez_compressed(os.path.join(outdir, "model.npz"), valid=self.valid, data=self.data,

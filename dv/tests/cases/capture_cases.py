@@ -28,9 +28,10 @@ def segment_lines(length):
     return obs.CFR_DELAY + length // 4 + (LOOP_DELAY + 600) // 4 + 64
 
 
-def plan(case, paths, length, align_after=True, rms_dbfs=-15.0, kinds=None, window=4096):
-    """Signal segments, one per path, spaced so that each capture and alignment
-    ends before the next arm. Returns the arm line of every segment."""
+def plan(case, paths, length, align_after=True, rms_dbfs=-15.0, kinds=None, window=4096,
+         passes=None):
+    """Signal segments, one per path, spaced so that each capture and its
+    alignment passes end before the next arm. Returns the arm line of every segment."""
     start = QUIET
     arms = []
     lines = segment_lines(length)
@@ -40,7 +41,8 @@ def plan(case, paths, length, align_after=True, rms_dbfs=-15.0, kinds=None, wind
         arms.append(start - ARM_AHEAD)
         spacing = lines + MARGIN + QUIET
         if align_after:
-            spacing += case.align_budget(length, window) + 2000
+            count = passes[index] if passes else 1
+            spacing += count * case.align_budget(length, window) + 2000
         else:
             spacing += 2000
         start += spacing
