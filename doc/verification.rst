@@ -291,8 +291,8 @@ and both banks hold the identity set. The actuator input u and the block
 output y then both equal the gap-zeroed transmit input, so the expected
 buffer contents follow from the stimulus alone. The reference model is
 ``dv/model/tdpd_model/obs.py`` (observation path, PA models and capture
-unit) and ``dv/model/tdpd_model/align.py`` (correlation, checks, Farrow
-interpolator, CORDIC, normalization and evaluate sums). Both follow the
+unit) and ``dv/model/tdpd_model/align.py`` (correlation, checks, delay
+hold, Farrow interpolator, CORDIC, normalization and evaluate sums). Both follow the
 Capture and Alignment sections of the interface specification bit for bit.
 The cases are built by ``dv/model/tdpd_model/obscase.py`` and defined in
 ``dv/tests/cases/capture_cases.py`` and ``dv/tests/cases/align_cases.py``.
@@ -474,10 +474,21 @@ Case                    Checks
 ``align_bad_length``    L of 1020, 1026 and 16388 fail at once
 ``align_stop``          A stopped pass fails with ``ALIGN_STOPPED`` and releases the hold
 ``align_pa``            Both PA models with gain and phase, without noise
+``align_hold_track``    Shift 4, path delay moved by a few 1/64 sample between five
+                        captures with up to three passes each. ``DELAY``, the hold bits
+                        and the sums follow the rounded step
+``align_hold_jump``     Shift 4, path phase changed at every capture. Jumps of +151,
+                        -65 and -240 (1/64 sample) take d_r at once and measure N
+                        afresh, and a step of exactly +64 keeps both holds
+``align_hold_release``  A failed correlation, a stopped pass, a refused length, an apply
+                        and a reset each release the delay hold. ``DELAY`` is kept, and
+                        reads zero after the reset. At shift 0 every d_r is taken and a
+                        jump still releases the phase hold
 ======================  =============================================================
 
 The cases ending in ``_path`` (``capture_1k_path``, ``capture_dead_path``,
-``align_pa_path``, ``align_hold_path`` and ``align_lag_edges_path``) repeat a
+``align_pa_path``, ``align_hold_path``, ``align_hold_track_path`` and
+``align_lag_edges_path``) repeat a
 case with the observation path of the testbench in place of the observation
 file, set by ``obspath`` commands in the quiet stretch before each signal
 segment. They expect the same results, because the path and the model agree
@@ -488,6 +499,22 @@ A failed correlation is checked for its lag, peak, side peak and quality,
 and for its fraction and curvature unless the peak is at +-257, where the
 neighbours are not defined. The block length, window and sums are checked
 after a successful pass only.
+
+The delay hold cases also read ``DELAY`` and bit 10 of ``STATUS`` after
+every pass, which the other alignment cases leave out. Their path delays are
+chosen with the model so that D = d_r - d_a takes the values at which a
+faulty rule would differ: 8 and 7, -8 and -9 at the rounding of shift 4,
+40 and -60 for steps of 3 and -4, and +64 and -65 at the jump limit. The
+generator refuses a hold case in which these values do not occur, or in
+which the stream at d_a, the phase at d_r or a kept factor would read the
+same as the alternative. The clamp of d_a cannot be reached, because
+d_r stays within -16416 to +16416 and d_a never passes it.
+
+A jump releases the phase hold at every shift, so the expected factor and
+sums of ``align_lag_edges`` and of ``align_sweep_0``, ``align_sweep_1``,
+``align_sweep_3`` and ``align_sweep_4`` changed with the delay hold. Their
+lag moves by more than one sample between captures, and N is then measured
+afresh. The other capture and alignment cases kept every expected value.
 
 Statistics
 ==========

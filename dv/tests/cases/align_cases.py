@@ -2,7 +2,7 @@
 # align_cases.py : alignment unit at the top level
 # =============================================================================
 
-from tdpd_model import align, obs
+from tdpd_model import align, obs, regmap
 from tdpd_model.align import AlignConfig
 from tdpd_model.obscase import settings
 
@@ -220,6 +220,233 @@ def align_pa(name, seed, obs_mode="file"):
     return case
 
 
+# -----------------------------------------------------------------------------
+# Delay hold
+# -----------------------------------------------------------------------------
+HOLD_SHIFT = 4
+HOLD_LENGTH = 4096
+SHIFT_SHADOW = regmap.ALIGN_DELAY_SHIFT
+SHIFT_ACTIVE = regmap.ALIGN_DELAY_SHIFT + regmap.ACTIVE_OFFSET
+
+
+class HoldSteps:
+    """Every successful pass with the delay before it, for the checks of a case."""
+
+    def __init__(self, case):
+        self.case = case
+        self.steps = []
+
+    def align(self, length=None):
+        case = self.case
+        before = case.unit.delay
+        held = case.unit.delay_hold
+        kept = case.unit.norm if case.unit.hold else None
+        result = case.align(length=length)
+        corr = result.correlation
+        if not corr.ok:
+            return result
+        step = {"before": before, "held": held, "refined": corr.refined,
+                "after": result.delay, "jump": result.jump,
+                "norm": (result.norm_re, result.norm_im), "kept": kept}
+        step["difference"] = corr.refined - before
+        step["if_held"] = align.held_delay(before, corr.refined, case.align_active.delay_shift)[0]
+        length = case.cap_length if length is None else length
+        u = case.buffers["u"][:length]
+        o = case.buffers["obs"][:length]
+        cfg = case.align_active
+
+        # what a unit without the hold, or measuring at d_a, would give
+        tracked = align.stream_sums(u, o, corr.block, corr.refined, step["norm"])
+        step["stream_differs"] = tracked.err_energy != result.err_energy
+        step["phase_differs"] = align.measured_phase(corr, cfg, result.delay) != result.phase
+        step["fresh_norm"] = align.applied_norm(cfg, result.phase)
+        self.steps.append(step)
+        case.comment("d_a %d to %d, d_r %d%s" % (before, result.delay, corr.refined,
+                                                  ", jump" if result.jump else ""))
+        return result
+
+    def find(self, **conditions):
+        return [s for s in self.steps
+                if all(s[key] == value for key, value in conditions.items())]
+
+
+def hold_case(name, seed, description, residuals, passes, obs_mode):
+    case = new_case(name, seed, description, obs_mode)
+    case.delay_checks = True
+    paths = [settings(NOMINAL + r, **extra) for r, extra in residuals]
+    arms, total = plan(case, paths, HOLD_LENGTH, window=SHORT_WINDOW, passes=passes)
+    case.build_streams(total + 2000)
+    case.start_streams()
+    return case, arms
+
+
+def hold_config(shift=HOLD_SHIFT):
+    return AlignConfig(window=SHORT_WINDOW, delay_shift=shift)
+
+
+# Residual delays in samples. In the model D = d_r - d_a is 9, 8 and 7 on the
+# passes over the second capture, -10, -9 and -8 over the third, then 40 and -60.
+TRACK_RESIDUALS = [10.25, 10.390625, 10.125, 10.875, 9.359375]
+TRACK_PASSES = [1, 3, 3, 1, 1]
+
+
+def align_hold_track(name, seed, obs_mode="file"):
+    residuals = [(r, {}) for r in TRACK_RESIDUALS]
+    case, arms = hold_case(name, seed, "delay hold at shift 4 follows small moves of the path",
+                           residuals, TRACK_PASSES, obs_mode)
+    case.configure(cap=base_config(4), align_cfg=hold_config())
+    case.read(SHIFT_SHADOW, HOLD_SHIFT)
+    case.read(SHIFT_ACTIVE, HOLD_SHIFT)
+    steps = HoldSteps(case)
+    for index, count in enumerate(TRACK_PASSES):
+        if index:
+            case.path_switch(index)
+        case.arm(arms[index])
+        for _ in range(count):
+            steps.align()
+        check_delay(case, NOMINAL + TRACK_RESIDUALS[index])
+    case.end()
+
+    # rounding of the step at both signs, a step of more than one, no jump
+    pairs = {(s["difference"], s["after"] - s["before"]) for s in steps.find(held=True)}
+    for pair in ((8, 1), (7, 0), (-8, 0), (-9, -1)):
+        assert pair in pairs, "no step D %d to %d in %s" % (pair + (sorted(pairs),))
+    assert any(abs(after) >= 2 for _, after in pairs)
+    assert not steps.find(jump=True)
+    assert any(s["stream_differs"] for s in steps.steps)
+    assert any(s["phase_differs"] for s in steps.steps)
+    return case
+
+
+# (residual delay, path phase in degrees), one capture and one pass each. In
+# the model D is +151, +64, -65, -240 and +12 after the first capture.
+JUMP_PATHS = [(20.25, 30.0), (22.6, 75.0), (23.609375, 120.0), (21.65625, 160.0),
+              (17.9, -40.0), (18.09375, -40.0)]
+
+
+def align_hold_jump(name, seed, obs_mode="file"):
+    residuals = [(r, {"phase": phase}) for r, phase in JUMP_PATHS]
+    case, arms = hold_case(name, seed, "loop delay jumps re-acquire the delay and the phase",
+                           residuals, None, obs_mode)
+    case.configure(cap=base_config(4), align_cfg=hold_config())
+    steps = HoldSteps(case)
+    for index, (residual, _) in enumerate(JUMP_PATHS):
+        if index:
+            case.path_switch(index)
+        case.arm(arms[index])
+        steps.align()
+        check_delay(case, NOMINAL + residual)
+    case.end()
+
+    # a step of exactly one sample keeps both holds, one 1/64 more is a jump
+    edge = steps.find(difference=64)
+    assert edge and not edge[0]["jump"] and edge[0]["norm"] == edge[0]["kept"]
+    assert edge[0]["fresh_norm"] != edge[0]["kept"]
+    beyond = steps.find(difference=-65)
+    assert beyond and beyond[0]["jump"] and beyond[0]["after"] == beyond[0]["refined"]
+    assert beyond[0]["norm"] != beyond[0]["kept"]
+    jumps = steps.find(jump=True)
+    assert any(s["difference"] > 128 for s in jumps) and any(s["difference"] < -128 for s in jumps)
+    for step in jumps:
+        assert step["norm"] == step["fresh_norm"] and step["norm"] != step["kept"]
+    assert any(s["held"] and not s["jump"] and s["after"] != s["refined"] for s in steps.steps)
+    return case
+
+
+# (residual delay, path settings, pass budgets) of every capture
+RELEASE_PATHS = [
+    (-30.5, {}, 1),
+    (-30.1875, {}, 1),
+    (-30.1875, {"dead": 1}, 1),
+    (-29.875, {}, 1),
+    (-29.5625, {}, 3),
+    (-29.875, {}, 3),
+    (-29.5625, {}, 2),
+    (-29.40625, {}, 1),
+    (-29.796875, {"phase": 40.0}, 1),
+    (-26.5, {"phase": 80.0}, 1),
+    (5.0, {}, 1),
+]
+
+
+def align_hold_release(name, seed, obs_mode="file"):
+    residuals = [(r, extra) for r, extra, _ in RELEASE_PATHS]
+    passes = [count for _, _, count in RELEASE_PATHS]
+    case, arms = hold_case(name, seed, "failures, a stop, a bad length, applies and a reset "
+                           "release the delay hold", residuals, passes, obs_mode)
+    case.configure(cap=base_config(4), align_cfg=hold_config())
+    steps = HoldSteps(case)
+    released = []
+
+    def capture(index):
+        if index:
+            case.path_switch(index)
+        case.arm(arms[index])
+
+    for index in (0, 1):
+        capture(index)
+        steps.align()
+
+    case.comment("a dead observation fails and releases the hold, DELAY is kept")
+    capture(2)
+    result = steps.align()
+    assert result.reason == align.ALIGN_QUALITY
+    capture(3)
+    steps.align()
+    released.append(steps.steps[-1])
+
+    case.comment("a stopped pass releases the hold")
+    capture(4)
+    steps.align()
+    case.align_stop(500)
+    steps.align()
+    released.append(steps.steps[-1])
+
+    case.comment("a length refused at once releases the hold")
+    capture(5)
+    steps.align()
+    result = steps.align(length=1020)
+    assert result.reason == align.ALIGN_QUALITY
+    steps.align()
+    released.append(steps.steps[-1])
+
+    case.comment("an apply without a change releases the hold")
+    capture(6)
+    steps.align()
+    case.configure()
+    case.read_holds()
+    steps.align()
+    released.append(steps.steps[-1])
+
+    case.comment("shift 0 takes every d_r, a jump still releases the phase hold")
+    case.configure(align_cfg=hold_config(0))
+    case.read(SHIFT_ACTIVE, 0)
+    for index in (7, 8, 9):
+        capture(index)
+        steps.align()
+    zero = steps.steps[-3:]
+
+    case.comment("reset clears DELAY and both holds")
+    case.at(case.now + 200)
+    case.reset(4)
+    case.read_holds()
+    case.configure(cap=base_config(4), align_cfg=hold_config())
+    capture(10)
+    steps.align()
+    case.end()
+
+    # every release must show, so d_a under a kept hold would read differently
+    for step in released:
+        assert not step["held"] and step["if_held"] != step["refined"]
+        assert step["after"] == step["refined"]
+    assert all(s["after"] == s["refined"] for s in zero)
+    assert zero[1]["difference"] != 0 and not zero[1]["jump"]
+    assert zero[1]["norm"] == zero[1]["kept"] != zero[1]["fresh_norm"]
+    assert zero[2]["jump"] and zero[2]["norm"] != zero[2]["kept"]
+    assert steps.steps[-1]["before"] == 0 and not steps.steps[-1]["held"]
+    return case
+
+
 SWEEP = [
     [-256.0, -255.5, -200.25],
     [-131.875, -64.5, -0.015625],
@@ -250,6 +477,11 @@ CASES = {
     "align_lag_edges_path": Entry(variant(lag_case([-256.0, 256.0], length_k=8, window=4096),
                                           "path"), 2215,
                                   "lags -256 and +256 through the testbench observation path"),
+    "align_hold_track": Entry(align_hold_track, 2230, "delay hold follows small moves"),
+    "align_hold_jump": Entry(align_hold_jump, 2231, "loop delay jumps re-acquire"),
+    "align_hold_release": Entry(align_hold_release, 2232, "delay hold releases and shift 0"),
+    "align_hold_track_path": Entry(variant(align_hold_track, "path"), 2233,
+                                   "delay hold through the testbench observation path"),
 }
 for _index, _delays in enumerate(SWEEP):
     CASES["align_sweep_%d" % _index] = Entry(lag_case(_delays), 2220 + _index,
