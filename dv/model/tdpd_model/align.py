@@ -264,11 +264,6 @@ def refine(corr):
 # -----------------------------------------------------------------------------
 # Farrow interpolator
 # -----------------------------------------------------------------------------
-def farrow_split(lag, fraction):
-    d = FRAC_ONE * lag + fraction
-    return d // FRAC_ONE, d % FRAC_ONE
-
-
 def farrow_taps(m):
     """Eight signed taps h(-3..4) with 16 fraction bits for the fraction m/64."""
     taps = []
