@@ -484,6 +484,9 @@ Case                    Checks
                         and a reset each release the delay hold. ``DELAY`` is kept, and
                         reads zero after the reset. At shift 0 every d_r is taken and a
                         jump still releases the phase hold
+``align_hold_shift``    Shifts 1, 3 and 11 applied in turn, each with two passes over
+                        a capture that moved, so that every bit of
+                        ``ALIGN_DELAY_SHIFT`` changes a step
 ======================  =============================================================
 
 The cases ending in ``_path`` (``capture_1k_path``, ``capture_dead_path``,
@@ -503,12 +506,13 @@ after a successful pass only.
 The delay hold cases also read ``DELAY`` and bit 10 of ``STATUS`` after
 every pass, which the other alignment cases leave out. Their path delays are
 chosen with the model so that D = d_r - d_a takes the values at which a
-faulty rule would differ: 8 and 7, -8 and -9 at the rounding of shift 4,
-40 and -60 for steps of 3 and -4, and +64 and -65 at the jump limit. The
+faulty rule would differ: 8 and 7, -8 and -9 at the rounding of shift 4, 40
+and -60 for steps of 3 and -4, and +64 and -65 at the jump limit. The
 generator refuses a hold case in which these values do not occur, or in
-which the stream at d_a, the phase at d_r or a kept factor would read the
-same as the alternative. The clamp of d_a cannot be reached, because
-d_r stays within -16416 to +16416 and d_a never passes it.
+which the stream at d_a, the phase at d_r, a kept factor or a shift with one
+bit flipped would read the same as the alternative. Each hold case takes 21
+to 49 s alone (generator, simulation and check). The clamp of d_a cannot be
+reached, because d_r stays within -16416 to +16416 and d_a never passes it.
 
 A jump releases the phase hold at every shift, so the expected factor and
 sums of ``align_lag_edges`` and of ``align_sweep_0``, ``align_sweep_1``,

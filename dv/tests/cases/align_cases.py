@@ -249,7 +249,8 @@ class HoldSteps:
                 "after": result.delay, "jump": result.jump,
                 "norm": (result.norm_re, result.norm_im), "kept": kept}
         step["difference"] = corr.refined - before
-        step["if_held"] = align.held_delay(before, corr.refined, case.align_active.delay_shift)[0]
+        step["shift"] = case.align_active.delay_shift
+        step["if_held"] = align.held_delay(before, corr.refined, step["shift"])[0]
         length = case.cap_length if length is None else length
         u = case.buffers["u"][:length]
         o = case.buffers["obs"][:length]
@@ -350,6 +351,45 @@ def align_hold_jump(name, seed, obs_mode="file"):
     for step in jumps:
         assert step["norm"] == step["fresh_norm"] and step["norm"] != step["kept"]
     assert any(s["held"] and not s["jump"] and s["after"] != s["refined"] for s in steps.steps)
+    return case
+
+
+# (shift applied before the capture or None, residual delay, passes). In the
+# model D is +23 and +11 at shift 1, +37 and +32 at shift 3, -40 twice at 11.
+SHIFT_PATHS = [
+    (1, -100.25, 1),
+    (None, -99.890625, 2),
+    (3, -99.5, 1),
+    (None, -98.921875, 2),
+    (11, -99.0, 1),
+    (None, -99.625, 2),
+]
+
+
+def align_hold_shift(name, seed, obs_mode="file"):
+    residuals = [(r, {}) for _, r, _ in SHIFT_PATHS]
+    passes = [count for _, _, count in SHIFT_PATHS]
+    case, arms = hold_case(name, seed, "delay hold at shifts 1, 3 and 11", residuals, passes,
+                           obs_mode)
+    case.configure(cap=base_config(4))
+    steps = HoldSteps(case)
+    for index, (shift, _, count) in enumerate(SHIFT_PATHS):
+        if index:
+            case.path_switch(index)
+        if shift is not None:
+            case.configure(align_cfg=hold_config(shift))
+            case.read(SHIFT_ACTIVE, shift)
+        case.arm(arms[index])
+        for _ in range(count):
+            steps.align()
+    case.end()
+
+    # every bit of the field must change some step when it is flipped
+    held = [s for s in steps.steps if s["held"]]
+    for bit in range(4):
+        assert any(align.held_delay(s["before"], s["refined"], s["shift"] ^ (1 << bit))[0]
+                   != s["after"] for s in held), "bit %d of the shift is not checked" % bit
+    assert not steps.find(jump=True)
     return case
 
 
@@ -480,6 +520,7 @@ CASES = {
     "align_hold_track": Entry(align_hold_track, 2230, "delay hold follows small moves"),
     "align_hold_jump": Entry(align_hold_jump, 2231, "loop delay jumps re-acquire"),
     "align_hold_release": Entry(align_hold_release, 2232, "delay hold releases and shift 0"),
+    "align_hold_shift": Entry(align_hold_shift, 2234, "delay hold at shifts 1, 3 and 11"),
     "align_hold_track_path": Entry(variant(align_hold_track, "path"), 2233,
                                    "delay hold through the testbench observation path"),
 }
