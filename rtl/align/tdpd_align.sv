@@ -501,8 +501,9 @@ module tdpd_align
                 finish_reason <= solve_reason;
                 state         <= ALIGN_FINISH;
               end else begin
+                // an apply in this very cycle wins and leaves the hold released
                 applied     <= solve_delay;
-                delay_hold  <= 1'b1;
+                delay_hold  <= !cfg.apply;
                 block_valid <= 1'b1;
                 state       <= ALIGN_STREAM_LOAD;
               end
@@ -575,7 +576,7 @@ module tdpd_align
       .alignctl     (alignctl),
       .win          (win),
       .start        (start_sup || start_manual),
-      .solve_finish ((state == ALIGN_SOLVE) && solve_done),
+      .solve_finish ((state == ALIGN_SOLVE) && solve_done && !stop_request),
       .stream_finish((state == ALIGN_STREAM_RUN) && stream_done && (pass == PASS_EVALUATE)),
       .gain_finish  ((state == ALIGN_GAIN) && solve_done),
       .finishing    (finishing),

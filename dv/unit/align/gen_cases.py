@@ -152,7 +152,8 @@ def refine_plan(g1, g2, norm1, norm2):
 def hold_plan(g1, g2, norm1, norm2):
     """Correlations on one unit with the delay hold at shifts 0, 4 and 15."""
     plan = [
-        # name, kind, length, delay, gain, norm, apply, shift, stop
+        # name, kind, length, delay, gain, norm, apply, shift, event (1 stop in the
+        # correlation, 2 stop and 3 apply in the cycle in which the checks end)
         ('s0_first', 'noise', 2048, 10.30, g1, norm1, 1, 0, 0),
         ('s0_follow', 'noise', 2048, 10.62, g1, norm1, 0, 0, 0),
         ('s4_first', 'noise', 2048, 10.62, g2, norm1, 1, 4, 0),
@@ -167,6 +168,11 @@ def hold_plan(g1, g2, norm1, norm2):
         ('s15_down', 'noise', 2048, 14.25, g2, norm2, 0, 15, 0),
         ('s15_stop', 'noise', 2048, 14.25, g2, norm2, 0, 15, 1),
         ('s15_released', 'noise', 2048, 14.25, g2, norm2, 0, 15, 0),
+        # a stop, then an apply, in the cycle in which the checks end
+        ('s15_stop_end', 'noise', 2048, 14.40, g1, norm2, 0, 15, 2),
+        ('s15_after_stop', 'noise', 2048, 14.40, g1, norm2, 0, 15, 0),
+        ('s15_apply_end', 'noise', 2048, 14.60, g2, norm2, 0, 15, 3),
+        ('s15_after_apply', 'noise', 2048, 14.60, g2, norm2, 0, 15, 0),
         # stream lags -257 and +256 need an applied delay past the last whole lag
         ('s0_low_limit', 'noise', 2048, -256.30, g1, norm1, 1, 0, 0),
         ('s4_low_first', 'noise', 2048, -255.80, g1, norm1, 1, 4, 0),
@@ -181,6 +187,8 @@ def hold_plan(g1, g2, norm1, norm2):
 def run(out, rng, plan, accuracy):
     model = AlignModel()
     lines = []
+    # registers of the last pass that reached its checks, which a stopped pass keeps
+    last = {'lag': 0, 'fraction': 0, 'quality': 0, 'curvature': 0, 'phase': 0, 'parabola': 0}
     for index, entry in enumerate(plan):
         name, kind, length, delay, gain, norm, apply = entry[:7]
         shift, stop = entry[7:9] if len(entry) > 7 else (0, 0)
@@ -193,12 +201,14 @@ def run(out, rng, plan, accuracy):
             cfg['unique_ratio'] = 20
         if apply:
             model.apply()
-        if stop:
+        if stop in (1, 2):
             model.stop()
-            res = {'fail': 1, 'reason': STOPPED, 'lag': 0, 'fraction': 0, 'quality': 0,
-                   'curvature': 0, 'phase': 0, 'parabola': 0}
+            res = dict(last, fail=1, reason=STOPPED)
         else:
             res = model.evaluate(u, y, o, length, cfg)
+            last = {key: res[key] for key in last}
+            if stop == 3:
+                model.apply()
         base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
         write_hex(base + '_y.hex', y)

@@ -19,6 +19,18 @@ module tdpd_align_tb;
   tdpd_aligned_if aligned ();
   tdpd_win_if win ();
 
+  // A stop or an apply can be placed exactly in the cycle in which the checks
+  // of a correlation end, the cycle of the delay update.
+  logic apply_request;
+  logic stop_request;
+  logic inject_apply;
+  logic inject_stop;
+  logic update_cycle;
+
+  assign update_cycle  = dut.solve_done && dut.counting;
+  assign cfg.apply     = apply_request || (inject_apply && update_cycle);
+  assign alignctl.stop = stop_request || (inject_stop && update_cycle);
+
   tdpd_align dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -176,9 +188,9 @@ module tdpd_align_tb;
     @(posedge clk);
     alignctl.start <= 1'b0;
     repeat (3000) @(posedge clk);
-    alignctl.stop <= 1'b1;
+    stop_request <= 1'b1;
     @(posedge clk);
-    alignctl.stop <= 1'b0;
+    stop_request <= 1'b0;
     for (int t = 0; t < 64 && !alignctl.done; t++) @(posedge clk);
     check("stop done", alignctl.done, 1);
     fail   = alignctl.fail;
@@ -200,12 +212,14 @@ module tdpd_align_tb;
     check_stream         = 1'b0;
     capture_length       = 0;
     cfg.cfg              = '0;
-    cfg.apply            = 1'b0;
+    apply_request        = 1'b0;
+    inject_apply         = 1'b0;
+    inject_stop          = 1'b0;
     cfg.structure_change = 1'b0;
     alignctl.start       = 1'b0;
     alignctl.pass        = PASS_EVALUATE;
     alignctl.cap_length  = '0;
-    alignctl.stop        = 1'b0;
+    stop_request         = 1'b0;
     win.req              = 1'b0;
     win.write            = 1'b0;
     win.addr             = '0;
@@ -240,26 +254,28 @@ module tdpd_align_tb;
       cfg.cfg.align.delay_shift   = 4'(field[27]);
       if (field[8] != 0) begin
         @(posedge clk);
-        cfg.apply <= 1'b1;
+        apply_request <= 1'b1;
         @(posedge clk);
-        cfg.apply <= 1'b0;
+        apply_request <= 1'b0;
       end
 
-      // evaluate pass, or one stopped in its correlation
+      // evaluate pass: 1 stops it in its correlation, 2 stops it and 3 applies in
+      // the cycle in which its checks end
       received     = 0;
       expect_block = (field[9] == 0) ? int'(field[18]) : 0;
       check_stream = 1'b1;
-      if (field[28] != 0) begin
+      inject_stop  = (field[28] == 2);
+      inject_apply = (field[28] == 3);
+      if (field[28] == 1) begin
         stop_pass(capture_length, fail, reason);
       end else begin
         run_pass(PASS_EVALUATE, capture_length, fail, reason);
       end
+      inject_stop  = 1'b0;
+      inject_apply = 1'b0;
       check($sformatf("case %0d fail", c), fail, field[9]);
       check($sformatf("case %0d reason", c), reason, field[10]);
-      if (field[28] != 0) begin
-        check($sformatf("case %0d tuples", c), received, 0);
-        $display("case %0d: stopped in the correlation", c);
-      end else if (field[9] == 0) begin
+      if (field[9] == 0) begin
         check($sformatf("case %0d tuples", c), received, expect_block);
         check($sformatf("case %0d block", c), alignctl.block_length, field[18]);
         check($sformatf("case %0d err", c), alignctl.err_energy, field[19]);
