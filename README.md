@@ -132,7 +132,7 @@ again since.
 
 Each line gives an issue and its reason.
 
-- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. The alignment now holds the applied delay across captures (`ALIGN_DELAY_SHIFT`), but the closed-loop cases run at its reset value of zero, which follows every estimate, and have not been run with a hold. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
+- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. The alignment now holds the applied delay across captures (`ALIGN_DELAY_SHIFT`), and the closed-loop cases program a shift of 4. The closed-loop figures in this README were measured before the hold was built. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
 - The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
 - `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps. The alignment unit alone meets it by only 14 ps, and its worst path runs from the applied normalization factor (`factor`) into the products of the stream's normalizer (`u_stream.u_normalize.product_ir`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Outside the alignment unit no path has been re-pipelined for these yet.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
