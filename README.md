@@ -120,7 +120,7 @@ again since.
 | `tdpd_act` | 1,127,308 | 171,988 | +1 | -317 | 3,382 |
 | `tdpd_learn` | 869,480 | 124,983 | +67 | -304 | 2,689 |
 | `tdpd_cfr` | 245,767 | 44,286 | +19 | -388 | 444 |
-| `tdpd_align` | 168,684 | 25,090 | +14 | -228 | 80 |
+| `tdpd_align` | 167,215 | 25,038 | +36 | -279 | 127 |
 | `tdpd_pachar` | 162,494 | 23,123 | +18 | -305 | 923 |
 | `tdpd_coef` | 50,238 | 7,604 | +291 | +514 | 0 |
 | `tdpd_stat` | 29,209 | 9,754 | +2 | -203 | 99 |
@@ -134,7 +134,7 @@ Each line gives an issue and its reason.
 
 - The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. The alignment now holds the applied delay across captures (`ALIGN_DELAY_SHIFT`), and the closed-loop cases program a shift of 4. The closed-loop figures in this README were measured before the hold was built. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
 - The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
-- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps. The alignment unit alone meets it by only 14 ps, and its worst path runs from the applied normalization factor (`factor`) into the products of the stream's normalizer (`u_stream.u_normalize.product_ir`). The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Outside the alignment unit no path has been re-pipelined for these yet.
+- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps. The alignment unit alone meets it by 36 ps, and its worst path runs from the stream's registered u sample into the cross products of the evaluate sums (`u_stream.u_sums.u_reg` to `product_ii`). A run of the same unit one small change earlier met it by 14 ps, with its worst path from the applied normalization factor into the normalizer's products, so the margin is within the run-to-run spread of synthesis. The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Outside the alignment unit no path has been re-pipelined for these yet.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
 - Synthesis warns that some array reads in the learning and PA engines could pass the end of their arrays, where simulation and a netlist would differ. Whether they can be reached is not checked.
 - The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
