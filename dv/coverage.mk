@@ -17,7 +17,7 @@ COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
 
 # Runs left out of the coverage run, each with its reason in
 # doc/verification.rst (Section "Line and branch coverage").
-COV_SKIP := loop_learn_wh loop_pa_step learn_arctan unit_cap_macros unit_cfr_macros \
+COV_SKIP := loop_learn_wh loop_learn_cfr loop_pa_step learn_arctan unit_cap_macros unit_cfr_macros \
             unit_stat_macros
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))

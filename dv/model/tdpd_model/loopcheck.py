@@ -80,10 +80,7 @@ class LoopModel:
         self.loop = meta["loop"]
         self.segment = arrays["segment"]
         regime = meta["regimes"][0]
-        cfr = regime["cfr"]
-        self.cfr = CfrConfig(stage_enable=tuple(cfr["stage_enable"]),
-                             stage_threshold=tuple(cfr["stage_threshold"]),
-                             clip_enable=cfr["clip_enable"], clip_level=cfr["clip_level"])
+        self.cfr = CfrConfig.from_dict(regime["cfr"])
         self.act = ActConfig(**regime["act"])
 
     def actuator_input(self, lo, hi):
@@ -209,7 +206,11 @@ def twin_figure(meta, arrays):
                                  block=loop["block"], pa_limit_db=loop["pa_limit_db"],
                                  margin_db=loop["margin_db"],
                                  rollback_limit=loop["rollback_limit"], bank_rounding=True)
-    stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
+    if loop.get("twin_cfr"):
+        cfr = CfrConfig.from_dict(meta["regimes"][0]["cfr"])
+        stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], cfr=cfr)
+    else:
+        stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
     pa = plant.make_pa(loop["pa"])
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
                                  snr_db=loop["snr"], seed=meta["seed"])

@@ -311,20 +311,25 @@ class Stimulus:
     The stream is made in chunks of `chunk` samples, each scaled to the RMS
     on its own, so the samples do not depend on how many are taken.
     clip_level, when given, is the hard clip of the CFR in 16-bit units and
-    is applied with its bit-exact model.
+    is applied with its bit-exact model. cfr, when given instead, is a whole
+    CFR configuration, run by the bit-exact CFR model on every chunk.
     """
 
-    def __init__(self, seed, rms_dbfs, clip_level=None, chunk=1 << 20):
+    def __init__(self, seed, rms_dbfs, clip_level=None, chunk=1 << 20, cfr=None):
         self.rng = np.random.default_rng(seed)
         self.rms_dbfs = rms_dbfs
         self.clip_level = clip_level
+        self.cfr = cfr
         self.chunk = chunk
         self.samples = np.zeros(0, complex)
         self.power = 10 ** (rms_dbfs / 10)
 
     def _extend(self):
         fixed = ofdm.to_fixed(ofdm.nr_ofdm(self.chunk, self.rng), self.rms_dbfs)
-        if self.clip_level is not None:
+        if self.cfr is not None:
+            valid = np.ones(fixed.size // 4, bool)
+            fixed = cfr.cfr_front(fixed, valid, self.cfr).u
+        elif self.clip_level is not None:
             fixed, _ = cfr.hard_clip(fixed, self.clip_level)
         self.samples = np.concatenate([self.samples, fixed / ofdm.FULL_SCALE])
 

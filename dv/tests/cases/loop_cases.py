@@ -15,6 +15,7 @@ from tdpd_model.obs import ObsSettings
 from tdpd_model.stream import LANES, beat_hex, expect_lines
 
 from .common import Entry
+from .cfr_cases import papr_settings
 from .stat_cases import oob_configure, oob_measure
 
 # -----------------------------------------------------------------------------
@@ -179,6 +180,7 @@ class LoopSettings:
     margin_db: float = 1.0
     rollback_limit: int = 4
     delay_shift: int = 4
+    cfr: CfrConfig = LOOP_CFR
 
 
 def path_settings(pa, **changes):
@@ -286,12 +288,19 @@ class LoopCase:
         self.comment("loop configuration")
         self.write(regmap.ACT_ORDER, s.act.order)
         self.write(regmap.ACT_MEMORY, s.act.memory)
-        self.write(regmap.CFR_A_ENABLE, int(LOOP_CFR.stage_enable[0]))
-        self.write(regmap.CFR_A_THRESHOLD, LOOP_CFR.stage_threshold[0])
-        self.write(regmap.CFR_B_ENABLE, int(LOOP_CFR.stage_enable[1]))
-        self.write(regmap.CFR_B_THRESHOLD, LOOP_CFR.stage_threshold[1])
-        self.write(regmap.CLIP_ENABLE, int(LOOP_CFR.clip_enable))
-        self.write(regmap.CLIP_LEVEL, LOOP_CFR.clip_level)
+        if any(any(table) for table in s.cfr.pulse):
+            self.comment("pulse tables, written while both stages are disabled")
+            for stage, base in enumerate(("CFR_A_PULSE", "CFR_B_PULSE")):
+                for tap, word in enumerate(s.cfr.pulse[stage]):
+                    self.write(regmap.address(base, tap), word)
+        self.write(regmap.CFR_A_ENABLE, int(s.cfr.stage_enable[0]))
+        self.write(regmap.CFR_A_THRESHOLD, s.cfr.stage_threshold[0])
+        self.write(regmap.CFR_A_GENERATORS, s.cfr.stage_generators[0])
+        self.write(regmap.CFR_B_ENABLE, int(s.cfr.stage_enable[1]))
+        self.write(regmap.CFR_B_THRESHOLD, s.cfr.stage_threshold[1])
+        self.write(regmap.CFR_B_GENERATORS, s.cfr.stage_generators[1])
+        self.write(regmap.CLIP_ENABLE, int(s.cfr.clip_enable))
+        self.write(regmap.CLIP_LEVEL, s.cfr.clip_level)
         self.write(CAP_LENGTH_K, s.length_k)
         self.write(CAP_POWER_LOW, 0)
         self.write(CAP_LOOP_DELAY, LOOP_DELAY)
@@ -308,7 +317,7 @@ class LoopCase:
         self.command(regmap.CMD_APPLY)
         self.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 2000)
         self.read(regmap.ACTIVE_OFFSET + SUP_MODE, mode)
-        self.read(regmap.ACTIVE_OFFSET + regmap.CLIP_LEVEL, CLIP_LEVEL)
+        self.read(regmap.ACTIVE_OFFSET + regmap.CLIP_LEVEL, s.cfr.clip_level)
 
         self.comment("step exponents, written while stopped")
         for slot in range(104):
@@ -361,7 +370,7 @@ class LoopCase:
         count = self.compare_lines
         valid = np.ones(count, bool)
         data = self.input_lines(0, count)
-        regime = transmit.Regime(coef=identity_set(), act=self.settings.act, cfr=LOOP_CFR)
+        regime = transmit.Regime(coef=identity_set(), act=self.settings.act, cfr=self.settings.cfr)
         result = transmit.run(valid, data, regime)
         with open(os.path.join(outdir, "expect.txt"), "w") as handle:
             handle.write("\n".join(expect_lines(valid, result.data, valid)) + "\n")
@@ -374,7 +383,7 @@ class LoopCase:
             "description": self.description,
             "checks": self.checks,
             "figures": self.figures,
-            "regimes": [{"act": asdict(self.settings.act), "cfr": asdict(LOOP_CFR),
+            "regimes": [{"act": asdict(self.settings.act), "cfr": asdict(self.settings.cfr),
                          "gain": 1 << 16}],
             "windows": [],
             "context": [0, 0],
@@ -636,10 +645,14 @@ def stop_verified(case, verify):
     return 2 * verify + 6000
 
 
-def build_learn_wh(name, seed):
+def build_learn_wh(name, seed, peak_cancellation=False):
     settings = learn_settings(seed)
-    case = LoopCase(name, seed, "learn from a cold start, Wiener-Hammerstein PA, order 13, "
-                    "memory 3, 2^19 updates", settings)
+    description = ("learn from a cold start, Wiener-Hammerstein PA, order 13, memory 3, "
+                   "2^19 updates")
+    if peak_cancellation:
+        settings.cfr = papr_settings(((0.0, 3276, "64qam"),))
+        description += ", CFR with both peak-cancellation stages and the clip"
+    case = LoopCase(name, seed, description, settings)
     case.read(regmap.ID, 0x54445044)
     oob_configure(case)
     case.configure(MODE_LEARN)
@@ -674,10 +687,11 @@ def build_learn_wh(name, seed):
         "after": [measure, measure + MEASURE_LINES], "nmse_target": -40.0, "twin_margin": 1.5,
         "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
         "pa_steps": list(settings.pa_steps), "learn_steps": [s for _, s in settings.learn_steps[:13]],
-        "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS, "snr": SNR_DB, "block": BLOCK,
-        "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
+        "clip_level": settings.cfr.clip_level, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
+        "block": BLOCK, "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
         "rollback_limit": settings.rollback_limit,
         "measure_samples": MEASURE_LINES * LANES, "oob_fall_db": OOB_FALL_DB,
+        "twin_cfr": peak_cancellation,
     }
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
@@ -738,5 +752,7 @@ CASES = {
     "loop_char_wh": Entry(build_char_wh, 12, "characterize only, Wiener-Hammerstein PA 13/3"),
     "loop_unusable": Entry(build_unusable, 13, "dead, overranged and weak observation, retry"),
     "loop_learn_wh": Entry(build_learn_wh, 14, "learn 2^19 updates, WH PA 13/3, NMSE and ACPR"),
+    "loop_learn_cfr": Entry(lambda name, seed: build_learn_wh(name, seed, peak_cancellation=True), 16,
+                            "learn 2^19 updates, WH PA 13/3, peak cancellation on, NMSE and ACPR"),
     "loop_pa_step": Entry(build_pa_step, 15, "PA step in mid-learning, rollback and resume"),
 }
