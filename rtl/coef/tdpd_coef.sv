@@ -235,7 +235,7 @@ module tdpd_coef
       ~win_addr_q[BankAddrBit-1] & (win_slot < SlotWidth'(Slots));
   assign apb_blocked = ctl.running | bankwr.open | busy;
 
-  assign read_coef = bank_q[win_bank][win_is_slot?win_slot : '0];
+  assign read_coef = (win_slot < SlotWidth'(Slots)) ? bank_q[win_bank][win_slot] : '0;
 
   always_comb begin
     status                = '0;

@@ -516,6 +516,19 @@ module tdpd_coef_tb;
     expect_value("bank 1 slot 159 im", rdata, 32'h0000_0000);
     win_read(slot_addr(0, 160, 0), rdata);
 
+    // words past slot 159 complete with an error and change nothing
+    for (int b = 0; b < 2; b++) begin
+      for (int part = 0; part < 2; part++) begin
+        win_access(1'b0, slot_addr(b, 255, part), 32'h0, rdata, err);
+        expect_value("error on a read past the bank", 32'(err), 32'h1);
+        expect_value("data of a read past the bank", rdata, 32'h0);
+        win_write(slot_addr(b, 160 + 95 * part, part), 32'h0000_1234, err);
+        expect_value("error on a write past the bank", 32'(err), 32'h1);
+      end
+    end
+    win_read(AddrFlags, rdata);
+    expect_value("no flag for words past the bank", rdata, 32'h0);
+
     // firmware load of the shadow, then swap
     win_write(slot_addr(0, 3, 0), 32'h0001_0000, err);
     expect_value("write to active refused", 32'(err), 32'h1);
