@@ -21,6 +21,7 @@ module tdpd_cap
 );
 
   localparam int unsigned Buffers = 3;
+  localparam int unsigned BufferCodes = 1 << $bits(cap_buf_e);
   localparam int unsigned MinWindowLog2 = 2;
   localparam int unsigned MaxLengthK = CapDepth / 1024;
   localparam int unsigned ReadLatency = 2;
@@ -197,19 +198,20 @@ module tdpd_cap
   // ---------------------------------------------------------------------------
   // Engine read port
   // ---------------------------------------------------------------------------
-  logic     [Buffers-1:0] engine_allowed;
-  logic     [Buffers-1:0] engine_take;
-  group_t                 read_data      [    Buffers];
-  logic                   take;
-  logic                   take_q         [ReadLatency];
-  cap_buf_e               take_buf_q     [ReadLatency];
+  logic     [BufferCodes-1:0] engine_allowed;
+  logic     [    Buffers-1:0] engine_take;
+  group_t                     read_data      [BufferCodes];
+  logic                       take;
+  logic                       take_q         [ReadLatency];
+  cap_buf_e                   take_buf_q     [ReadLatency];
 
-  always_comb begin
-    caprd.req_ready = out_of_reset_q && !busy;
-    if (caprd.req_buf != 2'd3) begin
-      caprd.req_ready = caprd.req_ready && engine_allowed[caprd.req_buf];
-    end
+  // Code 3 names no buffer. It is always allowed and reads zero.
+  for (genvar code = Buffers; code < BufferCodes; code++) begin : g_no_buffer
+    assign engine_allowed[code] = 1'b1;
+    assign read_data[code]      = '0;
   end
+
+  assign caprd.req_ready = out_of_reset_q && !busy && engine_allowed[caprd.req_buf];
 
   assign take = caprd.req_valid && caprd.req_ready;
 
@@ -238,8 +240,7 @@ module tdpd_cap
       take_buf_q[stage] <= take_buf_q[stage-1];
     end
     if (take_q[ReadLatency-1]) begin
-      caprd.rsp_data <= (take_buf_q[ReadLatency-1] == 2'd3) ? '0 :
-          read_data[take_buf_q[ReadLatency-1]];
+      caprd.rsp_data <= read_data[take_buf_q[ReadLatency-1]];
     end
   end
 

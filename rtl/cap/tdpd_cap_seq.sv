@@ -91,14 +91,13 @@ module tdpd_cap_seq
     obs_q2 <= obs_q;
   end
 
-  // word lanes come from the older beat first, then from the newer one
+  // Word lanes come from the older beat first, then from the newer one. The
+  // source lane wraps at Lanes, which is the right lane of the newer beat.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane + int'(obs_lane) < Lanes) begin
-        obs_word[lane] = obs_q2[lane+int'(obs_lane)];
-      end else begin
-        obs_word[lane] = obs_q[lane+int'(obs_lane)-Lanes];
-      end
+      logic [LaneWidth-1:0] source;
+      source = LaneWidth'(lane + int'(obs_lane));
+      obs_word[lane] = (lane + int'(obs_lane) < Lanes) ? obs_q2[source] : obs_q[source];
     end
   end
 

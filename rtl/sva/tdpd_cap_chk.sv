@@ -28,7 +28,11 @@ module tdpd_cap_chk
     input logic        [             2:0] window_ack,
     input logic                           register_req,
     input logic                           register_ack,
-    input logic        [             2:0] ram_enable
+    input logic        [             2:0] ram_enable,
+    input logic        [             1:0] obs_lane,
+    input group_t                         obs_older,
+    input group_t                         obs_newer,
+    input group_t                         obs_word
 );
 
   default clocking cb @(posedge clk);
@@ -113,6 +117,10 @@ module tdpd_cap_chk
   a_first_word_zero :
   assert property (write_enable[BUF_U] && !$past(write_enable[BUF_U]) |-> write_word_u == '0);
 
+  // observation word is the pair of beats shifted down by the lane offset
+  a_obs_word_shifted :
+  assert property (obs_word === group_t'({obs_newer, obs_older} >> ($bits(sample_t) * obs_lane)));
+
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
@@ -164,5 +172,9 @@ bind tdpd_cap tdpd_cap_chk u_cap_chk (
     .window_ack    ({win_obs.ack, win_y.ack, win_u.ack}),
     .register_req  (win.req),
     .register_ack  (win.ack),
-    .ram_enable    ({u_port_obs.ram_ce_q, u_port_y.ram_ce_q, u_port_u.ram_ce_q})
+    .ram_enable    ({u_port_obs.ram_ce_q, u_port_y.ram_ce_q, u_port_u.ram_ce_q}),
+    .obs_lane      (u_seq.obs_lane),
+    .obs_older     (u_seq.obs_q2),
+    .obs_newer     (u_seq.obs_q),
+    .obs_word      (u_seq.obs_word)
 );
