@@ -35,6 +35,7 @@ module tdpd_regs
 );
 
   localparam int unsigned Windows = 13;
+  localparam int unsigned WindowCodes = 1 << $bits(win_e);
   localparam int unsigned IrqWords = 4;
   localparam int unsigned IrqBits = Windows * WinEvents;
   localparam int unsigned IrqWordSel = $clog2(IrqWords);
@@ -91,10 +92,18 @@ module tdpd_regs
   logic [            31:0] req_wdata_q;
   logic [             3:0] req_wstrb_q;
 
-  logic [     Windows-1:0] win_ack;
-  logic [     Windows-1:0] win_err;
-  logic [            31:0] win_rdata   [Windows];
-  logic [   WinEvents-1:0] win_events  [Windows];
+  logic [ WindowCodes-1:0] win_ack;
+  logic [ WindowCodes-1:0] win_err;
+  logic [            31:0] win_rdata   [WindowCodes];
+  logic [   WinEvents-1:0] win_events  [    Windows];
+
+  // Codes without a unit answer at once with an error, so a stray target can
+  // never hang the bus. Decode never sends a transfer to them.
+  for (genvar code = Windows; code < WindowCodes; code++) begin : g_no_window
+    assign win_ack[code]   = 1'b1;
+    assign win_err[code]   = 1'b1;
+    assign win_rdata[code] = '0;
+  end
 
   assign win_ack[WIN_REGS]       = 1'b0;
   assign win_err[WIN_REGS]       = 1'b0;
@@ -388,8 +397,8 @@ module tdpd_regs
   status_t status_merged;
 
   assign status_forward = global_access & local_forward;
-  assign done_local  = global_access & ~local_forward;
-  assign done_error  = start & (unaligned | (window == WIN_NONE));
+  assign done_local = global_access & ~local_forward;
+  assign done_error = start & (unaligned | (window == WIN_NONE));
   assign done_window = wait_q & win_ack[target_q];
   assign error_event = done_error | (done_local & local_err) | (done_window & win_err[target_q]);
 

@@ -21,6 +21,8 @@ module tdpd_regs_chk
     input logic                    irq,
     input logic [     Windows-1:0] win_req,
     input logic [     Windows-1:0] win_ack,
+    input logic                    wait_window,
+    input win_e                    target,
     input logic                    apply,
     input logic                    drain_req,
     input logic                    drained
@@ -94,6 +96,10 @@ module tdpd_regs_chk
   a_window_ack_once :
   assert property ($onehot0(win_ack));
 
+  // a forwarded transfer waits only on a unit window
+  a_window_target_mapped :
+  assert property (wait_window |-> target != WIN_REGS && int'(target) < Windows);
+
   // ---------------------------------------------------------------------------
   // Apply sequence
   // ---------------------------------------------------------------------------
@@ -114,21 +120,23 @@ endmodule
 bind tdpd_regs tdpd_regs_chk #(
     .Windows(Windows)
 ) u_regs_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .psel     (psel),
-    .penable  (penable),
-    .pwrite   (pwrite),
-    .paddr    (paddr),
-    .pwdata   (pwdata),
-    .pstrb    (pstrb),
-    .pready   (pready),
-    .pslverr  (pslverr),
-    .prdata   (prdata),
-    .irq      (irq),
-    .win_req  (req_q),
-    .win_ack  (win_ack),
-    .apply    (cfg.apply),
-    .drain_req(cfg.drain_req),
-    .drained  (cfg.drained)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .prdata     (prdata),
+    .irq        (irq),
+    .win_req    (req_q),
+    .win_ack    (win_ack[Windows-1:0]),
+    .wait_window(wait_q),
+    .target     (target_q),
+    .apply      (cfg.apply),
+    .drain_req  (cfg.drain_req),
+    .drained    (cfg.drained)
 );
