@@ -122,18 +122,41 @@ module tdpd_stat_bfly
   // ---------------------------------------------------------------------------
   // Rotation products
   // ---------------------------------------------------------------------------
-  logic signed [ProductWidth-1:0] re_cos_q;
-  logic signed [ProductWidth-1:0] im_sin_q;
-  logic signed [ProductWidth-1:0] im_cos_q;
-  logic signed [ProductWidth-1:0] re_sin_q;
-  logic signed [   DiffWidth-1:0] sum_re_d;
-  logic signed [   DiffWidth-1:0] sum_im_d;
+  // Each product is formed as two partial products over the high and low
+  // halves of the twiddle and summed with the rotation, to keep the carry
+  // chains of the multiply stage short.
+  localparam int unsigned TwiddleLow = TwiddleWidth / 2;
+  localparam int unsigned PartWidth = DiffWidth + TwiddleWidth - TwiddleLow;
+
+  typedef struct packed {
+    logic signed [PartWidth-1:0] high;
+    logic signed [PartWidth-1:0] low;
+  } partial_t;
+
+  function automatic partial_t multiply(input logic signed [DiffWidth-1:0] value,
+                                        input logic signed [TwiddleWidth-1:0] factor);
+    partial_t product;
+    product.high = PartWidth'(value) * PartWidth'($signed(factor[TwiddleWidth-1:TwiddleLow]));
+    product.low  = PartWidth'(value) * PartWidth'($signed({1'b0, factor[TwiddleLow-1:0]}));
+    return product;
+  endfunction
+
+  function automatic logic signed [RotateWidth-1:0] whole(input partial_t product);
+    return (RotateWidth'(product.high) <<< TwiddleLow) + RotateWidth'(product.low);
+  endfunction
+
+  partial_t                    re_cos_q;
+  partial_t                    im_sin_q;
+  partial_t                    im_cos_q;
+  partial_t                    re_sin_q;
+  logic signed [DiffWidth-1:0] sum_re_d;
+  logic signed [DiffWidth-1:0] sum_im_d;
 
   always_ff @(posedge clk) begin
-    re_cos_q <= ProductWidth'(diff_re_q) * ProductWidth'(cos_q);
-    im_sin_q <= ProductWidth'(diff_im_q) * ProductWidth'(sin_q);
-    im_cos_q <= ProductWidth'(diff_im_q) * ProductWidth'(cos_q);
-    re_sin_q <= ProductWidth'(diff_re_q) * ProductWidth'(sin_q);
+    re_cos_q <= multiply(diff_re_q, cos_q);
+    im_sin_q <= multiply(diff_im_q, sin_q);
+    im_cos_q <= multiply(diff_im_q, cos_q);
+    re_sin_q <= multiply(diff_re_q, sin_q);
     sum_re_d <= sum_re_q;
     sum_im_d <= sum_im_q;
   end
@@ -147,8 +170,8 @@ module tdpd_stat_bfly
   logic signed [  DiffWidth-1:0] sum_im_e;
 
   always_ff @(posedge clk) begin
-    rot_re_q <= RotateWidth'(re_cos_q) + RotateWidth'(im_sin_q);
-    rot_im_q <= RotateWidth'(im_cos_q) - RotateWidth'(re_sin_q);
+    rot_re_q <= whole(re_cos_q) + whole(im_sin_q);
+    rot_im_q <= whole(im_cos_q) - whole(re_sin_q);
     sum_re_e <= sum_re_d;
     sum_im_e <= sum_im_d;
   end

@@ -18,20 +18,39 @@ module tdpd_stat_counters
   localparam logic [CountWidth-1:0] Full = '1;
   localparam logic [CountWidth-1:0] NearlyFull = Full - 1'b1;
 
-  // a clear or preset keeps the event of its own cycle
-  logic [Counters-1:0][CountWidth-1:0] base;
-  logic [Counters-1:0]                 reach_full;
+  // Both the held count and the preset value are stepped ahead of the
+  // register decode, which then only picks one of them, to keep the window
+  // address off the incrementers.
+  logic [CountWidth-1:0]                 preset_step;
+  logic                                  preset_nearly_full;
+  logic [  Counters-1:0][CountWidth-1:0] count_step;
+  logic [  Counters-1:0]                 count_nearly_full;
+  logic [  Counters-1:0][CountWidth-1:0] count_next;
+  logic [  Counters-1:0]                 reach_full;
+
+  assign preset_step        = (preset_value == Full) ? Full : preset_value + 1'b1;
+  assign preset_nearly_full = (preset_value == NearlyFull);
 
   always_comb begin
     for (int i = 0; i < Counters; i++) begin
+      count_step[i]        = (count[i] == Full) ? Full : count[i] + 1'b1;
+      count_nearly_full[i] = (count[i] == NearlyFull);
+    end
+  end
+
+  // a clear or preset keeps the event of its own cycle
+  always_comb begin
+    for (int i = 0; i < Counters; i++) begin
       if (preset[i]) begin
-        base[i] = preset_value;
+        count_next[i] = events[i] ? preset_step : preset_value;
+        reach_full[i] = events[i] && preset_nearly_full;
       end else if (clear[i]) begin
-        base[i] = '0;
+        count_next[i] = CountWidth'(events[i]);
+        reach_full[i] = 1'b0;
       end else begin
-        base[i] = count[i];
+        count_next[i] = events[i] ? count_step[i] : count[i];
+        reach_full[i] = events[i] && count_nearly_full[i];
       end
-      reach_full[i] = events[i] && (base[i] == NearlyFull);
     end
   end
 
@@ -41,9 +60,7 @@ module tdpd_stat_counters
       full_event <= 1'b0;
     end else begin
       full_event <= |reach_full;
-      for (int i = 0; i < Counters; i++) begin
-        count[i] <= (events[i] && base[i] != Full) ? base[i] + 1'b1 : base[i];
-      end
+      count      <= count_next;
     end
   end
 

@@ -16,29 +16,14 @@ module tdpd_stat_meter
     output logic [       31:0]                  mean
 );
 
-  // ---------------------------------------------------------------------------
-  // Lane sum
-  // ---------------------------------------------------------------------------
-  logic [LaneSumWidth-1:0] lane_sum;
-  logic [LaneSumWidth-1:0] lane_sum_q;
-
-  always_comb begin
-    lane_sum = '0;
-    for (int i = 0; i < 2 * Lanes; i++) begin
-      lane_sum = lane_sum + LaneSumWidth'(squares[i]);
-    end
-  end
-
   logic       close_q;
   logic [3:0] shift_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_sum_q <= '0;
-      close_q    <= 1'b0;
-      shift_q    <= 4'(MinWindowLog2);
+      close_q <= 1'b0;
+      shift_q <= 4'(MinWindowLog2);
     end else begin
-      lane_sum_q <= lane_sum;
       close_q <= close;
       shift_q <= (window_log2 < 4'(MinWindowLog2)) ? 4'(MinWindowLog2) : window_log2;
     end
@@ -47,19 +32,44 @@ module tdpd_stat_meter
   // ---------------------------------------------------------------------------
   // Window sum and mean
   // ---------------------------------------------------------------------------
-  logic [MeterWidth-1:0] acc_q;
-  logic [MeterWidth-1:0] acc_next;
+  // The lanes are added straight into the window sum, a cycle ahead of the
+  // close. The sum is split in two halves, and the carry out of the low half
+  // is added to the high half one cycle late, so no carry runs the full width
+  // in one cycle. The mean adds the last pending carry before its shift.
+  localparam int unsigned LowWidth = 24;
+  localparam int unsigned HighWidth = MeterWidth - LowWidth;
+  localparam int unsigned CarryWidth = 4;
 
-  assign acc_next  = acc_q + MeterWidth'(lane_sum_q);
-  assign mean_next = 32'(acc_next >> shift_q);
-  assign mean_load = close_q;
+  logic [   LowWidth-1:0] low_q;
+  logic [  HighWidth-1:0] high_q;
+  logic [ CarryWidth-1:0] carry_q;
+  logic [LowWidth+CarryWidth-1:0] low_next;
+  logic [  HighWidth-1:0] high_next;
+  logic [ MeterWidth-1:0] window_sum;
+
+  always_comb begin
+    low_next  = close_q ? '0 : (LowWidth + CarryWidth)'(low_q);
+    high_next = close_q ? '0 : high_q + HighWidth'(carry_q);
+    for (int i = 0; i < 2 * Lanes; i++) begin
+      low_next  = low_next + (LowWidth + CarryWidth)'(squares[i][LowWidth-1:0]);
+      high_next = high_next + HighWidth'(squares[i][SquareWidth-1:LowWidth]);
+    end
+  end
+
+  assign window_sum = {high_q + HighWidth'(carry_q), low_q};
+  assign mean_next  = 32'(window_sum >> shift_q);
+  assign mean_load  = close_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      acc_q <= '0;
-      mean  <= '0;
+      low_q   <= '0;
+      high_q  <= '0;
+      carry_q <= '0;
+      mean    <= '0;
     end else begin
-      acc_q <= close_q ? '0 : acc_next;
+      low_q   <= low_next[LowWidth-1:0];
+      carry_q <= low_next[LowWidth+:CarryWidth];
+      high_q  <= high_next;
       if (close_q) begin
         mean <= mean_next;
       end

@@ -19,7 +19,6 @@ package tdpd_stat_pkg;
   localparam int unsigned Taps = 4;
   localparam int unsigned PowerWidth = 2 * SampleWidth - 1;
   localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
-  localparam int unsigned LaneSumWidth = PowerWidth + 3;
   localparam int unsigned MeterWidth = PowerWidth + 16;
   localparam int unsigned CycleWidth = 13;
   localparam int unsigned MinWindowLog2 = 2;

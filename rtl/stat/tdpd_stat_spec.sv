@@ -175,18 +175,15 @@ module tdpd_stat_spec
 
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
-      logic [FftBits-1:0] bin;
+      logic [ FftBits-1:0] bin;
+      logic [Carriers-1:0] member;
       bin = {1'(half), pass_address_q[1]};
       result_q[half] <= bin_result(acc_rdata_q[half], averages);
       for (int c = 0; c < Carriers; c++) begin
-        member_q[half][c] <= (3'(c) < carriers) && in_range(bin, carrier_bins[c]);
+        member[c] = (3'(c) < carriers) && in_range(bin, carrier_bins[c]);
       end
-    end
-  end
-
-  always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      outside_q[half] = ~|member_q[half];
+      member_q[half]  <= member;
+      outside_q[half] <= ~|member;
     end
   end
 
@@ -252,8 +249,36 @@ module tdpd_stat_spec
   // ---------------------------------------------------------------------------
   // Carrier and out-of-band sums, published together
   // ---------------------------------------------------------------------------
-  logic [Carriers-1:0][SumWidth-1:0] sum_q;
-  logic [SumWidth-1:0]               oob_q;
+  logic [ Carriers-1:0][ResultWidth:0] carrier_pair_q;
+  logic [ResultWidth:0]                oob_pair_q;
+  logic [ Carriers-1:0][ SumWidth-1:0] sum_q;
+  logic [ SumWidth-1:0]                oob_q;
+
+  function automatic logic [ResultWidth:0] pick(input logic keep,
+                                                input logic [ResultWidth-1:0] value);
+    return keep ? (ResultWidth + 1)'(value) : '0;
+  endfunction
+
+  // The two bins of a word are added a cycle ahead of the running sums, and a
+  // word outside the pass adds zero, so the sums carry no enable on the adder.
+  logic       in_pass;
+  logic [1:0] oob_keep;
+
+  assign in_pass  = pass_valid_q[2];
+  assign oob_keep = {2{in_pass}} & outside_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carrier_pair_q <= '0;
+      oob_pair_q     <= '0;
+    end else begin
+      for (int c = 0; c < Carriers; c++) begin
+        carrier_pair_q[c] <= pick(in_pass && member_q[0][c], result_q[0]) +
+            pick(in_pass && member_q[1][c], result_q[1]);
+      end
+      oob_pair_q <= pick(oob_keep[0], result_q[0]) + pick(oob_keep[1], result_q[1]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -269,14 +294,11 @@ module tdpd_stat_spec
         sum_q <= '0;
         oob_q <= '0;
         busy  <= 1'b1;
-      end else if (pass_valid_q[2]) begin
+      end else begin
         for (int c = 0; c < Carriers; c++) begin
-          sum_q[c] <= sum_q[c] +
-              (member_q[0][c] ? SumWidth'(result_q[0]) : '0) +
-              (member_q[1][c] ? SumWidth'(result_q[1]) : '0);
+          sum_q[c] <= sum_q[c] + SumWidth'(carrier_pair_q[c]);
         end
-        oob_q <= oob_q + (outside_q[0] ? SumWidth'(result_q[0]) : '0) +
-            (outside_q[1] ? SumWidth'(result_q[1]) : '0);
+        oob_q <= oob_q + SumWidth'(oob_pair_q);
       end
 
       if (publish) begin
