@@ -57,6 +57,7 @@ module tdpd_sup
   logic        [CapAddrWidth:0] cap_length_q;
   logic        [          47:0] obs_energy_q;
   logic        [CapAddrWidth:0] block_q;
+  logic        [          31:0] floor_q;
   logic        [          47:0] power_floor_q;
   logic                         align_done_q;
   logic                         align_fail_q;
@@ -105,18 +106,31 @@ module tdpd_sup
   reference_t margin;
   reference_t best_bound;
   reference_t level_bound;
-  reference_t reference;
+  reference_t best_bound_q;
+  reference_t reference_q;
   logic       within_margin;
   logic       beyond_margin;
   logic       pa_below_limit;
   logic       power_low;
 
-  assign margin         = reference_t'({1'b0, cfg.cfg.sup.divergence_margin});
-  assign best_bound     = reference_t'(best_q) + margin;
-  assign level_bound    = reference_t'(level_q) + margin;
-  assign reference      = (level_bound < best_bound + margin) ? level_bound : best_bound + margin;
-  assign within_margin  = !best_known_q || (reference_t'(nmse) <= reference);
-  assign beyond_margin  = best_known_q && (reference_t'(nmse) > best_bound);
+  assign margin      = reference_t'({1'b0, cfg.cfg.sup.divergence_margin});
+  assign best_bound  = reference_t'(best_q) + margin;
+  assign level_bound = reference_t'(level_q) + margin;
+
+  // The bounds are registered. The best and level NMSE and the margin cannot
+  // change while the NMSE is formed, so the verdict sees current bounds.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_bound_q <= '0;
+      reference_q  <= '0;
+    end else begin
+      best_bound_q <= best_bound;
+      reference_q  <= (level_bound < best_bound + margin) ? level_bound : best_bound + margin;
+    end
+  end
+
+  assign within_margin  = !best_known_q || (reference_t'(nmse) <= reference_q);
+  assign beyond_margin  = best_known_q && (reference_t'(nmse) > best_bound_q);
   assign pa_below_limit = (nmse < $signed(cfg.cfg.sup.pa_nmse_limit));
   assign power_low      = (obs_energy_q < power_floor_q);
 
@@ -340,17 +354,43 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Pass results and unit commands
   // ---------------------------------------------------------------------------
+  // The floor product is formed over three cycles from four partial products
+  // on the halves of the floor and of B, to keep every carry chain short. It
+  // is read only when the NMSE is ready, eight cycles after B is loaded.
+  localparam int unsigned FloorHalf = 16;
+  localparam int unsigned BlockHalf = 8;
+  localparam int unsigned PartWidth = FloorHalf + BlockHalf;
+  localparam int unsigned PairWidth = PartWidth + BlockHalf;
+
+  logic [1:0][FloorHalf-1:0]                floor_half;
+  logic [1:0][BlockHalf-1:0]                block_half;
+  logic [1:0][          1:0][PartWidth-1:0] part_q;
+  logic [1:0][PairWidth-1:0]                pair_q;
+
+  assign floor_half = floor_q;
+  assign block_half = (2 * BlockHalf)'(block_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       obs_energy_q  <= '0;
       block_q       <= '0;
+      floor_q       <= '0;
+      part_q        <= '0;
+      pair_q        <= '0;
       power_floor_q <= '0;
     end else begin
       if (state_q == ST_ALIGN && alignctl.done) begin
         obs_energy_q <= alignctl.obs_energy;
         block_q      <= alignctl.block_length;
       end
-      power_floor_q <= 48'(cfg.cfg.sup.obs_power_floor) * 48'(block_q);
+      floor_q <= cfg.cfg.sup.obs_power_floor;
+      for (int f = 0; f < 2; f++) begin
+        for (int b = 0; b < 2; b++) begin
+          part_q[f][b] <= PartWidth'(floor_half[f]) * PartWidth'(block_half[b]);
+        end
+        pair_q[f] <= PairWidth'(part_q[f][0]) + (PairWidth'(part_q[f][1]) << BlockHalf);
+      end
+      power_floor_q <= 48'(pair_q[0]) + (48'(pair_q[1]) << FloorHalf);
     end
   end
 

@@ -110,43 +110,25 @@ module tdpd_sup_log #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: interpolation product
+  // Stage 4: interpolation and sum
   // ---------------------------------------------------------------------------
   localparam int unsigned ProdWidth = SlopeWidth + FracBits;
 
-  logic [ProdWidth-1:0] prod_q;
-  logic [ValueFrac-1:0] value4_q;
-  logic [ ExpWidth-1:0] exp4_q;
-  logic                 zero4_q;
+  logic [ProdWidth-1:0] prod;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prod_q   <= '0;
-      value4_q <= '0;
-      exp4_q   <= '0;
-      zero4_q  <= 1'b1;
-    end else begin
-      prod_q   <= ProdWidth'(slope_q) * ProdWidth'(frac_q);
-      value4_q <= value_q;
-      exp4_q   <= exp3_q;
-      zero4_q  <= zero3_q;
-    end
-  end
+  assign prod = ProdWidth'(slope_q) * ProdWidth'(frac_q);
 
-  // ---------------------------------------------------------------------------
-  // Stage 5: sum
-  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log2_sum <= '0;
       zero     <= 1'b1;
     end else begin
-      log2_sum <= {exp4_q, value4_q} + LogWidth'(prod_q[ProdWidth-1:FracBits]);
-      zero     <= zero4_q;
+      log2_sum <= {exp3_q, value_q} + LogWidth'(prod[ProdWidth-1:FracBits]);
+      zero     <= zero3_q;
     end
   end
 
   logic unused;
-  assign unused = ^{norm_d[SumWidth-1], norm_d[SumWidth-2-MantBits:0], prod_q[FracBits-1:0]};
+  assign unused = ^{norm_d[SumWidth-1], norm_d[SumWidth-2-MantBits:0], prod[FracBits-1:0]};
 
 endmodule

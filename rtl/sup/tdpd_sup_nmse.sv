@@ -78,19 +78,38 @@ module tdpd_sup_nmse
   // ---------------------------------------------------------------------------
   // Scale to dB
   // ---------------------------------------------------------------------------
-  logic signed [ProdWidth-1:0] prod_q;
+  // The constant is split at bit 9 and its two partial products are summed a
+  // cycle later, to keep each carry chain short.
+  localparam int unsigned SplitBit = 9;
+  localparam int unsigned PartWidth = DiffWidth + ConstWidth - SplitBit;
+  localparam logic signed [ConstWidth-1:0] DbHigh = DbPerOctave >>> SplitBit;
+  localparam logic signed [ConstWidth-1:0] DbLow = DbPerOctave - (DbHigh <<< SplitBit);
+
+  logic signed [PartWidth-1:0] part_high_q;
+  logic signed [PartWidth-1:0] part_low_q;
   logic                        err_zero2_q;
   logic                        ref_zero2_q;
+  logic signed [ProdWidth-1:0] prod_q;
+  logic                        err_zero3_q;
+  logic                        ref_zero3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prod_q      <= '0;
+      part_high_q <= '0;
+      part_low_q  <= '0;
       err_zero2_q <= 1'b0;
       ref_zero2_q <= 1'b0;
+      prod_q      <= '0;
+      err_zero3_q <= 1'b0;
+      ref_zero3_q <= 1'b0;
     end else begin
-      prod_q      <= ProdWidth'(diff_q) * ProdWidth'(DbPerOctave);
+      part_high_q <= PartWidth'(diff_q) * PartWidth'(DbHigh);
+      part_low_q  <= PartWidth'(diff_q) * PartWidth'(DbLow);
       err_zero2_q <= err_zero_q;
       ref_zero2_q <= ref_zero_q;
+      prod_q      <= (ProdWidth'(part_high_q) <<< SplitBit) + ProdWidth'(part_low_q);
+      err_zero3_q <= err_zero2_q;
+      ref_zero3_q <= ref_zero2_q;
     end
   end
 
@@ -114,9 +133,9 @@ module tdpd_sup_nmse
       nmse <= NmseMax;
     end else if (!valid_q[Latency-2]) begin
       nmse <= nmse;
-    end else if (ref_zero2_q) begin
+    end else if (ref_zero3_q) begin
       nmse <= NmseMax;
-    end else if (err_zero2_q) begin
+    end else if (err_zero3_q) begin
       nmse <= NmseMin;
     end else if (db > (ProdWidth - Shift)'(NmseMax)) begin
       nmse <= NmseMax;
