@@ -16,48 +16,77 @@ module tdpd_cfr_clip
 );
 
   localparam int unsigned MagSqBits = 2 * SampleWidth;
-  localparam int unsigned SquareWidth = MagSqBits - 1;
   localparam int unsigned LevelSqWidth = 2 * LevelWidth;
+  localparam int unsigned LevelSplit = 8;
+  localparam int unsigned PartWidth = SampleWidth + LevelSplit + 1;
   localparam int unsigned ProductWidth = SampleWidth + LevelWidth;
   localparam int unsigned ShiftWidth = $clog2(MagSqBits / 2);
   localparam int unsigned RootWidth = 18;
   localparam int unsigned ScaledWidth = MagSqBits;
+  localparam int unsigned ScaledSplit = ScaledWidth / 2;
+  localparam int unsigned UpperWidth = ScaledWidth - ScaledSplit + RootWidth + 1;
   localparam int unsigned OutFrac = 31;
   localparam int unsigned FullWidth = ScaledWidth + RootWidth + 1;
-  localparam int unsigned RoundWidth = FullWidth - OutFrac;
+  localparam int unsigned RoundWidth = FullWidth - OutFrac - 1;
   localparam logic [LevelWidth-1:0] LevelMax = '1;
   localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
   localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
+  localparam logic signed [FullWidth-1:0] FullHalf = FullWidth'(1) <<< OutFrac;
 
+  typedef logic signed [PartWidth-1:0] part_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
+  typedef logic signed [UpperWidth-1:0] upper_t;
   typedef logic signed [FullWidth-1:0] full_t;
   typedef logic signed [RoundWidth-1:0] round_t;
+
+  // The squared magnitude is one tree in the first cycle, so the reciprocal
+  // square root ends a cycle early. The final product then has two cycles, as
+  // two partial products over the halves of the scaled sample, summed with the
+  // rounding half in the output cycle.
 
   // ---------------------------------------------------------------------------
   // Pipeline registers, one group per edge
   // ---------------------------------------------------------------------------
-  logic     [  LevelWidth-1:0]                  level_limited;
+  logic     [           LevelWidth-1:0]                 level_limited;
+  logic     [           LevelSplit-1:0]                 level_low;
+  logic     [LevelWidth-LevelSplit-1:0]                 level_high;
 
-  beat_t                                        beat_q        [4];
-  logic                                         enable_q;
-  logic     [LevelSqWidth-1:0]                  level_sq_q;
-  logic     [       Lanes-1:0][SquareWidth-1:0] square_i_q;
-  logic     [       Lanes-1:0][SquareWidth-1:0] square_q_q;
-  product_t [       Lanes-1:0]                  product_i_q   [3];
-  product_t [       Lanes-1:0]                  product_q_q   [3];
-  logic     [       Lanes-1:0][  MagSqBits-1:0] mag_q;
-  logic     [       Lanes-1:0]                  over_q        [3];
-  scaled_t  [       Lanes-1:0]                  scaled_i_q;
-  scaled_t  [       Lanes-1:0]                  scaled_q_q;
-  logic     [       Lanes-1:0][ ShiftWidth-1:0] shift;
-  logic     [       Lanes-1:0][  RootWidth-1:0] root;
+  beat_t                                                beat_q        [4];
+  logic                                                 enable_q;
+  logic     [         LevelSqWidth-1:0]                 level_sq_q;
+  logic     [                Lanes-1:0][ MagSqBits-1:0] mag_q;
+  part_t    [                Lanes-1:0][           1:0] part_i_q;
+  part_t    [                Lanes-1:0][           1:0] part_q_q;
+  product_t [                Lanes-1:0]                 product_i_q;
+  product_t [                Lanes-1:0]                 product_q_q;
+  logic     [                Lanes-1:0]                 over_q        [3];
+  scaled_t  [                Lanes-1:0]                 scaled_i_q;
+  scaled_t  [                Lanes-1:0]                 scaled_q_q;
+  upper_t   [                Lanes-1:0][           1:0] rooted_i_q;
+  upper_t   [                Lanes-1:0][           1:0] rooted_q_q;
+  logic     [                Lanes-1:0][ShiftWidth-1:0] shift;
+  logic     [                Lanes-1:0][ RootWidth-1:0] root;
 
   assign level_limited = level[SampleWidth-1] ? LevelMax : level[LevelWidth-1:0];
+  assign level_low     = level_limited[LevelSplit-1:0];
+  assign level_high    = level_limited[LevelWidth-1:LevelSplit];
 
   // ---------------------------------------------------------------------------
-  // Squares and level products
+  // Magnitude and level products
   // ---------------------------------------------------------------------------
+  function automatic logic [1:0][PartWidth-1:0] level_parts(
+      input logic signed [SampleWidth-1:0] sample);
+    logic [1:0][PartWidth-1:0] parts;
+    parts[0] = PartWidth'(sample) * PartWidth'($signed({1'b0, level_low}));
+    parts[1] = PartWidth'(sample) * PartWidth'($signed({1'b0, level_high}));
+    return parts;
+  endfunction
+
+  function automatic product_t level_whole(input part_t [1:0] parts);
+    return ProductWidth'(parts[0]) + (ProductWidth'(parts[1]) <<< LevelSplit);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_q[0]  <= '0;
@@ -72,15 +101,14 @@ module tdpd_cfr_clip
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      square_i_q[l]     <= SquareWidth'(in.data[l].i * in.data[l].i);
-      square_q_q[l]     <= SquareWidth'(in.data[l].q * in.data[l].q);
-      product_i_q[0][l] <= in.data[l].i * $signed({1'b0, level_limited});
-      product_q_q[0][l] <= in.data[l].q * $signed({1'b0, level_limited});
+      mag_q[l] <= MagSqBits'(in.data[l].i * in.data[l].i) + MagSqBits'(in.data[l].q * in.data[l].q);
+      part_i_q[l] <= level_parts(in.data[l].i);
+      part_q_q[l] <= level_parts(in.data[l].q);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Magnitude and clip decision
+  // Clip decision
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,23 +117,16 @@ module tdpd_cfr_clip
     end else begin
       beat_q[1] <= beat_q[0];
       for (int l = 0; l < Lanes; l++) begin
-        over_q[0][l] <= enable_q &&
-            ({1'b0, square_i_q[l]} + {1'b0, square_q_q[l]} > MagSqBits'(level_sq_q));
+        over_q[0][l] <= enable_q && (mag_q[l] > MagSqBits'(level_sq_q));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      mag_q[l] <= {1'b0, square_i_q[l]} + {1'b0, square_q_q[l]};
+      product_i_q[l] <= level_whole(part_i_q[l]);
+      product_q_q[l] <= level_whole(part_q_q[l]);
     end
-    product_i_q[1] <= product_i_q[0];
-    product_q_q[1] <= product_q_q[0];
-  end
-
-  always_ff @(posedge clk) begin
-    product_i_q[2] <= product_i_q[1];
-    product_q_q[2] <= product_q_q[1];
   end
 
   assign clipped = beat_q[1].valid ? over_q[0] : '0;
@@ -141,29 +162,45 @@ module tdpd_cfr_clip
   // The shift cannot overflow: |I| 2^shift stays below 2^16 for any sample.
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      scaled_i_q[l] <= ScaledWidth'(product_i_q[2][l]) <<< shift[l];
-      scaled_q_q[l] <= ScaledWidth'(product_q_q[2][l]) <<< shift[l];
+      scaled_i_q[l] <= ScaledWidth'(product_i_q[l]) <<< shift[l];
+      scaled_q_q[l] <= ScaledWidth'(product_q_q[l]) <<< shift[l];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Scale, round and select
   // ---------------------------------------------------------------------------
-  function automatic logic signed [SampleWidth-1:0] scale(input scaled_t operand,
-                                                          input logic [RootWidth-1:0] factor);
-    // the low product bits only reach the result through the rounding half
+  function automatic logic [1:0][UpperWidth-1:0] root_parts(input scaled_t operand,
+                                                            input logic [RootWidth-1:0] factor);
+    logic [1:0][UpperWidth-1:0] parts;
+    parts[0] = UpperWidth'($signed({1'b0, operand[ScaledSplit-1:0]})) *
+        UpperWidth'($signed({1'b0, factor}));
+    parts[1] = UpperWidth'($signed(operand[ScaledWidth-1:ScaledSplit])) *
+        UpperWidth'($signed({1'b0, factor}));
+    return parts;
+  endfunction
+
+  // The rounding half is added before the shift, which rounds the result
+  // half up exactly as a round of the truncated halves would.
+  function automatic logic signed [SampleWidth-1:0] scale(input upper_t [1:0] parts);
+    // the low product bits only reach the result through their carries
     /* verilator lint_off UNUSEDSIGNAL */
     full_t  full;
     /* verilator lint_on UNUSEDSIGNAL */
-    round_t halves;
     round_t rounded;
-    full    = operand * $signed({1'b0, factor});
-    halves  = full[FullWidth-1:OutFrac];
-    rounded = (halves + round_t'(1)) >>> 1;
+    full = FullWidth'(parts[0]) + (FullWidth'(parts[1]) <<< ScaledSplit) + FullHalf;
+    rounded = full[FullWidth-1:OutFrac+1];
     if (rounded > round_t'(SampleMax)) return SampleMax;
     if (rounded < round_t'(SampleMin)) return SampleMin;
     return rounded[SampleWidth-1:0];
   endfunction
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      rooted_i_q[l] <= root_parts(scaled_i_q[l], root[l]);
+      rooted_q_q[l] <= root_parts(scaled_q_q[l], root[l]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,8 +211,8 @@ module tdpd_cfr_clip
         if (!beat_q[3].valid) begin
           out.data[l] <= '0;
         end else if (over_q[2][l]) begin
-          out.data[l].i <= scale(scaled_i_q[l], root[l]);
-          out.data[l].q <= scale(scaled_q_q[l], root[l]);
+          out.data[l].i <= scale(rooted_i_q[l]);
+          out.data[l].q <= scale(rooted_q_q[l]);
         end else begin
           out.data[l] <= beat_q[3].data[l];
         end

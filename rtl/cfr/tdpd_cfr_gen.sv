@@ -127,12 +127,22 @@ module tdpd_cfr_gen
   // They have no reset, which keeps the reset off the multiplier path. The
   // sum ignores them in the first cycle after reset, and from then on the
   // weight and taps, which are reset, make them zero.
+  // Each product leaves as two partial products over the halves of the tap,
+  // which keeps the carry chains of this cycle short.
+  function automatic partial_t weigh(input logic signed [InterpWidth-1:0] weight,
+                                     input logic signed [TapWidth-1:0] tap);
+    partial_t product;
+    product.high = PartialWidth'(weight) * PartialWidth'($signed(tap[TapWidth-1:TapSplit]));
+    product.low  = PartialWidth'(weight) * PartialWidth'($signed({1'b0, tap[TapSplit-1:0]}));
+    return product;
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      products[l].ii <= alpha_q.i * tap_q[l].i;
-      products[l].qq <= alpha_q.q * tap_q[l].q;
-      products[l].iq <= alpha_q.i * tap_q[l].q;
-      products[l].qi <= alpha_q.q * tap_q[l].i;
+      products[l].ii <= weigh(alpha_q.i, tap_q[l].i);
+      products[l].qq <= weigh(alpha_q.q, tap_q[l].q);
+      products[l].iq <= weigh(alpha_q.i, tap_q[l].q);
+      products[l].qi <= weigh(alpha_q.q, tap_q[l].i);
     end
   end
 

@@ -81,6 +81,8 @@ package tdpd_cfr_pkg;
   localparam int unsigned OffsetWidth = $clog2(Lanes + 1);
   localparam int unsigned PulseWordWidth = 2 * TapWidth * Lanes;
   localparam int unsigned WeightedWidth = InterpWidth + TapWidth;
+  localparam int unsigned TapSplit = TapWidth / 2;
+  localparam int unsigned PartialWidth = InterpWidth + TapSplit + 1;
   localparam int unsigned CancelWidth = WeightedWidth + 1 + $clog2(Generators);
 
   typedef struct packed {
@@ -90,12 +92,19 @@ package tdpd_cfr_pkg;
 
   typedef tap_t [Lanes-1:0] tap_group_t;
 
+  // one real product of weight and tap, as partial products over the high
+  // (signed) and low (unsigned) halves of the tap
+  typedef struct packed {
+    logic signed [PartialWidth-1:0] high;
+    logic signed [PartialWidth-1:0] low;
+  } partial_t;
+
   // real products of weight and tap, I times I, Q times Q, I times Q, Q times I
   typedef struct packed {
-    logic signed [WeightedWidth-1:0] ii;
-    logic signed [WeightedWidth-1:0] qq;
-    logic signed [WeightedWidth-1:0] iq;
-    logic signed [WeightedWidth-1:0] qi;
+    partial_t ii;
+    partial_t qq;
+    partial_t iq;
+    partial_t qi;
   } weighted_t;
 
   typedef weighted_t [Lanes-1:0] weighted_group_t;
@@ -107,8 +116,8 @@ package tdpd_cfr_pkg;
 
   typedef cancel_t [Lanes-1:0] cancel_group_t;
 
-  // the generator sum leaves in two halves, added with the main path
-  localparam int unsigned CancelParts = 2;
+  // the generator sum leaves in four parts, added with the main path
+  localparam int unsigned CancelParts = 4;
 
   typedef cancel_group_t [CancelParts-1:0] cancel_parts_t;
 

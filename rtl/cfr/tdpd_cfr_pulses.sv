@@ -186,6 +186,10 @@ module tdpd_cfr_pulses
     );
   end
 
+  function automatic logic signed [CancelWidth-1:0] whole(input partial_t product);
+    return (CancelWidth'(product.high) <<< TapSplit) + CancelWidth'(product.low);
+  endfunction
+
   always_comb begin
     for (int p = 0; p < CancelParts; p++) begin
       for (int l = 0; l < Lanes; l++) begin
@@ -193,8 +197,8 @@ module tdpd_cfr_pulses
         for (
             int g = p * Generators / CancelParts; g < (p + 1) * Generators / CancelParts; g++
         ) begin
-          total[p][l].i += CancelWidth'(products[g][l].ii) - CancelWidth'(products[g][l].qq);
-          total[p][l].q += CancelWidth'(products[g][l].iq) + CancelWidth'(products[g][l].qi);
+          total[p][l].i += whole(products[g][l].ii) - whole(products[g][l].qq);
+          total[p][l].q += whole(products[g][l].iq) + whole(products[g][l].qi);
         end
       end
     end

@@ -155,12 +155,12 @@ module tdpd_cfr_stage
   // Subtract the pulses, round and saturate
   // ---------------------------------------------------------------------------
   function automatic logic signed [SampleWidth-1:0] subtract(
-      input logic signed [SampleWidth-1:0] sample, input logic signed [CancelWidth-1:0] first,
-      input logic signed [CancelWidth-1:0] second);
+      input logic signed [SampleWidth-1:0] sample,
+      input logic signed [CancelParts-1:0][CancelWidth-1:0] parts);
     logic signed [ScaledWidth-1:0] scaled;
     logic signed [ScaledWidth-1:0] rounded;
-    scaled = (ScaledWidth'(sample) <<< (SampleWidth - 1)) - ScaledWidth'(first) -
-        ScaledWidth'(second) + RoundHalf;
+    scaled = (ScaledWidth'(sample) <<< (SampleWidth - 1)) + RoundHalf;
+    for (int p = 0; p < CancelParts; p++) scaled = scaled - ScaledWidth'($signed(parts[p]));
     rounded = scaled >>> (SampleWidth - 1);
     if (rounded > ScaledWidth'(SampleMax)) return SampleMax;
     if (rounded < ScaledWidth'(SampleMin)) return SampleMin;
@@ -169,8 +169,14 @@ module tdpd_cfr_stage
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      corrected[l].i = subtract(delay[LatCfrStage-2].data[l].i, cancel[0][l].i, cancel[1][l].i);
-      corrected[l].q = subtract(delay[LatCfrStage-2].data[l].q, cancel[0][l].q, cancel[1][l].q);
+      logic [CancelParts-1:0][CancelWidth-1:0] parts_i;
+      logic [CancelParts-1:0][CancelWidth-1:0] parts_q;
+      for (int p = 0; p < CancelParts; p++) begin
+        parts_i[p] = cancel[p][l].i;
+        parts_q[p] = cancel[p][l].q;
+      end
+      corrected[l].i = subtract(delay[LatCfrStage-2].data[l].i, parts_i);
+      corrected[l].q = subtract(delay[LatCfrStage-2].data[l].q, parts_q);
     end
   end
 
