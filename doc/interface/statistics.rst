@@ -68,10 +68,11 @@ the active configuration at edge j. The window holds the groups of every
 edge since the previous closing edge (or since edge 0), up to and including
 edge j. Its sum Σ p is exact, and the mean power is
 
-  P = floor(Σ p / 2^k)
+  P = min(floor(Σ p / 2^k), 2^32 - 1)
 
 with k of edge j. An apply that changes k in mid-window therefore closes a
-window that can be longer or shorter than 2^k samples. P is loaded into
+window that can be longer or shorter than 2^k samples. A window longer than
+2^k samples can give a mean of 2^32 or more, which saturates. P is loaded into
 ``STAT_POWER`` at edge j + 3. The meter runs from edge 0 and cannot be
 stopped.
 
@@ -86,7 +87,7 @@ The unit holds a trip flag, which drives ``trip`` toward the supervisor and
 reads as ``STAT_STATUS.TRIP``. At edge j + 4 after a window closing at edge j,
 the flag sets when P is greater than T, with T from the active configuration
 at edge j + 4. With the reset value of T (0xFFFFFFFF) the trip never sets,
-because P never exceeds 2^31.
+because P saturates at that value.
 
 The flag clears at the edge that samples the supervisor's ``trip.clear``
 pulse, which the supervisor raises for a clear trip command

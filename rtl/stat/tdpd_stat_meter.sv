@@ -56,8 +56,12 @@ module tdpd_stat_meter
     end
   end
 
-  assign window_sum = {high_q + HighWidth'(carry_q), low_q};
-  assign mean_next  = 32'(window_sum >> shift_q);
+  logic [MeterWidth-1:0] window_mean;
+
+  // A window stretched by an apply that lowers k can exceed 32 bits
+  assign window_sum  = {high_q + HighWidth'(carry_q), low_q};
+  assign window_mean = window_sum >> shift_q;
+  assign mean_next   = (|window_mean[MeterWidth-1:32]) ? '1 : window_mean[31:0];
   assign mean_load  = close_q;
 
   always_ff @(posedge clk) begin

@@ -129,7 +129,7 @@ def meter(power, window_log2):
     count = len(power) // groups
     sums = np.asarray(power[:count * groups], np.int64).reshape(count, groups).sum(axis=1)
     close = np.arange(count, dtype=np.int64) * groups + groups - 1
-    return Windows(close=close, mean=sums >> log2)
+    return Windows(close=close, mean=np.minimum(sums >> log2, COUNT_MAX))
 
 
 def meter_schedule(power, window_log2):
@@ -146,7 +146,7 @@ def meter_schedule(power, window_log2):
     close = np.flatnonzero(edges % groups == groups - 1)
     running = np.cumsum(np.asarray(power, np.int64))
     sums = np.diff(np.concatenate([[0], running[close]]))
-    return Windows(close=close.astype(np.int64), mean=sums >> log2[close])
+    return Windows(close=close.astype(np.int64), mean=np.minimum(sums >> log2[close], COUNT_MAX))
 
 
 def schedule(length, first, changes):
@@ -175,10 +175,7 @@ def trip_sets(windows, trip_level, clears=()):
     edge of the set. A clear at the edge of a set wins, and a window above
     the level sets the flag again only when it is clear.
     """
-    # A window that an apply shortens in mid-window can hold a mean of 2^32 or
-    # more. It is compared as 2^32 - 1, which keeps the reset level from ever
-    # tripping as the Statistics section states.
-    mean = np.minimum(windows.mean, COUNT_MAX)
+    mean = windows.mean
     edges = windows.close + TRIP_DELAY
     if np.ndim(trip_level):
         levels = np.asarray(trip_level, np.int64)

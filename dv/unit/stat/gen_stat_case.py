@@ -213,7 +213,7 @@ class Meter:
     def edge(self, group_power, close, k):
         self.acc += group_power
         if close:
-            mean = self.acc >> k
+            mean = min(self.acc >> k, (1 << 32) - 1)
             self.acc = 0
             return mean
         return None
