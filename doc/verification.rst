@@ -481,9 +481,10 @@ Case                    Checks
                         -65 and -240 (1/64 sample) take d_r at once and measure N
                         afresh, and a step of exactly +64 keeps both holds
 ``align_hold_release``  A failed correlation, a stopped pass, a refused length, an apply
-                        and a reset each release the delay hold. ``DELAY`` is kept, and
-                        reads zero after the reset. At shift 0 every d_r is taken and a
-                        jump still releases the phase hold
+                        between passes, an apply while a correlation runs and a reset
+                        each release the delay hold. ``DELAY`` is kept, and reads zero
+                        after the reset. At shift 0 every d_r is taken and a jump still
+                        releases the phase hold
 ``align_hold_shift``    Shifts 1, 3 and 11 applied in turn, each with two passes over
                         a capture that moved, so that every bit of
                         ``ALIGN_DELAY_SHIFT`` changes a step
@@ -510,8 +511,8 @@ faulty rule would differ: 8 and 7, -8 and -9 at the rounding of shift 4, 40
 and -60 for steps of 3 and -4, and +64 and -65 at the jump limit. The
 generator refuses a hold case in which these values do not occur, or in
 which the stream at d_a, the phase at d_r, a kept factor or a shift with one
-bit flipped would read the same as the alternative. Each hold case takes 21
-to 49 s alone (generator, simulation and check). The clamp of d_a cannot be
+bit flipped would read the same as the alternative. Each hold case takes 20
+to 70 s on a shared machine (generator, simulation and check). The clamp of d_a cannot be
 reached, because d_r stays within -16416 to +16416 and d_a never passes it.
 
 A jump releases the phase hold at every shift, so the expected factor and

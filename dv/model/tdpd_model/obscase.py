@@ -396,8 +396,13 @@ class ObsCase:
         self.read(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
         self.write(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
 
-    def align(self, length=None, reads_during=(), check_sums=True):
-        """Manual evaluate pass over the capture, with its model result."""
+    def align(self, length=None, reads_during=(), check_sums=True, during=None):
+        """Manual evaluate pass over the capture, with its model result.
+
+        `during` issues commands while the correlation runs, long before its
+        update of the holds, and must not change the configuration that the
+        correlation uses.
+        """
         length = self.cap_length if length is None else length
         cfg = self.align_active
         self.write(ALIGN_LENGTH, length)
@@ -406,6 +411,8 @@ class ObsCase:
             self.comment("buffer reads while the alignment reads the capture")
             for key, n in reads_during:
                 self.read(BUFFER_BASE[key] + 4 * n, sample_word(self.buffers[key][n]))
+        if during is not None:
+            during()
         self.poll(ALIGN_STATUS, 0x2, 0x3, self.align_budget(max(length, 1024)))
         self.now += self.align_budget(max(length, 1024))
 

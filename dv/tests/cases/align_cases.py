@@ -4,7 +4,7 @@
 
 from tdpd_model import align, obs, regmap
 from tdpd_model.align import AlignConfig
-from tdpd_model.obscase import settings
+from tdpd_model.obscase import ALIGN_DELAY_HOLD, ALIGN_PHASE_HOLD, ALIGN_STATUS, settings
 
 from .capture_cases import NOMINAL, base_config, check_delay, new_case, plan, variant
 from .common import Entry
@@ -236,18 +236,25 @@ class HoldSteps:
         self.case = case
         self.steps = []
 
-    def align(self, length=None):
+    def align(self, length=None, during=None):
         case = self.case
+        state = {}
+
+        # the holds as the update of this pass finds them
+        def hold_state():
+            if during is not None:
+                during()
+            state["held"] = case.unit.delay_hold
+            state["kept"] = case.unit.norm if case.unit.hold else None
+
         before = case.unit.delay
-        held = case.unit.delay_hold
-        kept = case.unit.norm if case.unit.hold else None
-        result = case.align(length=length)
+        result = case.align(length=length, during=hold_state)
         corr = result.correlation
         if not corr.ok:
             return result
-        step = {"before": before, "held": held, "refined": corr.refined,
+        step = {"before": before, "held": state["held"], "refined": corr.refined,
                 "after": result.delay, "jump": result.jump,
-                "norm": (result.norm_re, result.norm_im), "kept": kept}
+                "norm": (result.norm_re, result.norm_im), "kept": state["kept"]}
         step["difference"] = corr.refined - before
         step["shift"] = case.align_active.delay_shift
         step["if_held"] = align.held_delay(before, corr.refined, step["shift"])[0]
@@ -402,6 +409,7 @@ RELEASE_PATHS = [
     (-29.5625, {}, 3),
     (-29.875, {}, 3),
     (-29.5625, {}, 2),
+    (-29.875, {"phase": 40.0}, 1),
     (-29.40625, {}, 1),
     (-29.796875, {"phase": 40.0}, 1),
     (-26.5, {"phase": 80.0}, 1),
@@ -458,10 +466,22 @@ def align_hold_release(name, seed, obs_mode="file"):
     steps.align()
     released.append(steps.steps[-1])
 
+    case.comment("an apply while a correlation runs releases the hold before its update")
+    capture(7)
+
+    def apply_during():
+        case.wait(500)
+        case.configure()
+        case.read(ALIGN_STATUS, 0x1, 0x1 | ALIGN_PHASE_HOLD | ALIGN_DELAY_HOLD)
+
+    norm_before = case.unit.norm
+    steps.align(during=apply_during)
+    released.append(steps.steps[-1])
+
     case.comment("shift 0 takes every d_r, a jump still releases the phase hold")
     case.configure(align_cfg=hold_config(0))
     case.read(SHIFT_ACTIVE, 0)
-    for index in (7, 8, 9):
+    for index in (8, 9, 10):
         capture(index)
         steps.align()
     zero = steps.steps[-3:]
@@ -471,7 +491,7 @@ def align_hold_release(name, seed, obs_mode="file"):
     case.reset(4)
     case.read_holds()
     case.configure(cap=base_config(4), align_cfg=hold_config())
-    capture(10)
+    capture(11)
     steps.align()
     case.end()
 
@@ -483,6 +503,7 @@ def align_hold_release(name, seed, obs_mode="file"):
     assert zero[1]["difference"] != 0 and not zero[1]["jump"]
     assert zero[1]["norm"] == zero[1]["kept"] != zero[1]["fresh_norm"]
     assert zero[2]["jump"] and zero[2]["norm"] != zero[2]["kept"]
+    assert released[-1]["norm"] == released[-1]["fresh_norm"] != norm_before
     assert steps.steps[-1]["before"] == 0 and not steps.steps[-1]["held"]
     return case
 
