@@ -11,7 +11,8 @@ from . import actuator, regmap, stat, transmit
 from .case import Window as case_window
 from .stream import LANES, parse_lines, read_stream
 
-CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob", "stat_oob_fall", "stat_straddle"}
+CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob", "stat_oob_fall", "stat_straddle",
+          "stat_saturated"}
 # comment of every spectrum run of the out-of-band estimate, followed by its label
 OOB_LABEL = "out-of-band estimate, "
 
@@ -601,9 +602,7 @@ def expected(segment, transfer, high_bits):
         value = segment.decided(status)
         return None if value is None else value | segment.running(edge) << 1 | int(bool(runs)) << 2
     if addr == regmap.STAT_POWER:
-        # the register of a mean of 2^32 or more is not specified
-        value = segment.decided(lambda timeline: stat.power_register(timeline.windows, edge))
-        return None if value is None or value > stat.COUNT_MAX else value
+        return segment.decided(lambda timeline: stat.power_register(timeline.windows, edge))
     if addr == regmap.STAT_HIST_REFERENCE:
         return segment.decided(lambda timeline: timeline.reference(edge), histogram=True)
     if addr == regmap.STAT_FFT_AVERAGES:
@@ -1004,6 +1003,46 @@ def straddles(meta, built):
     return sum(seen) >= wanted and wanted > 0, message
 
 
+# -----------------------------------------------------------------------------
+# Saturated window means
+# -----------------------------------------------------------------------------
+def window_read(timeline, transfer):
+    """Index of the window whose mean STAT_POWER holds when the transfer is taken."""
+    loads = timeline.windows.close + stat.POWER_DELAY
+    return int(np.searchsorted(loads, transfer.take - 1, side="right")) - 1
+
+
+def exact_mean(timeline, index):
+    """Sum of a window divided by 2^k of its closing edge, without the limit."""
+    closes = timeline.windows.close
+    first = int(closes[index - 1]) + 1 if index > 0 else 0
+    close = int(closes[index])
+    total = int(np.sum(np.asarray(timeline.segment.power[stat.TAP_OUTPUT][first:close + 1], np.int64)))
+    return total >> max(2, int(timeline.window_log2[close]))
+
+
+def saturated(meta, built):
+    """Windows with an exact mean of 2^32 or more, each shown by a compared read of 2^32 - 1.
+
+    Every replayed apply edge must agree on the read, and the exact mean is
+    the least over those replays.
+    """
+    segment, mine = built[0]
+    means = {}
+    for t in mine:
+        if t.write or t.addr != regmap.STAT_POWER or expected(segment, t, [0]) != stat.COUNT_MAX:
+            continue
+        least = min(exact_mean(timeline, window_read(timeline, t)) for timeline in segment.timelines)
+        if least > stat.COUNT_MAX:
+            close = int(segment.timeline.windows.close[window_read(segment.timeline, t)])
+            means[close] = least
+    wanted = meta.get("stat_saturated", 0)
+    figures = ", ".join("%.2f" % (means[close] / 2.0 ** 32) for close in sorted(means)) or "none"
+    message = "%d windows read at a saturated mean, %d required, exact means %s times 2^32" % (
+        len(means), wanted, figures)
+    return len(means) >= wanted and wanted > 0, message
+
+
 def run(name, meta, arrays, regimes, outdir):
     if name == "stat_oob":
         return oob_runs(meta, outdir)[:2]
@@ -1016,6 +1055,8 @@ def run(name, meta, arrays, regimes, outdir):
         return trip_ramps(meta, regimes, outdir, taps, built, line0)
     if name == "stat_straddle":
         return straddles(meta, built)
+    if name == "stat_saturated":
+        return saturated(meta, built)
     checked, undecided, failures, summary = replay(built)
     if failures:
         return False, "%d of %d reads differ, first: %s" % (len(failures), checked, failures[0])

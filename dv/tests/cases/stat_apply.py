@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from tdpd_model import actuator, regmap, stat, stimulus, transmit
+from tdpd_model import actuator, ofdm, regmap, stat, stimulus, transmit
 from tdpd_model.cfr import CfrConfig
 from tdpd_model.stat import StatConfig, carrier_field
 
@@ -276,6 +276,109 @@ def apply_trip(name, seed):
     return case
 
 
+# -----------------------------------------------------------------------------
+# Stretched window whose mean saturates
+# -----------------------------------------------------------------------------
+SATURATE_LINES = 13000
+SATURATE_AMPLITUDE = 0.9
+LONG_LOG2 = 13
+SHORT_LOG2 = 9
+# The apply falls this many short windows after a long closing edge, so the
+# stretched window holds STRETCH_SLOTS short windows of groups.
+STRETCH_SLOTS = 14
+# Wait from the end of a synchronizing poll to the apply command, which puts
+# the apply and its 64-cycle spread between two short closing edges.
+STRETCH_WAIT = (STRETCH_SLOTS - 1) * window_groups(SHORT_LOG2) + 24
+SATURATED = stat.COUNT_MAX
+TRIP_BELOW_MAX = SATURATED - 1
+
+
+def apply_saturate(name, seed):
+    """A window stretched by an apply that lowers k in mid-window saturates its mean.
+
+    Relies on the Statistics section, "Output power meter": the window that
+    straddles an apply from k = 13 to k = 9 holds every group since the last
+    long closing edge and is divided by 2^9, so at a high level its mean is
+    2^32 or more and P reads 2^32 - 1. "Output-power trip" then sets the flag
+    for T = 2^32 - 2 and never for T = 2^32 - 1. A mean that wrapped modulo
+    2^32 would fall below either level.
+    """
+    case = StatCase(name, seed, "stretched meter window saturates its mean")
+    tone = ofdm.tone(SATURATE_LINES * 4, 20e6, SATURATE_AMPLITUDE)
+    data = tone.reshape(SATURATE_LINES, 4)
+    valid = np.ones(SATURATE_LINES, bool)
+
+    # smallest stretched mean that the stream can give, from the model's output
+    output = transmit.run(valid, data, case.regime())
+    groups = STRETCH_SLOTS * window_groups(SHORT_LOG2)
+    sums = sliding_means(output.data, 4 * groups) * 4 * groups
+    least = int(sums.min()) >> SHORT_LOG2
+    assert least > SATURATED, "stretched window mean %d does not saturate" % least
+    case.figures["least stretched window mean"] = "%d (%.2f times 2^32)" % (least, least / 2.0 ** 32)
+
+    long_trip = StatConfig(window_log2=LONG_LOG2, trip_level=TRIP_BELOW_MAX, hist_tap=stat.TAP_OUTPUT)
+    short_trip = StatConfig(window_log2=SHORT_LOG2, trip_level=TRIP_BELOW_MAX, hist_tap=stat.TAP_OUTPUT)
+    long_quiet = StatConfig(window_log2=LONG_LOG2, hist_tap=stat.TAP_OUTPUT)
+    short_quiet = StatConfig(window_log2=SHORT_LOG2, hist_tap=stat.TAP_OUTPUT)
+    case.set_stat(long_trip)
+    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
+    case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
+    case.apply()
+    for word in (regmap.IRQ_STATUS0, regmap.IRQ_STATUS1, regmap.IRQ_STATUS2):
+        case.write(word, 0xFFFFFFFF)
+    case.write(regmap.IRQ_ENABLE2, regmap.IRQ_STAT_TRIP)
+    case.checks += ["stat_trip", "stat_straddle", "stat_saturated"]
+    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": 16, "trips": 1}
+    case.stat_straddle = 2
+    case.stat_saturated = 2
+    case.start_stream(valid, data)
+
+    case.comment("k 13 to 9 late in a window with T at 2^32 - 2: the saturated mean trips")
+    case.at(600)
+    stage(case, short_trip)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    sync_close(case, LONG_LOG2, restart=False)
+    case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_HIST_COUNTING)
+    case.wait(STRETCH_WAIT - 4)
+    fire(case, short_trip)
+    blind(case, 2200, 4600, TRIP_FLOOR, "trip at the stretched window")
+    case.poll(regmap.STAT_STATUS, regmap.STAT_STATUS_TRIP, regmap.STAT_STATUS_TRIP,
+              window_groups(SHORT_LOG2) + POLL_SLACK)
+    case.log(regmap.STAT_POWER)
+    expect_trip(case)
+
+    case.comment("clear: full power in windows of 2^9 samples stays below T")
+    blind(case, 5400, 5900, actuator.UNITY_GAIN, "clear")
+    case.at(5500)
+    clear_trip(case)
+    expect_recovered(case)
+    case.at(6200)
+    case.log(regmap.STAT_STATUS)
+    case.log(regmap.STAT_POWER)
+
+    case.comment("the same stretch with T at 2^32 - 1: no trip")
+    case.at(6500)
+    stage(case, long_quiet)
+    fire(case, long_quiet)
+    stage(case, short_quiet)
+    sync_close(case, LONG_LOG2)
+    case.wait(STRETCH_WAIT)
+    fire(case, short_quiet)
+    power_reads(case, 6, 30)
+    case.log(regmap.STAT_STATUS)
+    case.wait(300)
+    case.log(regmap.STAT_STATUS)
+    case.log(regmap.STAT_POWER)
+
+    case.at(11500)
+    case.read(regmap.SUP_STATUS, 0, regmap.SUP_STATUS_TRIPPED)
+    case.read(regmap.ACT_STATUS, regmap.ACT_STATUS_AT_UNITY, regmap.ACT_STATUS_AT_UNITY)
+    case.read(regmap.IRQ_STATUS2, 0, regmap.IRQ_STAT_TRIP)
+    case.end_stream()
+    case.read_counters()
+    return case
+
+
 def sliding_means(data, samples):
     """Mean sample power over every run of the given number of consecutive samples."""
     power = stat.sample_power(np.asarray(data).ravel())
@@ -430,4 +533,5 @@ CASES = {
     "stat_apply_window": Entry(apply_window, 8121, "meter window changed by applies in mid-window"),
     "stat_apply_trip": Entry(apply_trip, 8122, "trip level raised and lowered by applies"),
     "stat_apply_taps": Entry(apply_taps, 8123, "histogram and spectrum taps and carriers changed in mid-run"),
+    "stat_apply_saturate": Entry(apply_saturate, 8124, "stretched meter window saturates its mean"),
 }

@@ -105,6 +105,7 @@ class StatCase(Case):
         meta["stat_supervised"] = self.stat_supervised
         meta["stat_applies"] = [dict(vars(c), carrier_bins=list(c.carrier_bins)) for c in self.stat_applies]
         meta["stat_straddle"] = getattr(self, "stat_straddle", 0)
+        meta["stat_saturated"] = getattr(self, "stat_saturated", 0)
         with open(path, "w") as handle:
             json.dump(meta, handle, indent=1)
 
