@@ -544,8 +544,8 @@ interval is open, and every other run uses the configuration at its
 snapshots. The meters, the trip and the histogram are replayed with each
 such apply at every edge of that interval at which their outcome could
 change, and a read on which the replays disagree is open. A window mean of
-2^32 or more, which a lowered meter window can close, is compared with the
-trip level as 2^32 - 1, and a read of it is open. A read is compared only when the
+2^32 or more, which a lowered meter window can close, is replayed as
+2^32 - 1 for both the trip and ``STAT_POWER``. A read is compared only when the
 specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
 reaches a counter (two cycles of spread for the actuator saturation) and a
@@ -554,26 +554,28 @@ open and is not compared. Every case must compare at least one read.
 
 The post-checks are listed in the table below.
 
-=================  ==========================================================================
-Check              Pass condition
-=================  ==========================================================================
-``stat_reads``     Every compared read of the statistics window equals the replay, and each
-                   supervisor event counter equals the supervisor's own count read next to it
-``stat_ccdf``      The PAPR at 1e-4 taken from the 256 bins of the first histogram run, as
-                   read, lies within 0.2 dB of NumPy's PAPR of the same counted samples, and
-                   the bins hold every counted sample
-``stat_trip``      Around every trip and clear, the output equals the actuator output of the
-                   model times a gain that follows the ramp of the Actuator section exactly,
-                   with its first step down two edges after the trip flag sets and its first
-                   step up one edge after the clear command completes
-``stat_oob``       The carrier and out-of-band powers of each logged run equal the replay of
-                   its snapshots on the dump lines (output tap) or on the recorded
-                   observation beats (observation tap)
-``stat_oob_fall``  The out-of-band to carrier power of the last logged run lies at least
-                   the case's limit below that of the first
-``stat_straddle``  For at least the case's number of meter window changes, a compared read
-                   of ``STAT_POWER`` returns the window that holds the apply
-=================  ==========================================================================
+==================  ==========================================================================
+Check               Pass condition
+==================  ==========================================================================
+``stat_reads``      Every compared read of the statistics window equals the replay, and each
+                    supervisor event counter equals the supervisor's own count read next to it
+``stat_ccdf``       The PAPR at 1e-4 taken from the 256 bins of the first histogram run, as
+                    read, lies within 0.2 dB of NumPy's PAPR of the same counted samples, and
+                    the bins hold every counted sample
+``stat_trip``       Around every trip and clear, the output equals the actuator output of the
+                    model times a gain that follows the ramp of the Actuator section exactly,
+                    with its first step down two edges after the trip flag sets and its first
+                    step up one edge after the clear command completes
+``stat_oob``        The carrier and out-of-band powers of each logged run equal the replay of
+                    its snapshots on the dump lines (output tap) or on the recorded
+                    observation beats (observation tap)
+``stat_oob_fall``   The out-of-band to carrier power of the last logged run lies at least
+                    the case's limit below that of the first
+``stat_straddle``   For at least the case's number of meter window changes, a compared read
+                    of ``STAT_POWER`` returns the window that holds the apply
+``stat_saturated``  For at least the case's number of windows whose exact mean is 2^32 or
+                    more in every replay, a compared read of ``STAT_POWER`` returns 2^32 - 1
+==================  ==========================================================================
 
 The cases are listed in the table below, with the wall time of each case
 (simulation and post-check) when three run in parallel on the CI machine.
@@ -627,6 +629,11 @@ Case                       Checks                                               
                            reference, spectrum tap and carrier ranges changed while a run's
                            first or last snapshot fills and while its last snapshot is
                            transformed
+``stat_apply_saturate``    A tone at 0.9 of full scale and the meter window lowered from 2^13  10 s
+                           to 2^9 late in a window, so the window that holds the apply is 14
+                           times 2^9 samples long and its mean about 2.8 times 2^32: the trip
+                           sets for a level of 2^32 - 2 (ramp and ``irq``), never for the
+                           reset level, and ``STAT_POWER`` reads 2^32 - 1 in both
 =========================  ==================================================================  ==========
 
 The learning-pass trip is placed in time by the stream. A first run
@@ -636,7 +643,7 @@ line, and the power step falls in the middle of the learning pass that
 follows. The case polls the supervisor state before the step reaches the
 output, so a pass that has not started fails the case.
 
-The applies of the last three cases are timed from a closing edge of the
+The applies of the last four cases are timed from a closing edge of the
 meters or from a publish. The case restarts the histogram and polls for the
 counting state, which begins at a closing edge of the histogram meter, the
 same edge as the output meter's, or polls ``STAT_SPECTRUM_COUNT``, and then
@@ -649,6 +656,9 @@ tap of each edge, which the Statistics section does not state.
 
 The limits at 2^32 - 1 are reached through the presets of the counters and
 of the histogram counts, which the Statistics section provides for this.
+The meter's limit is reached by ``stat_apply_saturate``. Its generator
+computes the least mean that a window of the planned stretch can have on the
+model's output and fails when that mean is below 2^32.
 
 Out-of-band estimate of a closed-loop case
 ------------------------------------------
