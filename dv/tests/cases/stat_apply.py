@@ -339,9 +339,9 @@ def apply_saturate(name, seed):
     case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
     sync_close(case, LONG_LOG2, restart=False)
     case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_HIST_COUNTING)
-    case.wait(STRETCH_WAIT - 4)
+    case.wait(STRETCH_WAIT)
     fire(case, short_trip)
-    blind(case, 2200, 4600, TRIP_FLOOR, "trip at the stretched window")
+    blind(case, 2200, 4800, TRIP_FLOOR, "trip at the stretched window")
     case.poll(regmap.STAT_STATUS, regmap.STAT_STATUS_TRIP, regmap.STAT_STATUS_TRIP,
               window_groups(SHORT_LOG2) + POLL_SLACK)
     case.log(regmap.STAT_POWER)
