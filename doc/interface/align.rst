@@ -216,7 +216,12 @@ Two events can meet the update of d_a in one cycle. A ``stop`` pulse in the
 cycle in which the checks of a correlation end wins, so the correlation
 counts as stopped, d_a is not updated and both holds are released. A
 configuration apply in the cycle of the update also wins, so both holds are
-released after it and the next correlation acquires afresh.
+released after it and the next correlation acquires afresh. The same holds
+for an apply at any earlier cycle of a running correlation (a manual pass
+can meet one, the supervisor applies only between capture cycles). The
+correlation makes its update with the holds as they were when it read them,
+and both holds are released when it ends, so d_a and N keep that update and
+the next correlation acquires afresh.
 
 Farrow interpolator
 -------------------
