@@ -24,13 +24,13 @@ module tdpd_pachar_fwd
 
   localparam int unsigned ProdWidth = CoefWidth + BasisWidth;
   localparam int unsigned LaneWidth = ProdWidth + 1 + MaxShift;
-  localparam int unsigned TreeWidth = LaneWidth + 3;
+  localparam int unsigned SplitBits = 24;
+  localparam int unsigned HighWidth = LaneWidth - SplitBits;
   localparam int unsigned DiffWidth = AccWidth + 1;
   localparam int unsigned ErrorShift = 17;
 
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [LaneWidth-1:0] lane_t;
-  typedef logic signed [TreeWidth-1:0] tree_t;
   typedef logic signed [AccWidth-1:0] acc_t;
   typedef logic signed [DiffWidth-1:0] diff_t;
 
@@ -93,11 +93,13 @@ module tdpd_pachar_fwd
   end
 
   // ---------------------------------------------------------------------------
-  // Complex sums scaled by 2^s_p
+  // Products scaled by 2^s_p
   // ---------------------------------------------------------------------------
   tag_t                tag_lane;
-  lane_t [PaLanes-1:0] lane_re;
-  lane_t [PaLanes-1:0] lane_im;
+  lane_t [PaLanes-1:0] lane_rr;
+  lane_t [PaLanes-1:0] lane_ii;
+  lane_t [PaLanes-1:0] lane_ri;
+  lane_t [PaLanes-1:0] lane_ir;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,23 +111,66 @@ module tdpd_pachar_fwd
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
-      lane_re[lane] <= (lane_t'(prod_rr[lane]) - lane_t'(prod_ii[lane])) <<< shift_prod[lane];
-      lane_im[lane] <= (lane_t'(prod_ri[lane]) + lane_t'(prod_ir[lane])) <<< shift_prod[lane];
+      lane_rr[lane] <= lane_t'(prod_rr[lane]) <<< shift_prod[lane];
+      lane_ii[lane] <= lane_t'(prod_ii[lane]) <<< shift_prod[lane];
+      lane_ri[lane] <= lane_t'(prod_ri[lane]) <<< shift_prod[lane];
+      lane_ir[lane] <= lane_t'(prod_ir[lane]) <<< shift_prod[lane];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Lane sum tree
   // ---------------------------------------------------------------------------
+  // The tree adds the low 24 bits and the signed high bits of the scaled
+  // products apart, so no carry crosses the split before the accumulator. A
+  // sum is its high part times 2^24 plus its low part, and both parts are
+  // signed because the real sums subtract.
+  typedef struct packed {
+    logic signed [HighWidth+4:0] high;
+    logic signed [SplitBits+4:0] low;
+  } part_t;
+
+  function automatic part_t split(input lane_t value);
+    part_t part;
+    part.high = (HighWidth + 5)'($signed(value[LaneWidth-1:SplitBits]));
+    part.low  = (SplitBits + 5)'($signed({1'b0, value[SplitBits-1:0]}));
+    return part;
+  endfunction
+
+  // a plus b, plus or minus c plus d
+  function automatic part_t combine(input part_t a, input part_t b, input part_t c, input part_t d,
+                                    input logic subtract);
+    part_t part;
+    if (subtract) begin
+      part.high = a.high + b.high - c.high - d.high;
+      part.low  = a.low + b.low - c.low - d.low;
+    end else begin
+      part.high = a.high + b.high + c.high + d.high;
+      part.low  = a.low + b.low + c.low + d.low;
+    end
+    return part;
+  endfunction
+
+  function automatic part_t add(input part_t left, input part_t right);
+    part_t part;
+    part.high = left.high + right.high;
+    part.low  = left.low + right.low;
+    return part;
+  endfunction
+
+  function automatic acc_t whole(input part_t part);
+    return (acc_t'(part.high) <<< SplitBits) + acc_t'(part.low);
+  endfunction
+
   tag_t        tag_quad;
   tag_t        tag_pair;
   tag_t        tag_sum;
-  tree_t [3:0] quad_re;
-  tree_t [3:0] quad_im;
-  tree_t [1:0] pair_re;
-  tree_t [1:0] pair_im;
-  tree_t       sum_re;
-  tree_t       sum_im;
+  part_t [3:0] quad_re;
+  part_t [3:0] quad_im;
+  part_t [1:0] pair_re;
+  part_t [1:0] pair_im;
+  part_t       sum_re;
+  part_t       sum_im;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,15 +186,43 @@ module tdpd_pachar_fwd
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < 4; index++) begin
-      quad_re[index] <= tree_t'(lane_re[2*index]) + tree_t'(lane_re[2*index+1]);
-      quad_im[index] <= tree_t'(lane_im[2*index]) + tree_t'(lane_im[2*index+1]);
+      quad_re[index] <= combine(
+          split(
+              lane_rr[2*index]
+          ),
+          split(
+              lane_rr[2*index+1]
+          ),
+          split(
+              lane_ii[2*index]
+          ),
+          split(
+              lane_ii[2*index+1]
+          ),
+          1'b1
+      );
+      quad_im[index] <= combine(
+          split(
+              lane_ri[2*index]
+          ),
+          split(
+              lane_ri[2*index+1]
+          ),
+          split(
+              lane_ir[2*index]
+          ),
+          split(
+              lane_ir[2*index+1]
+          ),
+          1'b0
+      );
     end
     for (int unsigned index = 0; index < 2; index++) begin
-      pair_re[index] <= quad_re[2*index] + quad_re[2*index+1];
-      pair_im[index] <= quad_im[2*index] + quad_im[2*index+1];
+      pair_re[index] <= add(quad_re[2*index], quad_re[2*index+1]);
+      pair_im[index] <= add(quad_im[2*index], quad_im[2*index+1]);
     end
-    sum_re <= pair_re[0] + pair_re[1];
-    sum_im <= pair_im[0] + pair_im[1];
+    sum_re <= add(pair_re[0], pair_re[1]);
+    sum_im <= add(pair_im[0], pair_im[1]);
   end
 
   // ---------------------------------------------------------------------------
@@ -169,8 +242,8 @@ module tdpd_pachar_fwd
 
   always_ff @(posedge clk) begin
     if (tag_sum.valid) begin
-      acc_re <= (tag_sum.first ? acc_t'(0) : acc_re) + acc_t'(sum_re);
-      acc_im <= (tag_sum.first ? acc_t'(0) : acc_im) + acc_t'(sum_im);
+      acc_re <= (tag_sum.first ? acc_t'(0) : acc_re) + whole(sum_re);
+      acc_im <= (tag_sum.first ? acc_t'(0) : acc_im) + whole(sum_im);
     end
   end
 

@@ -49,21 +49,19 @@ module tdpd_pachar_sums
   // ---------------------------------------------------------------------------
   // Terms
   // ---------------------------------------------------------------------------
-  logic  term_valid;
   term_t err_term;
   term_t ref_term;
 
+  // A term outside a valid sample is zero, so the sums add every cycle and
+  // carry no enable on their adders.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      term_valid <= 1'b0;
+      err_term <= '0;
+      ref_term <= '0;
     end else begin
-      term_valid <= square_valid;
+      err_term <= square_valid ? term_t'(err_re) + term_t'(err_im) : '0;
+      ref_term <= square_valid ? term_t'(ref_re) + term_t'(ref_im) : '0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    err_term <= term_t'(err_re) + term_t'(err_im);
-    ref_term <= term_t'(ref_re) + term_t'(ref_im);
   end
 
   // ---------------------------------------------------------------------------
@@ -73,7 +71,7 @@ module tdpd_pachar_sums
     if (!rst_n || clear) begin
       err_sum <= '0;
       ref_sum <= '0;
-    end else if (term_valid) begin
+    end else begin
       err_sum <= err_sum + EnergyWidth'(err_term);
       ref_sum <= ref_sum + EnergyWidth'(ref_term);
     end

@@ -104,6 +104,7 @@ module tdpd_pachar_upd
   grad_t         [PaLanes-1:0] grad_re;
   grad_t         [PaLanes-1:0] grad_im;
   shift_amount_t [PaLanes-1:0] shift_grad;
+  delta_t        [PaLanes-1:0] half_grad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,8 +116,9 @@ module tdpd_pachar_upd
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
-      grad_re[lane] <= grad_t'(prod_rr[lane]) + grad_t'(prod_ii[lane]);
-      grad_im[lane] <= grad_t'(prod_ir[lane]) - grad_t'(prod_ri[lane]);
+      grad_re[lane]   <= grad_t'(prod_rr[lane]) + grad_t'(prod_ii[lane]);
+      grad_im[lane]   <= grad_t'(prod_ir[lane]) - grad_t'(prod_ri[lane]);
+      half_grad[lane] <= rounding_half(shift_prod[lane]);
     end
     shift_grad <= shift_prod;
   end
@@ -141,8 +143,8 @@ module tdpd_pachar_upd
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
-      delta_re[lane] <= scale(grad_re[lane], shift_grad[lane]);
-      delta_im[lane] <= scale(grad_im[lane], shift_grad[lane]);
+      delta_re[lane] <= scale(grad_re[lane], half_grad[lane], shift_grad[lane]);
+      delta_im[lane] <= scale(grad_im[lane], half_grad[lane], shift_grad[lane]);
     end
     work_old <= work_read;
   end
@@ -199,12 +201,16 @@ module tdpd_pachar_upd
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  // floor(2^(d-1)), formed a cycle ahead of the scaling
+  function automatic delta_t rounding_half(input shift_amount_t shift);
+    return (shift == '0) ? delta_t'(0) : delta_t'(1) <<< (shift - 1'b1);
+  endfunction
+
   // floor((g + floor(2^(d-1))) / 2^d)
-  function automatic delta_t scale(input grad_t value, input shift_amount_t shift);
-    delta_t half;
+  function automatic delta_t scale(input grad_t value, input delta_t half,
+                                   input shift_amount_t shift);
     delta_t sum;
-    half = (shift == '0) ? delta_t'(0) : delta_t'(1) <<< (shift - 1'b1);
-    sum  = delta_t'(value) + half;
+    sum = delta_t'(value) + half;
     return sum >>> shift;
   endfunction
 
