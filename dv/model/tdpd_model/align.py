@@ -2,6 +2,7 @@
 # align.py : alignment unit, correlation to evaluate sums
 # =============================================================================
 
+import copy
 from dataclasses import dataclass
 
 import numpy as np
@@ -354,6 +355,7 @@ class StreamSums:
     gain_re: int = 0
     gain_im: int = 0
     z: np.ndarray = None
+    undecided: bool = False
 
 
 def stream_sums(u, obs, block, delay, norm):
@@ -409,6 +411,7 @@ class EvaluateResult:
     gain_re: int = 0
     gain_im: int = 0
     z: np.ndarray = None
+    undecided: bool = False
 
     @property
     def fail(self):
@@ -447,8 +450,24 @@ class AlignUnit:
         self.delay = clamp_delay(delay)
         return jump
 
-    def evaluate(self, u, y, obs, length, cfg):
+    def evaluate(self, u, y, obs, length, cfg, apply_during=False):
         corr = correlate(u, obs, length, cfg)
+        if not apply_during:
+            return self.update(corr, u, obs, cfg)
+
+        # An apply inside the pass may come before or after the pass reads the
+        # holds, so both updates are formed and the result is marked undecided
+        # where they differ. Both holds are released at the end either way.
+        released = copy.copy(self)
+        released.release()
+        result = self.update(corr, u, obs, cfg)
+        other = released.update(corr, u, obs, cfg)
+        result.undecided = (result.delay, result.norm_re, result.norm_im) != \
+            (other.delay, other.norm_re, other.norm_im)
+        self.release()
+        return result
+
+    def update(self, corr, u, obs, cfg):
         result = EvaluateResult(correlation=corr, reason=corr.reason)
         if not corr.ok:
             self.release()

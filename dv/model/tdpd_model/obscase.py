@@ -132,6 +132,8 @@ class ObsCase:
         # the earlier alignment cases read neither DELAY nor STATUS bit 10
         self.delay_checks = False
         self.unchecked = []
+        self.in_pass = False
+        self.apply_in_pass = False
 
     # -------------------------------------------------------------------------
     # command helpers
@@ -272,7 +274,10 @@ class ObsCase:
         self.poll(STATUS, 0, STATUS_APPLY_PENDING, 2000)
         self.cap_active = self.cap_shadow
         self.align_active = self.align_shadow
-        self.unit.apply()
+        if self.in_pass:
+            self.apply_in_pass = True
+        else:
+            self.unit.apply()
 
     # -------------------------------------------------------------------------
     # capture
@@ -401,7 +406,9 @@ class ObsCase:
 
         `during` issues commands while the correlation runs, long before its
         update of the holds, and must not change the configuration that the
-        correlation uses.
+        correlation uses. An apply there releases both holds when the pass
+        ends, and the pass must be one whose own update does not depend on
+        whether it read the holds before or after the apply.
         """
         length = self.cap_length if length is None else length
         cfg = self.align_active
@@ -412,7 +419,9 @@ class ObsCase:
             for key, n in reads_during:
                 self.read(BUFFER_BASE[key] + 4 * n, sample_word(self.buffers[key][n]))
         if during is not None:
+            self.in_pass = True
             during()
+            self.in_pass = False
         self.poll(ALIGN_STATUS, 0x2, 0x3, self.align_budget(max(length, 1024)))
         self.now += self.align_budget(max(length, 1024))
 
@@ -422,7 +431,10 @@ class ObsCase:
         u = self.buffers["u"][:length]
         y = self.buffers["y"][:length]
         o = self.buffers["obs"][:length]
-        result = self.unit.evaluate(u, y, o, length, cfg)
+        result = self.unit.evaluate(u, y, o, length, cfg, apply_during=self.apply_in_pass)
+        self.apply_in_pass = False
+        assert not result.undecided, \
+            "the update of a pass that meets an apply depends on when it reads the holds"
         corr = result.correlation
         self.last_align = result
 
