@@ -409,7 +409,8 @@ RELEASE_PATHS = [
     (-29.5625, {}, 3),
     (-29.875, {}, 3),
     (-29.5625, {}, 2),
-    (-29.875, {"phase": 40.0}, 1),
+    (-31.0, {"phase": 40.0}, 1),
+    (-30.6875, {"phase": 80.0}, 1),
     (-29.40625, {}, 1),
     (-29.796875, {"phase": 40.0}, 1),
     (-26.5, {"phase": 80.0}, 1),
@@ -466,22 +467,28 @@ def align_hold_release(name, seed, obs_mode="file"):
     steps.align()
     released.append(steps.steps[-1])
 
-    case.comment("an apply while a correlation runs releases the hold before its update")
+    case.comment("an apply while a correlation runs releases both holds at its end")
     capture(7)
 
     def apply_during():
         case.wait(500)
         case.configure()
-        case.read(ALIGN_STATUS, 0x1, 0x1 | ALIGN_PHASE_HOLD | ALIGN_DELAY_HOLD)
+        case.read(ALIGN_STATUS, 0x1, 0x1)
 
-    norm_before = case.unit.norm
+    # The pass jumps, so its update is the same whether it read the holds
+    # before or after the apply. The pass after it must acquire afresh.
     steps.align(during=apply_during)
+    applied = steps.steps[-1]
+    assert not (case.unit.hold or case.unit.delay_hold)
+    case.read_holds()
+    capture(8)
+    steps.align()
     released.append(steps.steps[-1])
 
     case.comment("shift 0 takes every d_r, a jump still releases the phase hold")
     case.configure(align_cfg=hold_config(0))
     case.read(SHIFT_ACTIVE, 0)
-    for index in (8, 9, 10):
+    for index in (9, 10, 11):
         capture(index)
         steps.align()
     zero = steps.steps[-3:]
@@ -491,7 +498,7 @@ def align_hold_release(name, seed, obs_mode="file"):
     case.reset(4)
     case.read_holds()
     case.configure(cap=base_config(4), align_cfg=hold_config())
-    capture(11)
+    capture(12)
     steps.align()
     case.end()
 
@@ -503,7 +510,9 @@ def align_hold_release(name, seed, obs_mode="file"):
     assert zero[1]["difference"] != 0 and not zero[1]["jump"]
     assert zero[1]["norm"] == zero[1]["kept"] != zero[1]["fresh_norm"]
     assert zero[2]["jump"] and zero[2]["norm"] != zero[2]["kept"]
-    assert released[-1]["norm"] == released[-1]["fresh_norm"] != norm_before
+    assert applied["held"] and applied["jump"] and applied["after"] == applied["refined"]
+    assert applied["norm"] == applied["fresh_norm"] != applied["kept"]
+    assert released[-1]["norm"] == released[-1]["fresh_norm"] != applied["norm"]
     assert steps.steps[-1]["before"] == 0 and not steps.steps[-1]["held"]
     return case
 
