@@ -59,6 +59,8 @@ module tdpd_align
   logic          [ 4:0]                   pass_index;
   logic                                   hold;
   logic                                   delay_hold;
+  logic                                   apply_seen;
+  logic                                   keep_holds;
   delay_t                                 applied;
   logic                                   block_valid;
   align_reason_e                          block_reason;
@@ -398,6 +400,11 @@ module tdpd_align
   assign abort_stream    = (state == ALIGN_FLUSH);
   assign abort_solve     = (state == ALIGN_FLUSH) && (pass == PASS_EVALUATE);
 
+  // An apply at any cycle of a correlation leaves both holds released at its end,
+  // while the update still uses each hold as it was read. An apply in the cycle of
+  // the start counts as one before the correlation.
+  assign keep_holds      = !cfg.apply && !apply_seen;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state         <= ALIGN_IDLE;
@@ -409,6 +416,7 @@ module tdpd_align
       pass_index    <= '0;
       hold          <= 1'b0;
       delay_hold    <= 1'b0;
+      apply_seen    <= 1'b0;
       applied       <= '0;
       block_valid   <= 1'b0;
       block_reason  <= ALIGN_QUALITY;
@@ -428,6 +436,11 @@ module tdpd_align
       if (cfg.apply) begin
         hold       <= 1'b0;
         delay_hold <= 1'b0;
+      end
+      if (state == ALIGN_IDLE) begin
+        apply_seen <= 1'b0;
+      end else if (cfg.apply) begin
+        apply_seen <= 1'b1;
       end
 
       if (stop_request) begin
@@ -501,16 +514,15 @@ module tdpd_align
                 finish_reason <= solve_reason;
                 state         <= ALIGN_FINISH;
               end else begin
-                // an apply in this very cycle wins and leaves the hold released
                 applied     <= solve_delay;
-                delay_hold  <= !cfg.apply;
+                delay_hold  <= keep_holds;
                 block_valid <= 1'b1;
                 state       <= ALIGN_STREAM_LOAD;
               end
             end
             if (norm_update) begin
               factor <= solve_norm;
-              hold   <= 1'b1;
+              hold   <= keep_holds;
             end
           end
           ALIGN_STREAM_LOAD: begin

@@ -33,7 +33,10 @@ module tdpd_align_chk
     input logic signed [             9:0] peak_lag,
     input logic signed [             9:0] tap_lag,
     input logic signed [    9+FracBits:0] delay,
-    input logic signed [    9+FracBits:0] applied
+    input logic signed [    9+FracBits:0] applied,
+    input logic                           apply,
+    input logic                           hold,
+    input logic                           delay_hold
 );
 
   localparam int DelayReach = 64 * (AlignMaxLag + 1);
@@ -57,6 +60,15 @@ module tdpd_align_chk
 
   logic pending;
   logic stop_q;
+  logic apply_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !busy) begin
+      apply_seen <= 1'b0;
+    end else if (apply) begin
+      apply_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +143,14 @@ module tdpd_align_chk
     update_q |-> (applied == delay_q) && (applied_wide - measured_q <= 64)
       && (measured_q - applied_wide <= 64));
 
+  a_hold_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    solve_finish && !stop && !apply && !apply_seen |=> hold && delay_hold);
+
+  a_apply_releases_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    solve_finish && (apply || apply_seen) |=> !hold && !delay_hold);
+
   a_delay_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (int'(applied) >= -DelayReach) && (int'(applied) < DelayReach));
@@ -169,5 +189,8 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .peak_lag    (peak_lag),
     .tap_lag     (tap_lag),
     .delay       (solve_delay),
-    .applied     (applied)
+    .applied     (applied),
+    .apply       (cfg.apply),
+    .hold        (hold),
+    .delay_hold  (delay_hold)
 );
