@@ -157,8 +157,16 @@ class AlignModel:
         self.release()
         self.block_valid = False
 
-    def evaluate(self, u, y, o, length, cfg):
-        """One evaluate pass. Returns a result dict, with 'z' when it streams."""
+    def evaluate(self, u, y, o, length, cfg, apply_at=None):
+        """One evaluate pass. Returns a result dict, with 'z' when it streams.
+
+        apply_at places a configuration apply inside the correlation: 'early' before
+        either hold is read, 'middle' after the delay hold is read and before the phase
+        hold is, 'late' after both reads up to the cycle of the update. Each hold is
+        used as read, and both end released.
+        """
+        if apply_at == 'early':
+            self.release()
         res = {'fail': 0, 'reason': 0}
         if length < 1024 or length > 16384 or length % 4:
             self.release()
@@ -247,6 +255,8 @@ class AlignModel:
         self.delay_hold = True
         if jump:
             self.hold = False
+        if apply_at == 'middle':
+            self.release()
         tap_lag = self.delay // 64
         taps = farrow_taps(self.delay - 64 * tap_lag)
         cs_re, cs_im = interpolate(corr_at, refined)
@@ -263,6 +273,8 @@ class AlignModel:
             self.hold = True
         res['factor'] = self.factor
         self.block_valid = True
+        if apply_at is not None:
+            self.release()
 
         # stream
         base = LEAD_IN + tap_lag - 3

@@ -153,7 +153,9 @@ def hold_plan(g1, g2, norm1, norm2):
     """Correlations on one unit with the delay hold at shifts 0, 4 and 15."""
     plan = [
         # name, kind, length, delay, gain, norm, apply, shift, event (1 stop in the
-        # correlation, 2 stop and 3 apply in the cycle in which the checks end)
+        # correlation, 2 stop and 3 apply in the cycle in which the checks end, 4 apply
+        # early in the correlation, 5 apply after the delay hold is read and 6 after
+        # the phase hold is read)
         ('s0_first', 'noise', 2048, 10.30, g1, norm1, 1, 0, 0),
         ('s0_follow', 'noise', 2048, 10.62, g1, norm1, 0, 0, 0),
         ('s4_first', 'noise', 2048, 10.62, g2, norm1, 1, 4, 0),
@@ -180,6 +182,18 @@ def hold_plan(g1, g2, norm1, norm2):
         ('s4_high_jump', 'noise', 2048, 255.80, g2, norm1, 0, 4, 0),
         ('s4_high_edge', 'noise', 2048, 256.30, g2, norm1, 0, 4, 0),
         ('s0_high_limit', 'noise', 2048, 256.40, g1, norm1, 1, 0, 0),
+        # applies inside a correlation, each followed by one that acquires afresh
+        ('s4_base', 'noise', 2048, 20.00, g1, norm1, 1, 4, 0),
+        ('s4_apply_early', 'noise', 2048, 20.30, g2, norm1, 0, 4, 4),
+        ('s4_after_early', 'noise', 2048, 20.55, g1, norm1, 0, 4, 0),
+        ('s4_apply_middle', 'noise', 2048, 20.90, g2, norm1, 0, 4, 5),
+        ('s4_after_middle', 'noise', 2048, 20.35, g1, norm1, 0, 4, 0),
+        ('s4_held', 'noise', 2048, 20.75, g2, norm1, 0, 4, 0),
+        ('s4_apply_late', 'noise', 2048, 21.00, g1, norm1, 0, 4, 6),
+        ('s4_after_late', 'noise', 2048, 20.40, g2, norm1, 0, 4, 0),
+        ('s4_held_again', 'noise', 2048, 20.80, g1, norm1, 0, 4, 0),
+        ('s4_apply_end', 'noise', 2048, 20.10, g2, norm1, 0, 4, 3),
+        ('s4_after_end', 'noise', 2048, 20.65, g1, norm1, 0, 4, 0),
     ]
     return plan
 
@@ -205,10 +219,9 @@ def run(out, rng, plan, accuracy):
             model.stop()
             res = dict(last, fail=1, reason=STOPPED)
         else:
-            res = model.evaluate(u, y, o, length, cfg)
+            apply_at = {3: 'late', 4: 'early', 5: 'middle', 6: 'late'}.get(stop)
+            res = model.evaluate(u, y, o, length, cfg, apply_at)
             last = {key: res[key] for key in last}
-            if stop == 3:
-                model.apply()
         base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
         write_hex(base + '_y.hex', y)

@@ -19,16 +19,32 @@ module tdpd_align_tb;
   tdpd_aligned_if aligned ();
   tdpd_win_if win ();
 
-  // A stop or an apply can be placed exactly in the cycle in which the checks
-  // of a correlation end, the cycle of the delay update.
-  logic apply_request;
-  logic stop_request;
-  logic inject_apply;
-  logic inject_stop;
-  logic update_cycle;
+  // A stop can be placed exactly in the cycle in which the checks of a
+  // correlation end, the cycle of the delay update. An apply can be placed there,
+  // 200 cycles after the start, in the cycle after the delay hold is read, or in
+  // the cycle after the phase hold is read.
+  logic              apply_request;
+  logic              stop_request;
+  logic        [2:0] inject_apply;
+  logic              inject_stop;
+  logic              update_cycle;
+  logic              apply_cycle;
+  logic              phase_read;
+  int unsigned       pass_cycles;
+  int unsigned       injected;
 
-  assign update_cycle  = dut.solve_done && dut.counting;
-  assign cfg.apply     = apply_request || (inject_apply && update_cycle);
+  always @(posedge clk) begin
+    phase_read  <= dut.u_solve.cordic_done && !dut.u_solve.cordic_rotate;
+    pass_cycles <= alignctl.start ? 0 : pass_cycles + 1;
+    if (apply_cycle) injected <= injected + 1;
+  end
+
+  assign update_cycle = dut.solve_done && dut.counting;
+  assign apply_cycle  = ((inject_apply == 3'd3) && update_cycle)
+      || ((inject_apply == 3'd4) && (pass_cycles == 200))
+      || ((inject_apply == 3'd5) && dut.u_solve.taps_start)
+      || ((inject_apply == 3'd6) && phase_read);
+  assign cfg.apply = apply_request || apply_cycle;
   assign alignctl.stop = stop_request || (inject_stop && update_cycle);
 
   tdpd_align dut (
@@ -213,8 +229,10 @@ module tdpd_align_tb;
     capture_length       = 0;
     cfg.cfg              = '0;
     apply_request        = 1'b0;
-    inject_apply         = 1'b0;
+    inject_apply         = '0;
     inject_stop          = 1'b0;
+    injected             = 0;
+    pass_cycles          = 0;
     cfg.structure_change = 1'b0;
     alignctl.start       = 1'b0;
     alignctl.pass        = PASS_EVALUATE;
@@ -259,20 +277,22 @@ module tdpd_align_tb;
         apply_request <= 1'b0;
       end
 
-      // evaluate pass: 1 stops it in its correlation, 2 stops it and 3 applies in
-      // the cycle in which its checks end
+      // evaluate pass: 1 stops it in its correlation, 2 stops it in the cycle in
+      // which its checks end, 3 to 6 apply inside the correlation
       received     = 0;
       expect_block = (field[9] == 0) ? int'(field[18]) : 0;
       check_stream = 1'b1;
       inject_stop  = (field[28] == 2);
-      inject_apply = (field[28] == 3);
+      inject_apply = (field[28] >= 3) ? 3'(field[28]) : '0;
+      injected     = 0;
       if (field[28] == 1) begin
         stop_pass(capture_length, fail, reason);
       end else begin
         run_pass(PASS_EVALUATE, capture_length, fail, reason);
       end
       inject_stop  = 1'b0;
-      inject_apply = 1'b0;
+      inject_apply = '0;
+      if (field[28] >= 3) check($sformatf("case %0d applies in the correlation", c), injected, 1);
       check($sformatf("case %0d fail", c), fail, field[9]);
       check($sformatf("case %0d reason", c), reason, field[10]);
       if (field[9] == 0) begin
