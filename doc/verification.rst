@@ -481,10 +481,12 @@ Case                    Checks
                         -65 and -240 (1/64 sample) take d_r at once and measure N
                         afresh, and a step of exactly +64 keeps both holds
 ``align_hold_release``  A failed correlation, a stopped pass, a refused length, an apply
-                        between passes, an apply while a correlation runs and a reset
-                        each release the delay hold. ``DELAY`` is kept, and reads zero
-                        after the reset. At shift 0 every d_r is taken and a jump still
-                        releases the phase hold
+                        between passes and a reset each release the delay hold.
+                        ``DELAY`` is kept, and reads zero after the reset. An apply
+                        500 cycles into a pass that jumps leaves both hold bits clear
+                        after it, and the next pass takes d_r and a fresh N. At
+                        shift 0 every d_r is taken and a jump still releases the
+                        phase hold
 ``align_hold_shift``    Shifts 1, 3 and 11 applied in turn, each with two passes over
                         a capture that moved, so that every bit of
                         ``ALIGN_DELAY_SHIFT`` changes a step
@@ -514,6 +516,14 @@ which the stream at d_a, the phase at d_r, a kept factor or a shift with one
 bit flipped would read the same as the alternative. Each hold case takes 20
 to 70 s on a shared machine (generator, simulation and check). The clamp of d_a cannot be
 reached, because d_r stays within -16416 to +16416 and d_a never passes it.
+
+The specification does not say in which cycle a correlation reads the holds,
+so the update of a pass that meets an apply can go either way. The model
+forms both updates, and the generator refuses a case in which they differ.
+The pass of ``align_hold_release`` that meets an apply therefore jumps, and
+the check falls on the hold bits after it and on the next pass, which must
+take d_r and measure N afresh. The hold bits between the apply and the end
+of that pass are not specified, so only busy is read there.
 
 A jump releases the phase hold at every shift, so the expected factor and
 sums of ``align_lag_edges`` and of ``align_sweep_0``, ``align_sweep_1``,
