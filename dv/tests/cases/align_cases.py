@@ -240,7 +240,7 @@ class HoldSteps:
         case = self.case
         state = {}
 
-        # the holds as the update of this pass finds them
+        # the holds as the pass starts
         def hold_state():
             if during is not None:
                 during()
