@@ -333,8 +333,9 @@ and phi = arg(v) by the vectoring CORDIC below. The applied factor N is
 recomputed from phi only when the phase hold is released. The hold is
 released by reset, by every configuration apply (``cfg.apply``), by a
 correlation that fails for any reason, ``ALIGN_STOPPED`` included, and by a
-delay jump of the delay hold. A successful correlation with the hold
-released computes
+delay jump of the delay hold. An apply that meets a running correlation
+takes effect when the correlation ends, as the section "Delay hold" gives.
+A successful correlation with the hold released computes
 
 .. math::
 
