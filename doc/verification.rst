@@ -907,6 +907,11 @@ Case                     Checks
                          with no timeout or freeze. The statistics spectrum of the
                          observation tap is read before the cold start and after the
                          stop (``stat_oob``, ``stat_oob_fall``)
+``loop_learn_cfr``       As ``loop_learn_wh``, with both CFR stages cancelling peaks
+                         with the pulse, thresholds, generators and clip of
+                         ``cfr_papr_100m``, so the adjacent-channel figure is
+                         measured with CFR on. The float twin takes its input
+                         through the bit-exact CFR model with the same settings
 ``loop_pa_step``         Learn as above, rollback limit 0. After six commits the PA
                          gain steps by -1 dB and its phase by 20 degrees. A rollback
                          event and then an accepted event must follow. Adaptation is
@@ -926,16 +931,26 @@ Check               Pass condition
 ``loop_clean``      Every dump line of the stream is known, well formed and valid
 ``loop_nmse``       The dump of the final window, passed through the float64 PA model of
                     the testbench, is within -40 dB of G u, with \|G\| = 1 (the gain of
-                    ``ALIGN_NORM`` and of the path) and the phase fitted, and within
-                    1.5 dB of the float twin run with the same structure, steps, clip,
-                    RMS, SNR, block, PA limit, divergence margin, rollback limit and
-                    number of updates, with its bank rounded to 18 bits, and measured
-                    over 17 fresh blocks (at least the 2^18 samples of the window)
+                    ``ALIGN_NORM`` and of the path), the phase fitted and a delay of u
+                    fitted within plus or minus one sample, and within 1.5 dB of the
+                    float twin run with the same structure, steps, CFR, RMS, SNR,
+                    block, PA limit, divergence margin, rollback limit and number of
+                    updates, with its bank rounded to 18 bits, and measured the same
+                    way over 17 fresh blocks (at least the 2^18 samples of the window)
 ``loop_acpr``       The worse adjacent 100 MHz channel against the carrier at the PA
                     output, from SciPy Welch (Hann, 4096 points), improves by at least
                     15 dB from the window before the cold start to the final window
 ``loop_recovery``   The final window after the PA step is within -30 dB of G u
 ==================  ========================================================================
+
+The NMSE of ``loop_nmse`` fits the delay of G u as well as its phase. A
+pure delay between the PA output and G u is linear and no distortion, and
+the loop linearizes toward whatever delay its alignment holds, which
+includes the apparent delay of the PA's own linear sections. Without the
+fit a delay of 1/64 sample alone limits the NMSE of a 100 MHz carrier to
+about -54 dB, and one of 3/64 to about -45 dB. The delay is searched in
+1/64 and then 1/1024 sample with the observation path's interpolator, and
+the report also gives the figure without the fit.
 
 A learn case needs ``+max_cycles`` from ``max_cycles`` of its ``case.json``
 (about 21.3 million cycles for ``loop_learn_wh``), because the default

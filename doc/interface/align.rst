@@ -205,10 +205,10 @@ within -257 to +256. A jump of more than one sample is taken as a new loop delay
 the new estimate at once and releases the phase hold, so the phase and the
 factor N of the same correlation are measured afresh (below). After every
 update d_a is within 64 of d_r. With s = 0 the stream follows every
-correlation. With s of 8 or more a step rounds to zero, so d_a keeps the
-first estimate after a release until a jump or the next release. This suits
-adaptation, because any bias of the estimate against the delay that the
-predistorter has taken on would otherwise be added up capture by capture. The
+correlation, which suits adaptation. A held delay keeps the alignment of
+the first capture after a release, and the apparent delay of a PA changes
+as the predistorter linearizes it. With s of 8 or more a step rounds to
+zero, so d_a keeps the first estimate until a jump or the next release. The
 field is applied with the rest of the configuration, so a new value always
 meets a released hold.
 

@@ -179,7 +179,7 @@ class LoopSettings:
     retry: int = 20000
     margin_db: float = 1.0
     rollback_limit: int = 4
-    delay_shift: int = 15
+    delay_shift: int = 0
     cfr: CfrConfig = LOOP_CFR
 
 
