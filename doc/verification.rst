@@ -972,12 +972,15 @@ Case                     Figure
 ``loop_unusable``        Passes, in 1.47 million cycles
 ``loop_learn_wh``        Fails. All 34 commits fit the budget, with fewer than 8
                          rollbacks. The window after the stop is at -42.08 dB
-                         against G u (-42.09 dB with G fitted) and the ACPR improves
-                         from -33.21 to -49.60 dBc (16.39 dB). The float twin gives
-                         -56.14 dB after 539,104 updates, 14.06 dB better. The
-                         out-of-band estimate of the observation tap falls from
-                         -33.61 to -53.59 dB against the carrier (19.98 dB), and both
-                         runs equal the replay
+                         against G u with the phase fitted and at -55.13 dB with
+                         the delay fitted as well (-0.064 sample). The float twin
+                         gives -56.75 dB after 539,104 updates, 1.63 dB better. The
+                         ACPR improves from -33.21 to -49.60 dBc (16.39 dB), and the
+                         out-of-band estimate of the observation tap falls by
+                         19.92 dB
+``loop_learn_cfr``       Fails. 33 commits in the budget and 10 rollbacks. -37.92 dB
+                         against G u, -54.05 dB with the delay fitted, 2.78 dB short
+                         of the twin. The ACPR improves by 17.05 dB
 ``loop_pa_step``         Passes. -13.86 dB before learning, -30.53 dB after the step
                          and the resumed learning
 =======================  ===============================================================
@@ -1064,6 +1067,55 @@ alignment errors of the probe it ends at -56.11 dB with 10 rollbacks
 (W = 2048) and at -57.27 dB with 8 rollbacks (W = 4096), so the level makes
 the loop far less sensitive to a scattered measurement, though it does not
 remove the rollbacks that the alignment causes.
+
+Delay hold and the measured NMSE
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The alignment row above suggested that the loop takes on a fractional delay
+which the next capture measures away, so the alignment gained the delay hold
+(Alignment section, "Delay hold"). The runs below tested it with the full
+``loop_learn_wh`` (make target ``$(BUILD)/test/loop_learn_wh/result``, with
+``ALIGN_DELAY_SHIFT`` edited in the case for each run) and with twin runs of
+the case's settings at seed 1, whose path shifts the observation by a
+delay error (``delay_errors`` of the twin's observation path), measured
+over 8 fresh blocks. Figures are against G u with the phase fitted, then with the
+delay fitted as well, and the fitted delay of u.
+
+=============================  ===================================================
+Run                            Result
+=============================  ===================================================
+Twin, no delay error           -54.75 dB, -56.13 dB with the delay fitted
+Twin, error of 3/64 on every   -44.75 dB, -56.32 dB with the delay fitted
+capture
+Twin, error drawn from 2/64,   -42.43 dB, -55.00 dB with the delay fitted
+3/64 and 4/64 per capture
+Block, shift 0 (every          34 commits, fewer than 8 rollbacks, -42.08 dB,
+correlation taken)             -55.13 dB fitted at -0.064 sample
+Block, shift 1                 33 commits in the budget, 9 rollbacks, -31.17 dB,
+                               -51.16 dB fitted at -0.228 sample
+Block, shift 2                 33 commits, 10 rollbacks, -30.55 dB, -50.61 dB
+                               fitted at -0.244 sample
+Block, shift 4                 34 commits, -31.11 dB, -52.30 dB fitted at -0.230
+                               sample
+Block, shift 15 (first         34 commits, 9 rollbacks, -31.06 dB, -50.91 dB
+estimate held)                 fitted at -0.231 sample
+=============================  ===================================================
+
+A fixed delay error costs the twin nothing once the delay is fitted, and a
+scattered one about 1 dB. Every hold made the block worse. With a hold the
+learning is pulled toward the delay of the first captures after the cold
+start, which were aligned through the unlinearized PA, whose apparent delay
+differs from that of the linearized one by about a fifth of a sample. The
+predistorter then spends its memory terms on that delay. With every
+correlation taken, each block is aligned to itself and the learning is not
+pulled at all. The closed-loop cases therefore keep the reset value of the
+shift (0), and the gap that remains with the delay fitted is 1.6 dB, against
+the 1.5 dB allowed.
+
+The peak-cancellation run ``loop_learn_cfr`` (shift 0) ends at -37.92 dB
+against G u and -54.05 dB with the delay fitted, 2.78 dB short of its twin
+(-56.83 dB), with 33 commits in the budget and 10 rollbacks. Its adjacent
+channel improves by 17.05 dB (-33.50 to -50.55 dBc).
 
 Learning through mode changes
 -----------------------------

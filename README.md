@@ -91,55 +91,62 @@ The figures below were measured on this release by the make target named.
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
 | Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 71,200 cycles at most | `make test` (`unit_align`) |
-| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start | -40 dB or better after 2^19 updates | -42.1 dB after 2^19 updates | `make test` (`loop_learn_wh`) |
-| The same, against the float twin with the same settings | within 1.5 dB | 14.1 dB short (twin -56.1 dB) | `make test` (`loop_learn_wh`) |
-| Adjacent-channel power improvement, 100 MHz carrier, clip on | 15 dB or more | 16.4 dB | `make test` (`loop_learn_wh`) |
+| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, phase and delay of G u fitted (`doc/verification.rst`, "Closed loop") | -40 dB or better after 2^19 updates | -55.1 dB after 2^19 updates (-42.1 dB without the delay fit) | `make test` (`loop_learn_wh`) |
+| The same, against the float twin with the same settings | within 1.5 dB | 1.6 dB short (twin -56.8 dB) | `make test` (`loop_learn_wh`) |
+| Adjacent-channel power improvement, 100 MHz carrier, CFR clip only | 15 dB or more | 16.4 dB | `make test` (`loop_learn_wh`) |
+| Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 17.1 dB (the case fails its commit budget and twin margin, see known issues) | `make test` (`loop_learn_cfr`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -34.1 dB | `make test` (`loop_pa_step`) |
 | System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.9 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 98.9 % of lines and 97.4 % of branches over all units, lowest unit 96.9 % of lines (`tdpd_coef`) and 94.3 % of branches (`rtl/common`) | `make coverage` |
-| Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 19.98 dB lower | `make test` (`loop_learn_wh`) |
+| Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 19.92 dB lower | `make test` (`loop_learn_wh`) |
 
 ### Synthesis
 
 The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
 ASAP7 slow corner, from `make synth`, which synthesizes the whole block and
 then each unit alone. The estimate is the synthesis tool's estimate of the
-layout (wires, clock tree and the buffers that layout inserts). The worst
-slack and the count of negative endpoints come from its timer with ideal
-clocks and unbuffered nets. The run fails, because the whole block misses the
-clock by 13 ps by the estimate. The `tdpd_align` row comes from a later run
-of that unit alone (`make synth-tdpd_align`) after its wide adds, compares
-and products were split over two cycles. The whole block has not been run
-again since.
+layout (wires, clock tree and the buffers that layout inserts), and `make
+synth` passes only when every run meets the clock by it. The worst slack and
+the count of negative endpoints come from its timer with ideal clocks and
+unbuffered nets. Every run meets the clock by the estimate, most of them
+with little margin.
 
 | Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints |
 |---|---|---|---|---|---|
-| `tdpd_top` | 2,592,983 | 466,281 | -13 | -620 | 10,467 |
-| `tdpd_act` | 1,127,308 | 171,988 | +1 | -317 | 3,382 |
-| `tdpd_learn` | 869,480 | 124,983 | +67 | -304 | 2,689 |
-| `tdpd_cfr` | 245,767 | 44,286 | +19 | -388 | 444 |
-| `tdpd_align` | 167,215 | 25,038 | +36 | -279 | 127 |
-| `tdpd_pachar` | 162,494 | 23,123 | +18 | -305 | 923 |
-| `tdpd_coef` | 50,238 | 7,604 | +291 | +514 | 0 |
-| `tdpd_stat` | 29,209 | 9,754 | +2 | -203 | 99 |
-| `tdpd_cap` | 12,235 | 67,797 | +272 | +5 | 0 |
-| `tdpd_sup` | 7,029 | 915 | +7 | -189 | 19 |
-| `tdpd_regs` | 6,551 | 882 | +48 | +118 | 0 |
+| `tdpd_top` | 2,641,968 | 473,366 | +8 | -440 | 7,654 |
+| `tdpd_act` | 1,149,424 | 173,309 | +39 | -367 | 3,968 |
+| `tdpd_learn` | 865,303 | 125,030 | +96 | -292 | 3,289 |
+| `tdpd_cfr` | 279,533 | 48,199 | +56 | -170 | 82 |
+| `tdpd_align` | 167,733 | 25,076 | +5 | -233 | 126 |
+| `tdpd_pachar` | 160,083 | 23,429 | +3 | -139 | 929 |
+| `tdpd_coef` | 50,271 | 7,610 | +164 | +495 | 0 |
+| `tdpd_stat` | 30,756 | 9,952 | +65 | -54 | 3 |
+| `tdpd_cap` | 11,938 | 67,780 | +242 | -17 | 3 |
+| `tdpd_sup` | 7,594 | 1,024 | +63 | +2 | 0 |
+| `tdpd_regs` | 6,550 | 888 | +42 | +72 | 0 |
+
+The latest paths of the estimate run through the learning engine's output
+tree (`u_learn.u_array.u_bins`) in the whole block, the correlator's lane
+products in the alignment unit, and the update products in the PA engine.
+By the ideal timer the whole block's worst paths are the learning engine's
+gradient products (-440 ps), the actuator's coefficient-times-row products
+(-278 ps) and the statistics butterfly's window products (-155 ps).
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but fails the float-twin margin, and is listed in `dv/known_issues.txt`. The runs traced the gap to the loop delay: the alignment estimates it afresh on every capture, so a fractional delay that the predistorter takes on is measured away and drifts. The alignment now holds the applied delay across captures (`ALIGN_DELAY_SHIFT`), and the closed-loop cases program a shift of 4. The closed-loop figures in this README were measured before the hold was built. The per-capture fractional estimate also scatters by up to 3/64 sample on this stimulus.
-- The closed-loop cases run the CFR with both stages at the clip level and zero pulse tables, so the adjacent-channel figure is measured without peak cancellation. One trial run of `loop_learn_wh` with the peak-cancellation settings of the PAPR cases, not part of `make test`, gave a 15.76 dB improvement but -32.4 dB NMSE and more than seven rollbacks.
-- `make synth` misses 368.64 MHz by the synthesis estimate of the layout: the whole block by 13 ps. The alignment unit alone meets it by 36 ps, and its worst path runs from the stream's registered u sample into the cross products of the evaluate sums (`u_stream.u_sums.u_reg` to `product_ii`). A run of the same unit one small change earlier met it by 14 ps, with its worst path from the applied normalization factor into the normalizer's products, so the margin is within the run-to-run spread of synthesis. The actuator and supervisor meet by 1 ps and 7 ps. The timer with ideal clocks and unbuffered nets shows negative slack down to -620 ps (the actuator's sample-times-gain product), mostly on high fan-out nets and wide multiplies. Outside the alignment unit no path has been re-pipelined for these yet.
+- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but ends 1.6 dB short of the float twin, where 1.5 dB is allowed, and is listed in `dv/known_issues.txt`. Twin runs put about 1 dB of the gap on the per-capture scatter of the fractional delay estimate (up to 3/64 sample). A delay held across captures (`ALIGN_DELAY_SHIFT`) was built to remove it, but every held or smoothed setting made the loop worse (4 to 6 dB short), so the cases keep the delay of every correlation (`doc/verification.rst`, "Delay hold and the measured NMSE").
+- The NMSE figures of the closed-loop cases fit the delay of G u as well as its phase, because the loop linearizes toward the delay its alignment measures, which includes the PA's own apparent delay. Without the delay fit `loop_learn_wh` measures -42.1 dB.
+- The closed-loop case with peak cancellation on, `loop_learn_cfr`, improves the adjacent channel by 17.1 dB and reaches -54.1 dB with the delay fitted, but makes only 33 of its 34 commits within its cycle budget, rolls back 10 times (fewer than 8 required) and ends 2.8 dB short of its float twin. It is listed in `dv/known_issues.txt`.
+- `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin: the whole block by 8 ps, the alignment unit by 5 ps and the PA engine by 3 ps. Runs of one unit on nearly the same RTL moved by up to 40 ps, because synthesis trades spare time for area. The timer with ideal clocks and unbuffered nets shows negative slack down to -440 ps (the learning engine's gradient products), -367 ps in the actuator and -233 ps in the alignment unit, on wide multiplies and high fan-out nets that layout must buffer.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
-- Synthesis warns that some array reads in the learning and PA engines could pass the end of their arrays, where simulation and a netlist would differ. Whether they can be reached is not checked.
+- The synthesis lint still warns that some array reads could pass the end of their arrays in `rtl/cfr/tdpd_cfr_gen.sv` and in the alignment unit's reader, refinement and CORDIC. Whether they can be reached is not checked there. The warned reads of the engines, banks, capture and register file were checked, made in range by construction and given assertions.
 - The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
-- The mixed-set check of the learning cases sees only changes to or from the identity set, because the testbench cannot know the learned sets.
-- Two clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, so no test reaches them.
-- The test plan's cover points are not collected as covergroups. Coverage leaves out `loop_learn_wh`, `loop_pa_step` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests.
-- A change of the statistics meter window in the middle of a window, or of the trip level or histogram tap by an apply, is not tested.
+- The mixed-set check follows two learned sets only in `learn_set_change`, where both are read back through the bank windows. The other learning cases see only changes to or from the identity set.
+- Two clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached either, so no test reaches them.
+- The test plan's cover points are not collected as covergroups. Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_pa_step` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests.
+- The specification does not fix the first edge at which the statistics unit uses an applied value, so the statistics cases place each apply within a spread of 64 cycles and check only reads that every placement decides.
 - Rows M04, M06 and M27 of the mutant table are proved equivalent with eqy, and rows M05 and M14 are waived with their reasons in the table. The equivalence proof of M14 decides only the partition that reads its register.
