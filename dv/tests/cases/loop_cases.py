@@ -647,6 +647,8 @@ def stop_verified(case, verify):
 
 def build_learn_wh(name, seed, peak_cancellation=False):
     settings = learn_settings(seed)
+    # The widest correlation window scatters the fractional delay least
+    settings.window = 4096
     description = ("learn from a cold start, Wiener-Hammerstein PA, order 13, memory 3, "
                    "2^19 updates")
     if peak_cancellation:
