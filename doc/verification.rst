@@ -899,7 +899,7 @@ Case                     Checks
                          PA pass. Every output line is compared
 ``loop_learn_wh``        Learn from a cold start, order 13 and memory 3 for the
                          actuator and the PA model, steps 2^-4 for order 0 and 2^-3
-                         above. After 34 commits (539,104 updates, the first count of
+                         above, correlation window 4096 samples. After 34 commits (539,104 updates, the first count of
                          whole blocks at or above 2^19) and the verification of the
                          last one, adaptation is stopped in the pass that follows the
                          verdict and a window of 2^16 lines is measured.
@@ -970,14 +970,14 @@ Case                     Figure
 ``loop_char_arctan``     Passes. Float LMS PA NMSE per block -20.8, -34.3 and -37.9 dB
 ``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
 ``loop_unusable``        Passes, in 1.47 million cycles
-``loop_learn_wh``        Fails. All 34 commits fit the budget, with fewer than 8
-                         rollbacks. The window after the stop is at -42.08 dB
-                         against G u with the phase fitted and at -55.13 dB with
-                         the delay fitted as well (-0.064 sample). The float twin
-                         gives -56.75 dB after 539,104 updates, 1.63 dB better. The
-                         ACPR improves from -33.21 to -49.60 dBc (16.39 dB), and the
+``loop_learn_wh``        Passes. All 34 commits fit the budget, with fewer than 8
+                         rollbacks. The window after the stop is at -40.59 dB
+                         against G u with the phase fitted and at -56.48 dB with
+                         the delay fitted as well (-0.076 sample). The float twin
+                         gives -56.75 dB after 539,104 updates, 0.27 dB better. The
+                         ACPR improves from -33.21 to -48.57 dBc (15.36 dB), and the
                          out-of-band estimate of the observation tap falls by
-                         19.92 dB
+                         23.43 dB
 ``loop_learn_cfr``       Fails. 33 commits in the budget and 10 rollbacks. -37.92 dB
                          against G u, -54.05 dB with the delay fitted, 2.78 dB short
                          of the twin. The ACPR improves by 17.05 dB
@@ -1074,8 +1074,9 @@ Delay hold and the measured NMSE
 The alignment row above suggested that the loop takes on a fractional delay
 which the next capture measures away, so the alignment gained the delay hold
 (Alignment section, "Delay hold"). The runs below tested it with the full
-``loop_learn_wh`` (make target ``$(BUILD)/test/loop_learn_wh/result``, with
-``ALIGN_DELAY_SHIFT`` edited in the case for each run) and with twin runs of
+``loop_learn_wh`` at its earlier correlation window of 2048 samples (make
+target ``$(BUILD)/test/loop_learn_wh/result``, with ``ALIGN_DELAY_SHIFT``
+edited in the case for each run) and with twin runs of
 the case's settings at seed 1, whose path shifts the observation by a
 delay error (``delay_errors`` of the twin's observation path), measured
 over 8 fresh blocks. Figures are against G u with the phase fitted, then with the
@@ -1109,8 +1110,10 @@ differs from that of the linearized one by about a fifth of a sample. The
 predistorter then spends its memory terms on that delay. With every
 correlation taken, each block is aligned to itself and the learning is not
 pulled at all. The closed-loop cases therefore keep the reset value of the
-shift (0), and the gap that remains with the delay fitted is 1.6 dB, against
-the 1.5 dB allowed.
+shift (0). With the correlation window at 2048 samples the gap that
+remained with the delay fitted was 1.6 dB. With the window at 4096 samples,
+which scatters the fraction less, the same case ends at -56.48 dB, 0.27 dB
+from the twin, and the case now uses that window.
 
 The peak-cancellation run ``loop_learn_cfr`` (shift 0) ends at -37.92 dB
 against G u and -54.05 dB with the delay fitted, 2.78 dB short of its twin

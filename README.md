@@ -91,16 +91,16 @@ The figures below were measured on this release by the make target named.
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
 | Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 71,200 cycles at most | `make test` (`unit_align`) |
-| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, phase and delay of G u fitted (`doc/verification.rst`, "Closed loop") | -40 dB or better after 2^19 updates | -55.1 dB after 2^19 updates (-42.1 dB without the delay fit) | `make test` (`loop_learn_wh`) |
-| The same, against the float twin with the same settings | within 1.5 dB | 1.6 dB short (twin -56.8 dB) | `make test` (`loop_learn_wh`) |
-| Adjacent-channel power improvement, 100 MHz carrier, CFR clip only | 15 dB or more | 16.4 dB | `make test` (`loop_learn_wh`) |
+| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, phase and delay of G u fitted (`doc/verification.rst`, "Closed loop") | -40 dB or better after 2^19 updates | -56.5 dB after 2^19 updates (-40.6 dB without the delay fit) | `make test` (`loop_learn_wh`) |
+| The same, against the float twin with the same settings | within 1.5 dB | 0.3 dB from the twin's -56.8 dB | `make test` (`loop_learn_wh`) |
+| Adjacent-channel power improvement, 100 MHz carrier, CFR clip only | 15 dB or more | 15.4 dB | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 17.1 dB (the case fails its commit budget and twin margin, see known issues) | `make test` (`loop_learn_cfr`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -34.1 dB | `make test` (`loop_pa_step`) |
 | System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.9 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 98.9 % of lines and 97.4 % of branches over all units, lowest unit 96.9 % of lines (`tdpd_coef`) and 94.3 % of branches (`rtl/common`) | `make coverage` |
-| Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 19.92 dB lower | `make test` (`loop_learn_wh`) |
+| Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.43 dB lower | `make test` (`loop_learn_wh`) |
 
 ### Synthesis
 
@@ -138,8 +138,8 @@ gradient products (-440 ps), the actuator's coefficient-times-row products
 
 Each line gives an issue and its reason.
 
-- The closed-loop case `loop_learn_wh` meets -40 dB and the adjacent-channel target but ends 1.6 dB short of the float twin, where 1.5 dB is allowed, and is listed in `dv/known_issues.txt`. Twin runs put about 1 dB of the gap on the per-capture scatter of the fractional delay estimate (up to 3/64 sample). A delay held across captures (`ALIGN_DELAY_SHIFT`) was built to remove it, but every held or smoothed setting made the loop worse (4 to 6 dB short), so the cases keep the delay of every correlation (`doc/verification.rst`, "Delay hold and the measured NMSE").
-- The NMSE figures of the closed-loop cases fit the delay of G u as well as its phase, because the loop linearizes toward the delay its alignment measures, which includes the PA's own apparent delay. Without the delay fit `loop_learn_wh` measures -42.1 dB.
+- The closed-loop case `loop_learn_wh` meets its targets only with the correlation window at its widest (4096 samples). With 2048 samples it ended 1.6 dB short of the float twin, and twin runs put about 1 dB of that on the per-capture scatter of the fractional delay estimate (up to 3/64 sample). A delay held across captures (`ALIGN_DELAY_SHIFT`) was built to remove the scatter, but every held or smoothed setting made the loop worse (4 to 6 dB short), so the cases keep the delay of every correlation (`doc/verification.rst`, "Delay hold and the measured NMSE"). Its adjacent-channel improvement (15.4 dB) has little margin.
+- The NMSE figures of the closed-loop cases fit the delay of G u as well as its phase, because the loop linearizes toward the delay its alignment measures, which includes the PA's own apparent delay. Without the delay fit `loop_learn_wh` measures -40.6 dB.
 - The closed-loop case with peak cancellation on, `loop_learn_cfr`, improves the adjacent channel by 17.1 dB and reaches -54.1 dB with the delay fitted, but makes only 33 of its 34 commits within its cycle budget, rolls back 10 times (fewer than 8 required) and ends 2.8 dB short of its float twin. It is listed in `dv/known_issues.txt`.
 - `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin: the whole block by 8 ps, the alignment unit by 5 ps and the PA engine by 3 ps. Runs of one unit on nearly the same RTL moved by up to 40 ps, because synthesis trades spare time for area. The timer with ideal clocks and unbuffered nets shows negative slack down to -440 ps (the learning engine's gradient products), -367 ps in the actuator and -233 ps in the alignment unit, on wide multiplies and high fan-out nets that layout must buffer.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
