@@ -3,6 +3,7 @@ dv/tb/tdpd_tb_apb_if.sv
 dv/tb/tdpd_tb_apb_master.sv
 dv/tb/tdpd_tb_port_chk.sv
 dv/tb/tdpd_tb_apb_chk.sv
+dv/tb/tdpd_tb_cover.sv
 dv/tb/tdpd_pa_model.sv
 dv/tb/tdpd_obs_path.sv
 dv/tb/tdpd_tb.sv

@@ -116,6 +116,22 @@ module tdpd_tb;
       .pslverr(apb.pslverr)
   );
 
+  tdpd_tb_cover u_cover (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axis_tx_tvalid(s_axis_tx_tvalid),
+      .psel            (apb.psel),
+      .penable         (apb.penable),
+      .pwrite          (apb.pwrite),
+      .paddr           (apb.paddr),
+      .pwdata          (apb.pwdata),
+      .pstrb           (apb.pstrb),
+      .prdata          (apb.prdata),
+      .pready          (apb.pready),
+      .pslverr         (apb.pslverr),
+      .irq             (irq)
+  );
+
   // ---------------------------------------------------------------------------
   // Case state
   // ---------------------------------------------------------------------------

@@ -1,0 +1,602 @@
+// =============================================================================
+// tdpd_tb_cover.sv : functional cover points at the ports
+// =============================================================================
+
+module tdpd_tb_cover
+  import tdpd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_axis_tx_tvalid,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [ApbAddrWidth-1:0] paddr,
+    input logic [            31:0] pwdata,
+    input logic [             3:0] pstrb,
+    input logic [            31:0] prdata,
+    input logic                    pready,
+    input logic                    pslverr,
+    input logic                    irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Register addresses
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] AddrCommand    = 20'h0000C;
+  localparam logic [19:0] AddrStatus     = 20'h00010;
+  localparam logic [19:0] AddrIrqStatus0 = 20'h00020;
+  localparam logic [19:0] AddrIrqStatus3 = 20'h0002C;
+  localparam logic [19:0] AddrBankStatus = 20'h38004;
+  localparam logic [19:0] AddrAlignStat  = 20'h60008;
+  localparam logic [19:0] AddrSupStatus  = 20'h70000;
+  localparam logic [19:0] AddrSupAccept  = 20'h7000C;
+  localparam logic [19:0] AddrSupCommits = 20'h70010;
+  localparam logic [19:0] AddrSupRollbk  = 20'h70014;
+  localparam logic [19:0] AddrSupFreezes = 20'h70018;
+  localparam logic [19:0] AddrSupTimeout = 20'h7001C;
+  localparam logic [19:0] AddrCapControl = 20'hC0000;
+  localparam logic [19:0] AddrCapStatus  = 20'hC0004;
+
+  // shadow configuration words, (offset - 0x100) / 4
+  localparam int ShadowWords  = 57;
+  localparam int IdxOrder     = 0;
+  localparam int IdxMemory    = 1;
+  localparam int IdxLag       = 2;
+  localparam int IdxLead      = 3;
+  localparam int IdxCross     = 4;
+  localparam int IdxAEnable   = 8;
+  localparam int IdxAGens     = 10;
+  localparam int IdxBEnable   = 11;
+  localparam int IdxBGens     = 13;
+  localparam int IdxClip      = 14;
+  localparam int IdxMode      = 40;
+  localparam int IdxCarriers  = 52;
+
+  // a transmit beat this recent counts as traffic in the pipeline
+  localparam int TrafficSpan = 128;
+
+  // ---------------------------------------------------------------------------
+  // Cover groups
+  // ---------------------------------------------------------------------------
+  // Configuration that an apply put on air, sampled when software sees it done
+  covergroup apply_group with function sample (
+      int order, int memory, int lag, int lead, int cross_order, int stages, int generators_a,
+      int generators_b, int carriers, int transition, int change
+  );
+    act_order: coverpoint order {
+      bins p1  = {1};
+      bins p2  = {2};
+      bins p3  = {3};
+      bins p4  = {4};
+      bins p5  = {5};
+      bins p6  = {6};
+      bins p7  = {7};
+      bins p8  = {8};
+      bins p9  = {9};
+      bins p10 = {10};
+      bins p11 = {11};
+      bins p12 = {12};
+      bins p13 = {13};
+    }
+    act_memory: coverpoint memory {bins m[] = {[0 : 7]};}
+    act_lag: coverpoint lag {bins lag[] = {[0 : 4]};}
+    act_lead: coverpoint lead {bins lead[] = {[0 : 4]};}
+    act_cross_order: coverpoint cross_order {
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+      bins k5 = {5};
+      bins k6 = {6};
+      bins k7 = {7};
+    }
+    cfr_stages: coverpoint stages {bins enabled[] = {[0 : 2]};}
+    cfr_a_generators: coverpoint generators_a {
+      bins g1 = {1};
+      bins g2 = {2};
+      bins g3 = {3};
+      bins g4 = {4};
+      bins g5 = {5};
+      bins g6 = {6};
+      bins g7 = {7};
+      bins g8 = {8};
+    }
+    cfr_b_generators: coverpoint generators_b {
+      bins g1 = {1};
+      bins g2 = {2};
+      bins g3 = {3};
+      bins g4 = {4};
+      bins g5 = {5};
+      bins g6 = {6};
+      bins g7 = {7};
+      bins g8 = {8};
+    }
+    stat_carriers: coverpoint carriers {
+      bins c1 = {1};
+      bins c2 = {2};
+      bins c3 = {3};
+      bins c4 = {4};
+    }
+    mode_transition: coverpoint transition {
+      bins frozen_to_characterize = {1};
+      bins frozen_to_learn        = {2};
+      bins characterize_to_frozen = {3};
+      bins characterize_to_learn  = {5};
+      bins learn_to_frozen        = {6};
+      bins learn_to_characterize  = {7};
+    }
+    apply_kind: coverpoint change {
+      bins structure_while_learning = {1};
+      bins structure_while_stopped  = {2};
+      bins cfr_under_traffic        = {3};
+      bins no_change                = {4};
+    }
+  endgroup
+
+  // Adaptation started by a start or cold start command, with the applied mode
+  covergroup start_group with function sample (int mode, int cold);
+    start_mode: coverpoint mode {
+      bins frozen       = {0};
+      bins characterize = {1};
+      bins learn        = {2};
+    }
+    start_kind: coverpoint cold {
+      bins start      = {0};
+      bins cold_start = {1};
+    }
+  endgroup
+
+  // Supervisor and bank events, as registers and interrupt status show them
+  typedef enum int {
+    EvCommit,
+    EvAccepted,
+    EvBaseline,
+    EvRolledBack,
+    EvFrozen,
+    EvRetry,
+    EvLearningStopped,
+    EvTrip,
+    EvTimeout,
+    EvSaturated,
+    EvStartRefused,
+    EvSwapRefused
+  } event_e;
+
+  covergroup event_group with function sample (int code);
+    supervisor_event: coverpoint code {
+      bins commit           = {EvCommit};
+      bins accepted         = {EvAccepted};
+      bins baseline         = {EvBaseline};
+      bins rolled_back      = {EvRolledBack};
+      bins frozen           = {EvFrozen};
+      bins retry            = {EvRetry};
+      bins learning_stopped = {EvLearningStopped};
+      bins trip             = {EvTrip};
+      bins timeout          = {EvTimeout};
+      bins saturated        = {EvSaturated};
+      bins start_refused    = {EvStartRefused};
+      bins swap_refused     = {EvSwapRefused};
+    }
+  endgroup
+
+  covergroup freeze_group with function sample (int reason);
+    freeze_reason: coverpoint reason {
+      bins overrange = {FREEZE_OVERRANGE};
+      bins low_power = {FREEZE_LOW_POWER};
+      bins align     = {FREEZE_ALIGN};
+      bins abort     = {FREEZE_ABORT};
+      bins trip      = {FREEZE_TRIP};
+      bins rollbacks = {FREEZE_ROLLBACKS};
+    }
+  endgroup
+
+  covergroup align_group with function sample (int reason);
+    align_result: coverpoint reason {
+      bins ok         = {ALIGN_OK};
+      bins quality    = {ALIGN_QUALITY};
+      bins uniqueness = {ALIGN_UNIQUE};
+      bins curvature  = {ALIGN_CURVATURE};
+      bins lag_edge   = {ALIGN_EDGE};
+      bins stopped    = {ALIGN_STOPPED};
+    }
+  endgroup
+
+  covergroup capture_group with function sample (int reason);
+    capture_result: coverpoint reason {
+      bins ok       = {CAP_OK};
+      bins gap      = {CAP_GAP};
+      bins obs_miss = {CAP_OBS_MISS};
+      bins timeout  = {CAP_TIMEOUT};
+      bins stopped  = {CAP_STOPPED};
+    }
+  endgroup
+
+  // Active bank changes by command or commit
+  covergroup bank_group with function sample (int kind);
+    bank_change: coverpoint kind {
+      bins swap_under_traffic   = {1};
+      bins swap_without_traffic = {2};
+      bins swap_while_running   = {3};
+      bins commit_under_traffic = {4};
+    }
+  endgroup
+
+  typedef enum int {
+    RespReadOk,
+    RespWriteOk,
+    RespUnaligned,
+    RespNoWindow,
+    RespNoWord,
+    RespReadOnly,
+    RespRange,
+    RespUnit,
+    RespOther
+  } response_e;
+
+  covergroup response_group with function sample (int kind, int window);
+    response: coverpoint kind {
+      bins read_ok         = {RespReadOk};
+      bins write_ok        = {RespWriteOk};
+      bins unaligned       = {RespUnaligned};
+      bins unmapped_window = {RespNoWindow};
+      bins unmapped_word   = {RespNoWord};
+      bins read_only       = {RespReadOnly};
+      bins out_of_range    = {RespRange};
+      bins unit_refusal    = {RespUnit};
+    }
+    error_window: coverpoint window {
+      bins act          = {WIN_ACT};
+      bins cfr          = {WIN_CFR};
+      bins coef         = {WIN_COEF};
+      bins pachar       = {WIN_PACHAR};
+      bins learn        = {WIN_LEARN};
+      bins align        = {WIN_ALIGN};
+      bins sup          = {WIN_SUP};
+      bins stat         = {WIN_STAT};
+      bins buffer_u     = {WIN_CAP_U};
+      bins buffer_y     = {WIN_CAP_Y};
+      bins buffer_obs   = {WIN_CAP_OBS};
+      bins cap          = {WIN_CAP};
+    }
+  endgroup
+
+  typedef enum int {
+    RstTraffic,
+    RstTransfer,
+    RstRunning,
+    RstApplyPending,
+    RstCaptureArmed,
+    RstQuiet
+  } reset_e;
+
+  covergroup reset_group with function sample (int context_code, int length, int first_access);
+    reset_context: coverpoint context_code {
+      bins traffic       = {RstTraffic};
+      bins apb_transfer  = {RstTransfer};
+      bins running       = {RstRunning};
+      bins apply_pending = {RstApplyPending};
+      bins capture_armed = {RstCaptureArmed};
+      bins quiet         = {RstQuiet};
+    }
+    reset_length: coverpoint length {
+      bins one  = {1};
+      bins few  = {[2 : 4]};
+      bins many = {[5 : $]};
+    }
+    after_reset: coverpoint first_access {
+      bins read  = {1};
+      bins write = {2};
+      bins beat  = {3};
+    }
+  endgroup
+
+  covergroup irq_group with function sample (int window, int edge_kind);
+    event_window: coverpoint window {
+      bins regs   = {WIN_REGS};
+      bins act    = {WIN_ACT};
+      bins cfr    = {WIN_CFR};
+      bins coef   = {WIN_COEF};
+      bins pachar = {WIN_PACHAR};
+      bins learn  = {WIN_LEARN};
+      bins align  = {WIN_ALIGN};
+      bins sup    = {WIN_SUP};
+      bins stat   = {WIN_STAT};
+      bins cap    = {WIN_CAP};
+    }
+    irq_edge: coverpoint edge_kind {
+      bins rise = {1};
+      bins fall = {2};
+    }
+  endgroup
+
+  apply_group    apply_cover = new();
+  start_group    start_cover = new();
+  event_group    event_cover = new();
+  freeze_group   freeze_cover = new();
+  align_group    align_cover = new();
+  capture_group  capture_cover = new();
+  bank_group     bank_cover = new();
+  response_group response_cover = new();
+  reset_group    reset_cover = new();
+  irq_group      irq_cover = new();
+
+  // ---------------------------------------------------------------------------
+  // Register model
+  // ---------------------------------------------------------------------------
+  int          shadow         [ShadowWords];
+  int          snapshot       [ShadowWords];
+  int          active         [ShadowWords];
+  bit          apply_pending;
+  bit          done_bit_clear;
+  bit          running;
+  bit          capture_armed;
+  int          last_commits;
+  int          last_accepted;
+  int          last_rollbacks;
+  int          last_freezes;
+  int          last_timeouts;
+  int          last_traffic;
+  int          cycle;
+  int          reset_start;
+  bit          released;
+  bit          rst_prev;
+  logic        irq_prev;
+
+  function automatic int reset_value(input int index);
+    case (index)
+      IdxOrder, IdxCross:  return 1;
+      IdxAGens, IdxBGens:  return 8;
+      default:             return 0;
+    endcase
+  endfunction
+
+  function automatic void reset_model();
+    foreach (shadow[i]) begin
+      shadow[i] = reset_value(i);
+      snapshot[i] = reset_value(i);
+      active[i] = reset_value(i);
+    end
+    apply_pending  = 1'b0;
+    done_bit_clear = 1'b1;
+    running        = 1'b0;
+    capture_armed  = 1'b0;
+    last_commits   = 0;
+    last_accepted  = 0;
+    last_rollbacks = 0;
+    last_freezes   = 0;
+    last_timeouts  = 0;
+  endfunction
+
+  initial begin
+    reset_model();
+    last_traffic = -TrafficSpan - 1;
+    cycle        = 0;
+    reset_start  = 0;
+    released     = 1'b0;
+    rst_prev     = 1'b0;
+    irq_prev     = 1'b0;
+  end
+
+  function automatic bit traffic();
+    return cycle - last_traffic <= TrafficSpan;
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{strobe[i]}};
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Apply
+  // ---------------------------------------------------------------------------
+  function automatic void apply_seen();
+    int  stages;
+    int  change;
+    bit  structure;
+    bit  cfr_changed;
+    structure = 1'b0;
+    for (int i = IdxOrder; i <= IdxCross; i++) if (snapshot[i] != active[i]) structure = 1'b1;
+    cfr_changed = 1'b0;
+    for (int i = IdxAEnable; i <= IdxClip; i++) if (snapshot[i] != active[i]) cfr_changed = 1'b1;
+
+    if (structure && running && active[IdxMode] == 2 && traffic()) change = 1;
+    else if (structure && !running) change = 2;
+    else if (!structure && cfr_changed && traffic()) change = 3;
+    else if (!structure && !cfr_changed) change = 4;
+    else change = 0;
+
+    stages = int'(snapshot[IdxAEnable] != 0) + int'(snapshot[IdxBEnable] != 0);
+    apply_cover.sample(snapshot[IdxOrder], snapshot[IdxMemory], snapshot[IdxLag],
+                       snapshot[IdxLead], snapshot[IdxCross], stages,
+                       snapshot[IdxAEnable] != 0 ? snapshot[IdxAGens] : 0,
+                       snapshot[IdxBEnable] != 0 ? snapshot[IdxBGens] : 0,
+                       snapshot[IdxCarriers], 3 * active[IdxMode] + snapshot[IdxMode], change);
+    active         = snapshot;
+    apply_pending  = 1'b0;
+    done_bit_clear = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transfers
+  // ---------------------------------------------------------------------------
+  function automatic bit global_read_only(input int offset);
+    if (offset inside {'h000, 'h004, 'h008, 'h010, 'h040}) return 1'b1;
+    return offset >= 'h300 && offset <= 'h3E0;
+  endfunction
+
+  function automatic bit global_mapped(input int offset);
+    if (offset inside {'h000, 'h004, 'h008, 'h00C, 'h010, 'h040}) return 1'b1;
+    if (offset >= 'h020 && offset <= 'h03C) return 1'b1;
+    if (offset >= 'h100 && offset <= 'h1E0) return config_listed(offset - 'h100);
+    if (offset >= 'h300 && offset <= 'h3E0) return config_listed(offset - 'h300);
+    return 1'b0;
+  endfunction
+
+  // words of the configuration table
+  function automatic bit config_listed(input int offset);
+    int index = offset / 4;
+    if (index <= 6 || (index >= 8 && index <= 22)) return 1'b1;
+    if ((index >= 24 && index <= 30) || index == 32 || index == 33) return 1'b1;
+    if (index >= 40 && index <= 45) return 1'b1;
+    return index >= 48 && index <= 56;
+  endfunction
+
+  function automatic void classify(input logic [19:0] addr, input bit write, input bit error);
+    int window = int'(addr[19:16]);
+    int offset = int'(addr[15:0]);
+    response_e kind;
+    if (!error) kind = write ? RespWriteOk : RespReadOk;
+    else if (addr[1:0] != 2'b00) kind = RespUnaligned;
+    else if (window >= 13) kind = RespNoWindow;
+    else if (window != 0) kind = RespUnit;
+    else if (!global_mapped(offset)) kind = RespNoWord;
+    else if (write && global_read_only(offset)) kind = RespReadOnly;
+    else if (write && offset >= 'h100 && offset <= 'h1E0) kind = RespRange;
+    else kind = RespOther;
+    response_cover.sample(kind, kind == RespUnit ? window : -1);
+  endfunction
+
+  function automatic void write_seen(input logic [19:0] addr, input logic [31:0] data,
+                                     input logic [3:0] strobe);
+    int index;
+    if (addr >= 20'h00100 && addr <= 20'h001E0) begin
+      index = (int'(addr) - 'h100) / 4;
+      shadow[index] = int'(merge(32'(shadow[index]), data, strobe));
+      return;
+    end
+    if (addr == AddrCommand && strobe[0]) begin
+      if (data[0] || data[2]) begin
+        start_cover.sample(active[IdxMode], int'(data[2]));
+        running = 1'b1;
+      end
+      if (data[1]) running = 1'b0;
+      if (data[3]) bank_cover.sample(running ? 3 : traffic() ? 1 : 2);
+      if (data[5]) begin
+        snapshot      = shadow;
+        apply_pending = 1'b1;
+      end
+      return;
+    end
+    if (addr == AddrIrqStatus0 && strobe[0] && data[0]) done_bit_clear = 1'b1;
+    if (addr == AddrCapControl && strobe[0] && data[0] && !data[1]) capture_armed = 1'b1;
+  endfunction
+
+  // A counter that moved since its last read marks its event. Returns the
+  // value to keep as the last read.
+  function automatic int counter_seen(input int value, input int last, input event_e code);
+    if (value != last) begin
+      event_cover.sample(code);
+      if (code == EvCommit && traffic()) bank_cover.sample(4);
+    end
+    return value;
+  endfunction
+
+  function automatic void read_seen(input logic [19:0] addr, input logic [31:0] data);
+    int state;
+    case (addr)
+      AddrStatus: begin
+        if (apply_pending && !data[0]) apply_seen();
+        if (data[11] && !data[10]) event_cover.sample(EvCommit);
+      end
+      AddrBankStatus: if (data[3] && !data[2]) event_cover.sample(EvCommit);
+      AddrSupStatus: begin
+        state   = int'(data[20:16]);
+        running = data[8];
+        if (data[0]) event_cover.sample(EvStartRefused);
+        if (data[1]) event_cover.sample(EvSwapRefused);
+        if (data[2]) event_cover.sample(EvSaturated);
+        if (data[11]) event_cover.sample(EvTrip);
+        if (!data[13]) event_cover.sample(EvBaseline);
+        if (data[10] && data[8] && state >= 2 && state <= 7) event_cover.sample(EvRetry);
+        if (data[30:28] != 0) event_cover.sample(EvTimeout);
+        if (data[26:24] != 0) freeze_cover.sample(int'(data[26:24]));
+        if (data[26:24] == FREEZE_ROLLBACKS) event_cover.sample(EvLearningStopped);
+      end
+      AddrSupAccept:  last_accepted = counter_seen(int'(data), last_accepted, EvAccepted);
+      AddrSupCommits: last_commits = counter_seen(int'(data), last_commits, EvCommit);
+      AddrSupRollbk:  last_rollbacks = counter_seen(int'(data), last_rollbacks, EvRolledBack);
+      AddrSupFreezes: last_freezes = counter_seen(int'(data), last_freezes, EvFrozen);
+      AddrSupTimeout: last_timeouts = counter_seen(int'(data), last_timeouts, EvTimeout);
+      AddrAlignStat: if (data[1]) align_cover.sample(data[2] ? int'(data[6:4]) : int'(ALIGN_OK));
+      AddrCapStatus: begin
+        if (data[2]) capture_cover.sample(int'(data[6:4]));
+        if (!data[0]) capture_armed = 1'b0;
+      end
+      default: ;
+    endcase
+
+    // interrupt status, one byte per window
+    if (addr >= AddrIrqStatus0 && addr <= AddrIrqStatus3) begin
+      for (int i = 0; i < 4; i++)
+        if (data[8*i+:8] != 0) irq_cover.sample(4 * int'(addr[3:2]) + i, 0);
+      if (addr == AddrIrqStatus0 && apply_pending && done_bit_clear && data[0]) apply_seen();
+      if (addr == AddrIrqStatus0) begin
+        if (data[26]) event_cover.sample(EvRolledBack);
+        if (data[27]) event_cover.sample(EvAccepted);
+      end
+      if (addr == AddrIrqStatus0 + 4) begin
+        if (data[25]) event_cover.sample(EvFrozen);
+        if (data[26]) event_cover.sample(EvRolledBack);
+        if (data[27]) event_cover.sample(EvAccepted);
+        if (data[28]) event_cover.sample(EvLearningStopped);
+        if (data[29]) event_cover.sample(EvTrip);
+        if (data[30]) event_cover.sample(EvTimeout);
+        if (data[31]) event_cover.sample(EvSaturated);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    int first_access;
+
+    if (rst_n === 1'b1 && s_axis_tx_tvalid === 1'b1) last_traffic = cycle;
+
+    // reset entry and its context
+    if (rst_n !== 1'b1 && rst_prev && released) begin
+      reset_start = cycle;
+      if (traffic()) reset_cover.sample(RstTraffic, 0, 0);
+      if (psel === 1'b1) reset_cover.sample(RstTransfer, 0, 0);
+      if (running) reset_cover.sample(RstRunning, 0, 0);
+      if (apply_pending) reset_cover.sample(RstApplyPending, 0, 0);
+      if (capture_armed) reset_cover.sample(RstCaptureArmed, 0, 0);
+      if (!traffic() && psel !== 1'b1 && !running && !apply_pending && !capture_armed)
+        reset_cover.sample(RstQuiet, 0, 0);
+    end
+    if (rst_n !== 1'b1) reset_model();
+
+    // first edge after a reset other than the initial one
+    if (rst_n === 1'b1 && !rst_prev) begin
+      if (released) begin
+        first_access = 0;
+        if (psel === 1'b1 && penable !== 1'b1) first_access = pwrite === 1'b1 ? 2 : 1;
+        reset_cover.sample(-1, cycle - reset_start, first_access);
+        if (s_axis_tx_tvalid === 1'b1) reset_cover.sample(-1, 0, 3);
+      end
+      released = 1'b1;
+    end
+
+    // completed transfers
+    if (rst_n === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
+      classify(paddr, pwrite === 1'b1, pslverr === 1'b1);
+      if (pslverr !== 1'b1) begin
+        if (pwrite === 1'b1) write_seen(paddr, pwdata, pstrb);
+        else read_seen(paddr, prdata);
+      end
+    end
+
+    // interrupt line
+    if (rst_n === 1'b1 && irq === 1'b1 && irq_prev !== 1'b1) irq_cover.sample(-1, 1);
+    if (rst_n === 1'b1 && irq !== 1'b1 && irq_prev === 1'b1) irq_cover.sample(-1, 2);
+    irq_prev = irq;
+
+    rst_prev = rst_n === 1'b1;
+    cycle++;
+  end
+
+endmodule
