@@ -70,6 +70,21 @@ def align_dead(name, seed, obs_mode="file"):
     return case
 
 
+def align_curvature(name, seed, obs_mode="file"):
+    case = new_case(name, seed, "a curvature limit above the peak's fails the curvature check",
+                    obs_mode)
+    arms, total = plan(case, [settings(NOMINAL + 1.5)], 4096, window=SHORT_WINDOW)
+    case.build_streams(total)
+    case.start_streams()
+    case.configure(cap=base_config(4),
+                   align_cfg=AlignConfig(window=SHORT_WINDOW, min_curvature=0xFFFF))
+    case.arm(arms[0])
+    result = case.align()
+    assert result.reason == align.ALIGN_CURVATURE, align.ALIGN_REASONS[result.reason]
+    case.end()
+    return case
+
+
 def align_pa_noise(name, seed, obs_mode="file"):
     case = new_case(name, seed, "arctangent PA, observation gain, phase and noise", obs_mode)
     paths = [settings(NOMINAL - 77.375, pa=obs.PA_ARCTAN, gain=0.9, phase=40.0, snr=35.0,
@@ -235,6 +250,7 @@ CASES = {
                            "lags of 257 fail at the edge"),
     "align_tone": Entry(align_tone, 2203, "tone fails"),
     "align_dead": Entry(align_dead, 2204, "dead observation fails"),
+    "align_curvature": Entry(align_curvature, 2216, "curvature limit fails"),
     "align_pa_noise": Entry(align_pa_noise, 2205, "PA, gain, phase and noise"),
     "align_hold": Entry(align_hold, 2206, "phase hold"),
     "align_apb_meet": Entry(align_apb_meet, 2207, "APB reads meet the alignment"),

@@ -426,6 +426,58 @@ def build_obs_faults(name, seed):
     return built
 
 
+# -----------------------------------------------------------------------------
+# Rollback limit
+# -----------------------------------------------------------------------------
+EVENT_LEARNING_STOPPED = 1 << 28
+FREEZE_ROLLBACKS = 6
+SUP_CONSECUTIVE = SUP_BASE + 0x2C
+STATE_MASK = 0x1F << 16
+
+
+def build_rollback_limit(name, seed):
+    settings = mode_settings()
+    settings.rollback_limit = 1
+    timing = Timing(settings)
+    case = new_case(name, seed, "rollback limit of one reached by a dead path at the first "
+                    "verification", settings)
+    begin(case)
+
+    # No rollback can come before the first commit, because the set on air
+    # is verified until then.
+    case.comment("the first commit awaits verification")
+    case.poll(SUP_STATUS, VERIFY_PENDING, VERIFY_PENDING, 8 * timing.bound)
+    case.read(SUP_COMMITS, 1)
+    case.read(regmap.STATUS, 1 << 11, (1 << 11) | regmap.STATUS_VERIFIED)
+    case.obskey("dead", 1)
+    case.clear_events(IRQ_STATUS1, EVENT_ROLLED_BACK | EVENT_FROZEN | EVENT_LEARNING_STOPPED)
+
+    case.comment("the rollback reaches the limit: learning stops with its reason")
+    case.poll(SUP_STATUS, FROZEN | (FREEZE_ROLLBACKS << REASON_SHIFT),
+              FROZEN | REASON_MASK | RUNNING | STATE_MASK, 2 * timing.bound)
+    case.read(IRQ_STATUS1, EVENT_ROLLED_BACK | EVENT_LEARNING_STOPPED,
+              EVENT_ROLLED_BACK | EVENT_LEARNING_STOPPED)
+    case.read(SUP_ROLLBACKS, 1)
+    case.read(SUP_CONSECUTIVE, 1)
+    case.read(regmap.BANK_STATUS, BANK_VERIFIED, BANK_VERIFIED | BANK_LEARNED_ACTIVE | BANK_BUSY)
+    case.read(regmap.STATUS, regmap.STATUS_VERIFIED, regmap.STATUS_VERIFIED | (1 << 11))
+
+    case.comment("path restored: a start clears the reason and runs again")
+    case.obskey("dead", 0)
+    case.command(regmap.CMD_START)
+    case.read(SUP_STATUS, RUNNING, RUNNING | FROZEN | REASON_MASK)
+    case.clear_events(IRQ_STATUS1, EVENT_PACHAR_DONE)
+    case.poll(IRQ_STATUS1, EVENT_PACHAR_DONE, EVENT_PACHAR_DONE, 2 * timing.bound)
+    case.stop()
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK)
+    estimate = 4 * timing.char + timing.learn + 2 * timing.front
+    built = seal(case, estimate, ["loop_clean"])
+    case.loop.update({"pa": "wh"})
+    case.figures["lines"] = case.lines
+    return built
+
+
 CASES = {
     "learn_mode_changes": Entry(build_mode_changes, 31, "order, memory, cross terms, steps and "
                                 "modes changed while learning"),
@@ -433,4 +485,6 @@ CASES = {
     "learn_zero_tone": Entry(build_zero_tone, 33, "zero input and a full-scale tone in learn mode"),
     "learn_obs_faults": Entry(build_obs_faults, 34, "dead and overranged observation in "
                               "mid-learning, rollback first"),
+    "learn_limit_stop": Entry(build_rollback_limit, 35, "rollback limit reached at the first "
+                              "verification"),
 }

@@ -570,6 +570,65 @@ def build_unusable(name, seed):
 
 
 # -----------------------------------------------------------------------------
+# Engine pass bound
+# -----------------------------------------------------------------------------
+def build_timeout(name, seed):
+    settings = LoopSettings(pa=obs.PA_ARCTAN, pa_order=5, pa_memory=0, length_k=4,
+                            window=2048, pa_limit_db=-25.0, retry=10000, pass_timeout=0)
+    segment, _ = loop_stimulus(seed, 0)
+    clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
+    settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, 5, 0, 0.5, 3, 34)
+    block = 1024 * settings.length_k - 528
+    cycle = (capture_cycles(settings.length_k) + evaluate_cycles(block, settings.window)
+             + char_pass_cycles(5, 0, block) + settings.retry)
+
+    case = LoopCase(name, seed, "engine pass bound of zero, freeze and recovery", settings)
+    case.read(regmap.ID, 0x54445044)
+    case.configure(MODE_CHAR)
+    case.obspath(path_settings(obs.PA_ARCTAN, snr=-2000.0))
+    lines = SETTLE_LINES + 5 * cycle
+    case.start_stream(loop_stimulus(seed, lines))
+
+    case.at(SETTLE_LINES)
+    case.command(regmap.CMD_COLD_START)
+    case.comment("a bound of zero expires the first PA pass at once")
+    case.poll(SUP_STATUS, FROZEN | (FREEZE_ABORT << REASON_SHIFT), FROZEN | REASON_MASK, 2 * cycle)
+    # The stream pass (unit code 2) and the PA engine (3) share the bound, so
+    # either code may be recorded.
+    case.read(SUP_STATUS, RUNNING | (2 << 28), RUNNING | PA_READY | (6 << 28))
+    case.read(IRQ_STATUS1, EVENT_TIMEOUT | EVENT_FROZEN, EVENT_TIMEOUT | EVENT_FROZEN)
+    case.read(SUP_TIMEOUTS, 1)
+    case.read(SUP_FREEZES, 1)
+
+    case.comment("the retry captures, clears the freeze and expires again")
+    case.clear_events(IRQ_STATUS1, EVENT_TIMEOUT | EVENT_FROZEN)
+    case.poll(IRQ_STATUS1, EVENT_TIMEOUT | EVENT_FROZEN, EVENT_TIMEOUT | EVENT_FROZEN,
+              settings.retry + cycle)
+    case.poll(SUP_STATUS, STATE_IDLE << STATE_SHIFT, STATE_MASK, cycle)
+    case.read(SUP_STATUS, FROZEN | (FREEZE_ABORT << REASON_SHIFT), FROZEN | REASON_MASK)
+    case.read(SUP_TIMEOUTS, 2)
+    case.read(SUP_FREEZES, 2)
+
+    case.comment("with a bound that covers the pass the next cycle runs it and clears the freeze")
+    case.write(SUP_PASS_TIMEOUT, 0x00100000)
+    case.clear_events(IRQ_STATUS1, EVENT_PACHAR_DONE)
+    case.poll(IRQ_STATUS1, EVENT_PACHAR_DONE, EVENT_PACHAR_DONE, settings.retry + 2 * cycle)
+    case.read(SUP_STATUS, RUNNING, RUNNING | FROZEN | REASON_MASK | TIMEOUT_MASK)
+
+    case.stop()
+    case.read(SUP_TIMEOUTS, 2)
+    case.read(SUP_FREEZES, 2)
+    case.read(SUP_COMMITS, 0)
+    case.read(SUP_ROLLBACKS, 0)
+    case.read(regmap.STATUS, 0x400, 0x700)
+    case.finish(lines)
+    case.max_cycles = lines + 20000
+    case.checks = ["loop_clean"]
+    case.figures["cycle bound"] = cycle
+    return Built(case)
+
+
+# -----------------------------------------------------------------------------
 # Learning
 # -----------------------------------------------------------------------------
 LEARN_TARGET_UPDATES = 1 << 19
@@ -735,6 +794,7 @@ CASES = {
     "loop_char_arctan": Entry(build_char_arctan, 11, "characterize only, arctangent PA"),
     "loop_char_wh": Entry(build_char_wh, 12, "characterize only, Wiener-Hammerstein PA 13/3"),
     "loop_unusable": Entry(build_unusable, 13, "dead, overranged and weak observation, retry"),
+    "loop_timeout": Entry(build_timeout, 16, "engine pass bound of zero, freeze and recovery"),
     "loop_learn_wh": Entry(build_learn_wh, 14, "learn 2^19 updates, WH PA 13/3, NMSE and ACPR"),
     "loop_pa_step": Entry(build_pa_step, 15, "PA step in mid-learning, rollback and resume"),
 }
