@@ -468,7 +468,8 @@ module tdpd_tb_cover
       return;
     end
     if (addr == AddrCommand && strobe[0]) begin
-      if (data[0] || data[2]) begin
+      // a start while running is refused, so only one from the stopped state counts
+      if ((data[0] || data[2]) && !running) begin
         start_cover.sample(active[IdxMode], int'(data[2]));
         running = 1'b1;
       end
