@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# cov_summary.py : merged line and branch coverage per unit
+# cov_summary.py : merged line, branch and cover point figures
 # =============================================================================
 import pathlib
 import subprocess
@@ -23,6 +23,36 @@ def exclusions():
                 sys.exit(f"coverage: exclusion {path} has no reason")
             excluded[path] = reason.strip()
     return excluded
+
+
+def point_exclusions():
+    """Cover point bins left out of the target, each with its reason."""
+    excluded = {}
+    for line in (HERE / "cov_point_exclusions.txt").read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"coverage: cover point exclusion {name} has no reason")
+            excluded[name] = reason.strip()
+    return excluded
+
+
+def read_bins(path, bins):
+    """Adds the covergroup bin counts of one coverage file to bins.
+
+    A bin is named group.coverpoint.bin, as the covergroup declares it, so the
+    instance path of the testbench does not enter the name.
+    """
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, _, count = line[3:].rpartition("' ")
+        fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
+        if fields.get("t") != "covergroup":
+            continue
+        name = ".".join(fields["h"].split(".")[-3:])
+        bins[name] = bins.get(name, 0) + int(count)
 
 
 def read_info(path):
@@ -103,6 +133,32 @@ def main():
                       f"  {hit_branches:>6}/{branches:<6} {branch_pct:5.1f} %")
     for path, reason in sorted(excluded.items()):
         report.append(f"excluded {path}: {reason}")
+
+    # cover points of the top-level testbench, summed over every run
+    bins = {}
+    for dat in data:
+        read_bins(pathlib.Path(dat), bins)
+    point_excluded = point_exclusions()
+    points = {}
+    for name, count in bins.items():
+        points.setdefault(name.rsplit(".", 1)[0], []).append((name.rsplit(".", 1)[1], count))
+    missed = []
+    report.append("")
+    report.append("cover point                         bins hit  missed bins")
+    for point in sorted(points):
+        entries = sorted(points[point])
+        hit = sum(1 for _, count in entries if count > 0)
+        notes = []
+        for bin_name, count in entries:
+            full = f"{point}.{bin_name}"
+            if count == 0 and full in point_excluded:
+                notes.append(f"{bin_name} (excluded)")
+            elif count == 0:
+                notes.append(f"{bin_name} (MISSED)")
+                missed.append(full)
+        report.append(f"{point:<35} {hit:>3}/{len(entries):<4}  {', '.join(notes)}")
+    for name, reason in sorted(point_excluded.items()):
+        report.append(f"excluded {name}: {reason}")
     (root / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
 
@@ -111,14 +167,33 @@ def main():
     below = [row[0] for row in rows
              if (row[2] and 100.0 * row[1] / row[2] < TARGET)
              or (row[4] and 100.0 * row[3] / row[4] < TARGET)]
+    total_bins = len(bins)
+    hit_bins = sum(1 for count in bins.values() if count > 0)
     print(f"coverage: lines {line_all:.1f} %, branches {branch_all:.1f} %, target {TARGET:.0f} %"
           f" in every unit")
+    print(f"coverage: cover point bins {hit_bins} of {total_bins} hit,"
+          f" {len([n for n in bins if bins[n] == 0 and n in point_excluded])} excluded")
+
+    failed = False
+    if not bins:
+        print("coverage: FAILED, no cover point in the coverage data")
+        failed = True
+    unknown = sorted(name for name in point_excluded if name not in bins)
+    if unknown:
+        print("coverage: FAILED, exclusions name no bin: " + ", ".join(unknown))
+        failed = True
+    if missed:
+        print("coverage: FAILED, cover point bins with no hit: " + ", ".join(missed))
+        failed = True
     if below:
         reason = known_issues(HERE / "known_issues.txt").get("coverage")
         if reason is None:
             print("coverage: FAILED, below target in " + ", ".join(below))
-            sys.exit(1)
-        print(f"known issue: coverage below target in {', '.join(below)}: {reason}")
+            failed = True
+        else:
+            print(f"known issue: coverage below target in {', '.join(below)}: {reason}")
+    if failed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

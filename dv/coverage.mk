@@ -10,7 +10,7 @@ COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
 # The run-once code is compiled without optimization, because at -Os the
 # compiler spends over twenty minutes on the top testbench's initial blocks.
-COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
+COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timescale 1ps/1ps \
              --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
              -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
              -j $(COV_JOBS) rtl/lint_waivers.vlt
