@@ -275,6 +275,13 @@ Case                    Checks
                         traffic, transfers cut in their setup phase and in their wait
                         states, beats offered in reset and in the first cycle after
                         it never transmitted, gap beats with random data
+``apply_modes``         Every change of ``SUP_MODE`` by an apply while stopped, a swap
+                        refused while adaptation runs with its sticky bit and event, a
+                        swap taken after the stop, resets while adaptation runs and two
+                        cycles after an apply command
+``reg_window_errors``   Unlisted words of the actuator, CFR, engine, alignment,
+                        statistics and capture windows, writes to their read-only
+                        registers, and writes to the three capture buffers
 ======================  ==============================================================
 
 The stream of ``reset_traffic`` carries zero beats, so the output is zero and
@@ -464,6 +471,8 @@ Case                    Checks
 ``align_tone``          A tone fails the uniqueness or curvature check, OFDM after it
                         aligns
 ``align_dead``          Zero observation fails with ``ALIGN_QUALITY``
+``align_curvature``     ``ALIGN_MIN_CURVATURE`` at 0xFFFF fails an OFDM capture with
+                        ``ALIGN_CURVATURE``, and the curvature is read
 ``align_pa_noise``      Arctangent and Wiener-Hammerstein PAs with gain, phase and
                         noise, with a new normalization factor applied between them
 ``align_hold``          Phase hold kept across passes, released by an apply
@@ -817,6 +826,12 @@ Case                     Checks
                          fails again without a PA pass, and the first usable capture
                          after the path returns, which clears the freeze and runs a
                          PA pass. Every output line is compared
+``loop_timeout``         Characterize only at a 4K capture with ``SUP_PASS_TIMEOUT`` at
+                         zero. The first PA pass expires at once and freezes with
+                         ``FREEZE_ABORT``, unit code 2 or 3 and the timeout and frozen
+                         events. The retry expires again. With a bound of 2^20 the
+                         next cycle runs its PA pass and clears the freeze. Every
+                         output line is compared
 ``loop_learn_wh``        Learn from a cold start, order 13 and memory 3 for the
                          actuator and the PA model, steps 2^-4 for order 0 and 2^-3
                          above. After 34 commits (539,104 updates, the first count of
@@ -1017,6 +1032,12 @@ Case                    Checks
                         actuator and the PA model, 16K capture, window 2,048. Five
                         commits (79,280 updates) from a cold start, then a stop
                         after the verification and a window of 2^16 lines
+``learn_limit_stop``    Rollback limit 1. A dead path while the first commit awaits
+                        verification rolls it back and stops learning with
+                        ``FREEZE_ROLLBACKS``, the rolled-back and learning-stopped
+                        events, one rollback and one consecutive rollback, and the
+                        last good bank active. A start with the path restored clears
+                        the reason and runs a PA pass
 ======================  ==============================================================
 
 The post-checks of these cases are listed below.
@@ -1436,8 +1457,8 @@ Line and branch coverage
 ========================
 
 ``make coverage`` runs the unit tests and the top-level cases a second time
-under Verilator with line coverage on, after ``make test`` has prepared their
-inputs. Verilator counts a point for every line and every branch of an
+under Verilator with line and covergroup coverage on, after ``make test`` has
+prepared their inputs. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
 and summed per unit folder of ``rtl/``. The target is 90 % of lines and 90 %
 of branches in every unit. A run that fails under Verilator fails the target,
@@ -1477,5 +1498,114 @@ File                                       Content
 ``rtl/sup/tdpd_sup_log_table.sv``          Generated logarithm table
 =========================================  ==================================
 
-No covergroup is collected, so the test plan's cover points are not
-counted by this target.
+The cover points of the next section are summed by the same target.
+
+Functional cover points
+=======================
+
+The cover points are SystemVerilog covergroups in
+``dv/tb/tdpd_tb_cover.sv``, which the top-level testbench instantiates beside
+its checkers. They look only at the ports: every APB transfer that
+completes, ``rst_n``, the transmit ``tvalid`` and ``irq``. A point is
+therefore counted when software could see it. A configuration is counted at
+an apply once a later read of ``STATUS`` shows ``APPLY_PENDING`` low, or a
+read of ``IRQ_STATUS0`` shows ``APPLY_DONE`` after software cleared it, and
+it is the set of shadow values written before the apply command. An event is
+counted when a read of its status, counter or interrupt status register
+shows it, so a case that never reads the register does not count it. A
+counter counts its event when a read returns a value other than the one
+read before (zero after reset). Transmit traffic means a beat with
+``tvalid`` high in the last 128 cycles. Adaptation counts as running from a
+start or cold start command until a stop command, a reset, or a read of
+``SUP_STATUS`` with ``RUNNING`` low.
+
+The simulator of ``make test`` compiles the covergroups with the rest of the
+testbench. ``make coverage`` builds the testbench with Verilator's user
+coverage, reads the bins of every run from its coverage file and sums each
+bin over all runs. Verilator's own figure of a covergroup is not used,
+because it returns zero. The target fails when a bin has no hit and is not
+listed in ``dv/cov_point_exclusions.txt`` with its reason, when an exclusion
+names a bin that does not exist, and when the runs hold no covergroup data.
+
+The cover points are listed in the table below. A bin name is
+``group.coverpoint.bin``, and ``b[n]`` is the bin of value n.
+
+==================================  =============================  =====================================
+Cover point                         Bins                           Counted when
+==================================  =============================  =====================================
+``apply_group.act_order``           ``p1`` to ``p13``              Apply seen, ``ACT_ORDER``
+``apply_group.act_memory``          ``m[0]`` to ``m[7]``           Apply seen, ``ACT_MEMORY``
+``apply_group.act_lag``             ``lag[0]`` to ``lag[4]``       Apply seen, ``ACT_LAG``
+``apply_group.act_lead``            ``lead[0]`` to ``lead[4]``     Apply seen, ``ACT_LEAD``
+``apply_group.act_cross_order``     ``k1`` to ``k7``               Apply seen, ``ACT_CROSS_ORDER``
+``apply_group.cfr_stages``          ``enabled[0]`` to              Apply seen, number of enabled CFR
+                                    ``enabled[2]``                 stages
+``apply_group.cfr_a_generators``    ``g1`` to ``g8``               Apply seen with stage A enabled,
+                                                                   ``CFR_A_GENERATORS``
+``apply_group.cfr_b_generators``    ``g1`` to ``g8``               The same for stage B
+``apply_group.stat_carriers``       ``c1`` to ``c4``               Apply seen, ``STAT_CARRIERS``
+``apply_group.mode_transition``     Six changes of ``SUP_MODE``    Apply seen that changes the mode
+``apply_group.apply_kind``          ``structure_while_learning``,  Structure change while learning runs
+                                    ``structure_while_stopped``,   under traffic, structure change while
+                                    ``cfr_under_traffic``,         stopped, CFR change without one
+                                    ``no_change``                  under traffic, apply that changes
+                                                                   nothing
+``start_group.start_mode``          ``frozen``, ``characterize``,  Start or cold start command, with the
+                                    ``learn``                      mode of the last apply seen
+``start_group.start_kind``          ``start``, ``cold_start``      The same
+``event_group.supervisor_event``    ``commit``, ``accepted``,      ``SUP_COMMITS`` and the other
+                                    ``baseline``,                  counters, ``SUP_STATUS`` flags,
+                                    ``rolled_back``, ``frozen``,   ``STATUS`` or ``BANK_STATUS`` with a
+                                    ``retry``,                     learned set unverified, the
+                                    ``learning_stopped``,          supervisor and bank events in
+                                    ``trip``, ``timeout``,         ``IRQ_STATUS0`` and ``IRQ_STATUS1``.
+                                    ``saturated``,                 ``baseline`` is ``BASELINE`` read
+                                    ``start_refused``,             low, and ``retry`` a capture cycle
+                                    ``swap_refused``               state read while ``FROZEN`` is set
+``freeze_group.freeze_reason``      Reasons 1 to 6                 ``SUP_STATUS.FREEZE_REASON`` read
+``align_group.align_result``        ``ok`` and five reasons        Alignment ``STATUS`` read with done
+                                                                   set
+``capture_group.capture_result``    ``ok`` and four reasons        ``CAP_STATUS`` read with ``DONE`` set
+``bank_group.bank_change``          ``swap_under_traffic``,        Swap command by traffic and running
+                                    ``swap_without_traffic``,      state, and a new ``SUP_COMMITS``
+                                    ``swap_while_running``,        value read under traffic
+                                    ``commit_under_traffic``
+``response_group.response``         ``read_ok``, ``write_ok``,     Every completed transfer. An error is
+                                    ``unaligned``,                 classed by address in the order given
+                                    ``unmapped_window``,           by the Registers section, and every
+                                    ``unmapped_word``,             error of a unit window counts as
+                                    ``read_only``,                 ``unit_refusal``
+                                    ``out_of_range``,
+                                    ``unit_refusal``
+``response_group.error_window``     Windows 0x1 to 0xC             ``pslverr`` from a unit window
+``reset_group.reset_context``       ``traffic``,                   First edge of a reset other than the
+                                    ``apb_transfer``,              initial one, for each context that
+                                    ``running``,                   holds, or ``quiet`` when none does
+                                    ``apply_pending``,
+                                    ``capture_armed``, ``quiet``
+``reset_group.reset_length``        ``one``, ``few`` (2 to 4),     First edge after the reset
+                                    ``many``
+``reset_group.after_reset``         ``read``, ``write``, ``beat``  Setup phase or transmit beat in the
+                                                                   first cycle after the reset
+``irq_group.event_window``          Windows with events            ``IRQ_STATUS`` read with a bit set in
+                                                                   the window's byte
+``irq_group.irq_edge``              ``rise``, ``fall``             ``irq`` changes out of reset
+==================================  =============================  =====================================
+
+A swap command while adaptation runs is counted as ``swap_while_running``
+whatever the supervisor does with it. ``capture_armed`` means an arm written
+to ``CAP_CONTROL`` whose end no read of ``CAP_STATUS`` has shown yet.
+
+The bins in the table below are left out of the target, for the reason
+given. The list is kept in ``dv/cov_point_exclusions.txt``, one reason a
+line.
+
+==========================================  ===============================================
+Bin                                         Reason
+==========================================  ===============================================
+``event_group.supervisor_event.saturated``  No top-level case is written to saturate an
+                                            engine pass. The unit tests
+                                            ``unit_pachar_saturate`` and
+                                            ``unit_learn_saturate`` drive saturation at the
+                                            engine ports instead
+==========================================  ===============================================
