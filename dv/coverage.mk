@@ -51,6 +51,12 @@ $(COV_DIR)/bin/%/done:
 	   || { tail -20 $(@D)/build.log; exit 1; }
 	@touch $@
 
+# Each unit run names its binary as an explicit prerequisite. Without it
+# make takes the top-level rule below for a unit run whose binary is not
+# built yet, because a prerequisite of a pattern rule that no rule names
+# does not count as one that ought to exist.
+$(foreach t,$(COV_UNIT),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/bin/$($(t)_TOP)/done))
+
 # A run fails when its testbench fails under Verilator. The unit tests reuse
 # the inputs of make test; random start tests start from random register
 # values.
