@@ -1609,3 +1609,65 @@ Bin                                         Reason
                                             ``unit_learn_saturate`` drive saturation at the
                                             engine ports instead
 ==========================================  ===============================================
+
+Results
+-------
+
+The last run of ``make -j2 coverage`` hit 152 of the 153 bins, and the
+excluded bin was the only one missed. The same run gave 98.9 % of lines and
+97.4 % of branches over all units. It took 40 minutes on a shared machine
+with eight cores, with every binary built afresh. The hits per cover point
+are listed in the table below.
+
+====================================  ====  ==============
+Cover point                           Bins  Hit
+====================================  ====  ==============
+``align_group.align_result``          6     6
+``apply_group.act_order``             13    13
+``apply_group.act_memory``            8     8
+``apply_group.act_lag``               5     5
+``apply_group.act_lead``              5     5
+``apply_group.act_cross_order``       7     7
+``apply_group.cfr_stages``            3     3
+``apply_group.cfr_a_generators``      8     8
+``apply_group.cfr_b_generators``      8     8
+``apply_group.stat_carriers``         4     4
+``apply_group.mode_transition``       6     6
+``apply_group.apply_kind``            4     4
+``bank_group.bank_change``            4     4
+``capture_group.capture_result``      5     5
+``event_group.supervisor_event``      12    11, 1 excluded
+``freeze_group.freeze_reason``        6     6
+``irq_group.event_window``            10    10
+``irq_group.irq_edge``                2     2
+``reset_group.after_reset``           3     3
+``reset_group.reset_context``         6     6
+``reset_group.reset_length``          3     3
+``response_group.response``           8     8
+``response_group.error_window``       12    12
+``start_group.start_mode``            3     3
+``start_group.start_kind``            2     2
+====================================  ====  ==============
+
+Summed over the same runs without the five cases written for the cover
+points, the earlier cases missed 14 bins. The table below gives the case
+that now hits each of them.
+
+=============================  ==============================================================
+Case                           Bins it hits that the earlier cases missed
+=============================  ==============================================================
+``apply_modes``                ``characterize_to_frozen`` and ``characterize_to_learn``
+                               transitions, ``running`` and ``apply_pending`` reset contexts
+``reg_window_errors``          Errors of the actuator, engine and alignment windows
+``align_curvature``            ``curvature`` alignment result
+``loop_timeout``               ``timeout`` supervisor event
+``learn_limit_stop``           ``commit`` and ``learning_stopped`` supervisor events,
+                               ``rollbacks`` freeze reason, ``commit_under_traffic``
+=============================  ==============================================================
+
+Under Verilator the five cases took 0.2 s, 0.1 s, 6 s, 92 s and 148 s of
+simulation. Under the simulator of ``make test`` their targets
+``$(BUILD)/test/CASE/result`` took about 1 s for each static case, 6 to 13 s
+for ``align_curvature``, 74 s for ``loop_timeout`` and 65 s for
+``learn_limit_stop``, generation and post-check included, beside other runs
+on a shared machine.
