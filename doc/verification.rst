@@ -1616,7 +1616,8 @@ Results
 The last run of ``make -j2 coverage`` hit 152 of the 153 bins, and the
 excluded bin was the only one missed. The same run gave 98.9 % of lines and
 97.4 % of branches over all units. It took 40 minutes on a shared machine
-with eight cores, with every binary built afresh. The hits per cover point
+with eight cores, unit binaries built in the run. The top-level testbench
+binary was built just before it from the same sources, in 4.6 minutes. The hits per cover point
 are listed in the table below.
 
 ====================================  ====  ==============
