@@ -1552,7 +1552,8 @@ Cover point                         Bins                           Counted when
                                                                    nothing
 ``start_group.start_mode``          ``frozen``, ``characterize``,  Start or cold start command, with the
                                     ``learn``                      mode of the last apply seen
-``start_group.start_kind``          ``start``, ``cold_start``      The same
+``start_group.start_kind``          ``start_command``,             The same
+                                    ``cold_start``
 ``event_group.supervisor_event``    ``commit``, ``accepted``,      ``SUP_COMMITS`` and the other
                                     ``baseline``,                  counters, ``SUP_STATUS`` flags,
                                     ``rolled_back``, ``frozen``,   ``STATUS`` or ``BANK_STATUS`` with a

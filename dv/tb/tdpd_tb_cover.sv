@@ -23,35 +23,37 @@ module tdpd_tb_cover
   // ---------------------------------------------------------------------------
   // Register addresses
   // ---------------------------------------------------------------------------
-  localparam logic [19:0] AddrCommand    = 20'h0000C;
-  localparam logic [19:0] AddrStatus     = 20'h00010;
-  localparam logic [19:0] AddrIrqStatus0 = 20'h00020;
-  localparam logic [19:0] AddrIrqStatus3 = 20'h0002C;
-  localparam logic [19:0] AddrBankStatus = 20'h38004;
-  localparam logic [19:0] AddrAlignStat  = 20'h60008;
-  localparam logic [19:0] AddrSupStatus  = 20'h70000;
-  localparam logic [19:0] AddrSupAccept  = 20'h7000C;
-  localparam logic [19:0] AddrSupCommits = 20'h70010;
-  localparam logic [19:0] AddrSupRollbk  = 20'h70014;
-  localparam logic [19:0] AddrSupFreezes = 20'h70018;
-  localparam logic [19:0] AddrSupTimeout = 20'h7001C;
-  localparam logic [19:0] AddrCapControl = 20'hC0000;
-  localparam logic [19:0] AddrCapStatus  = 20'hC0004;
+  localparam logic [19:0] AddrCommand      = 20'h0000C;
+  localparam logic [19:0] AddrStatus       = 20'h00010;
+  localparam logic [19:0] AddrIrqStatus0   = 20'h00020;
+  localparam logic [19:0] AddrIrqStatus3   = 20'h0002C;
+  localparam logic [19:0] AddrBankStatus   = 20'h38004;
+  localparam logic [19:0] AddrAlignStatus  = 20'h60008;
+  localparam logic [19:0] AddrSupStatus    = 20'h70000;
+  localparam logic [19:0] AddrSupAccepted  = 20'h7000C;
+  localparam logic [19:0] AddrSupCommits   = 20'h70010;
+  localparam logic [19:0] AddrSupRollbacks = 20'h70014;
+  localparam logic [19:0] AddrSupFreezes   = 20'h70018;
+  localparam logic [19:0] AddrSupTimeouts  = 20'h7001C;
+  localparam logic [19:0] AddrCapControl   = 20'hC0000;
+  localparam logic [19:0] AddrCapStatus    = 20'hC0004;
 
   // shadow configuration words, (offset - 0x100) / 4
-  localparam int ShadowWords  = 57;
-  localparam int IdxOrder     = 0;
-  localparam int IdxMemory    = 1;
-  localparam int IdxLag       = 2;
-  localparam int IdxLead      = 3;
-  localparam int IdxCross     = 4;
-  localparam int IdxAEnable   = 8;
-  localparam int IdxAGens     = 10;
-  localparam int IdxBEnable   = 11;
-  localparam int IdxBGens     = 13;
-  localparam int IdxClip      = 14;
-  localparam int IdxMode      = 40;
-  localparam int IdxCarriers  = 52;
+  localparam int ShadowWords    = 57;
+  localparam int IdxOrder       = 0;
+  localparam int IdxMemory      = 1;
+  localparam int IdxLag         = 2;
+  localparam int IdxLead        = 3;
+  localparam int IdxCross       = 4;
+  localparam int IdxAEnable     = 8;
+  localparam int IdxAThreshold  = 9;
+  localparam int IdxAGenerators = 10;
+  localparam int IdxBEnable     = 11;
+  localparam int IdxBThreshold  = 12;
+  localparam int IdxBGenerators = 13;
+  localparam int IdxClipLevel   = 15;
+  localparam int IdxMode        = 40;
+  localparam int IdxCarriers    = 52;
 
   // a transmit beat this recent counts as traffic in the pipeline
   localparam int TrafficSpan = 128;
@@ -142,41 +144,41 @@ module tdpd_tb_cover
       bins learn        = {2};
     }
     start_kind: coverpoint cold {
-      bins start      = {0};
-      bins cold_start = {1};
+      bins start_command = {0};
+      bins cold_start    = {1};
     }
   endgroup
 
   // Supervisor and bank events, as registers and interrupt status show them
   typedef enum int {
-    EvCommit,
-    EvAccepted,
-    EvBaseline,
-    EvRolledBack,
-    EvFrozen,
-    EvRetry,
-    EvLearningStopped,
-    EvTrip,
-    EvTimeout,
-    EvSaturated,
-    EvStartRefused,
-    EvSwapRefused
+    EventCommit,
+    EventAccepted,
+    EventBaseline,
+    EventRolledBack,
+    EventFrozen,
+    EventRetry,
+    EventLearningStopped,
+    EventTrip,
+    EventTimeout,
+    EventSaturated,
+    EventStartRefused,
+    EventSwapRefused
   } event_e;
 
   covergroup event_group with function sample (int code);
     supervisor_event: coverpoint code {
-      bins commit           = {EvCommit};
-      bins accepted         = {EvAccepted};
-      bins baseline         = {EvBaseline};
-      bins rolled_back      = {EvRolledBack};
-      bins frozen           = {EvFrozen};
-      bins retry            = {EvRetry};
-      bins learning_stopped = {EvLearningStopped};
-      bins trip             = {EvTrip};
-      bins timeout          = {EvTimeout};
-      bins saturated        = {EvSaturated};
-      bins start_refused    = {EvStartRefused};
-      bins swap_refused     = {EvSwapRefused};
+      bins commit           = {EventCommit};
+      bins accepted         = {EventAccepted};
+      bins baseline         = {EventBaseline};
+      bins rolled_back      = {EventRolledBack};
+      bins frozen           = {EventFrozen};
+      bins retry            = {EventRetry};
+      bins learning_stopped = {EventLearningStopped};
+      bins trip             = {EventTrip};
+      bins timeout          = {EventTimeout};
+      bins saturated        = {EventSaturated};
+      bins start_refused    = {EventStartRefused};
+      bins swap_refused     = {EventSwapRefused};
     }
   endgroup
 
@@ -223,27 +225,27 @@ module tdpd_tb_cover
   endgroup
 
   typedef enum int {
-    RespReadOk,
-    RespWriteOk,
-    RespUnaligned,
-    RespNoWindow,
-    RespNoWord,
-    RespReadOnly,
-    RespRange,
-    RespUnit,
-    RespOther
+    ResponseReadOk,
+    ResponseWriteOk,
+    ResponseUnaligned,
+    ResponseNoWindow,
+    ResponseNoWord,
+    ResponseReadOnly,
+    ResponseRange,
+    ResponseUnit,
+    ResponseOther
   } response_e;
 
   covergroup response_group with function sample (int kind, int window);
     response: coverpoint kind {
-      bins read_ok         = {RespReadOk};
-      bins write_ok        = {RespWriteOk};
-      bins unaligned       = {RespUnaligned};
-      bins unmapped_window = {RespNoWindow};
-      bins unmapped_word   = {RespNoWord};
-      bins read_only       = {RespReadOnly};
-      bins out_of_range    = {RespRange};
-      bins unit_refusal    = {RespUnit};
+      bins read_ok         = {ResponseReadOk};
+      bins write_ok        = {ResponseWriteOk};
+      bins unaligned       = {ResponseUnaligned};
+      bins unmapped_window = {ResponseNoWindow};
+      bins unmapped_word   = {ResponseNoWord};
+      bins read_only       = {ResponseReadOnly};
+      bins out_of_range    = {ResponseRange};
+      bins unit_refusal    = {ResponseUnit};
     }
     error_window: coverpoint window {
       bins act          = {WIN_ACT};
@@ -262,22 +264,22 @@ module tdpd_tb_cover
   endgroup
 
   typedef enum int {
-    RstTraffic,
-    RstTransfer,
-    RstRunning,
-    RstApplyPending,
-    RstCaptureArmed,
-    RstQuiet
+    ResetTraffic,
+    ResetTransfer,
+    ResetRunning,
+    ResetApplyPending,
+    ResetCaptureArmed,
+    ResetQuiet
   } reset_e;
 
   covergroup reset_group with function sample (int context_code, int length, int first_access);
     reset_context: coverpoint context_code {
-      bins traffic       = {RstTraffic};
-      bins apb_transfer  = {RstTransfer};
-      bins running       = {RstRunning};
-      bins apply_pending = {RstApplyPending};
-      bins capture_armed = {RstCaptureArmed};
-      bins quiet         = {RstQuiet};
+      bins traffic       = {ResetTraffic};
+      bins apb_transfer  = {ResetTransfer};
+      bins running       = {ResetRunning};
+      bins apply_pending = {ResetApplyPending};
+      bins capture_armed = {ResetCaptureArmed};
+      bins quiet         = {ResetQuiet};
     }
     reset_length: coverpoint length {
       bins one  = {1};
@@ -345,9 +347,10 @@ module tdpd_tb_cover
 
   function automatic int reset_value(input int index);
     case (index)
-      IdxOrder, IdxCross:  return 1;
-      IdxAGens, IdxBGens:  return 8;
-      default:             return 0;
+      IdxOrder, IdxCross:                          return 1;
+      IdxAGenerators, IdxBGenerators:              return 8;
+      IdxAThreshold, IdxBThreshold, IdxClipLevel:  return 'h7FFF;
+      default:                                     return 0;
     endcase
   endfunction
 
@@ -400,7 +403,7 @@ module tdpd_tb_cover
     structure = 1'b0;
     for (int i = IdxOrder; i <= IdxCross; i++) if (snapshot[i] != active[i]) structure = 1'b1;
     cfr_changed = 1'b0;
-    for (int i = IdxAEnable; i <= IdxClip; i++) if (snapshot[i] != active[i]) cfr_changed = 1'b1;
+    for (int i = IdxAEnable; i <= IdxClipLevel; i++) if (snapshot[i] != active[i]) cfr_changed = 1'b1;
 
     if (structure && running && active[IdxMode] == 2 && traffic()) change = 1;
     else if (structure && !running) change = 2;
@@ -411,8 +414,8 @@ module tdpd_tb_cover
     stages = int'(snapshot[IdxAEnable] != 0) + int'(snapshot[IdxBEnable] != 0);
     apply_cover.sample(snapshot[IdxOrder], snapshot[IdxMemory], snapshot[IdxLag],
                        snapshot[IdxLead], snapshot[IdxCross], stages,
-                       snapshot[IdxAEnable] != 0 ? snapshot[IdxAGens] : 0,
-                       snapshot[IdxBEnable] != 0 ? snapshot[IdxBGens] : 0,
+                       snapshot[IdxAEnable] != 0 ? snapshot[IdxAGenerators] : 0,
+                       snapshot[IdxBEnable] != 0 ? snapshot[IdxBGenerators] : 0,
                        snapshot[IdxCarriers], 3 * active[IdxMode] + snapshot[IdxMode], change);
     active         = snapshot;
     apply_pending  = 1'b0;
@@ -448,15 +451,15 @@ module tdpd_tb_cover
     int window = int'(addr[19:16]);
     int offset = int'(addr[15:0]);
     response_e kind;
-    if (!error) kind = write ? RespWriteOk : RespReadOk;
-    else if (addr[1:0] != 2'b00) kind = RespUnaligned;
-    else if (window >= 13) kind = RespNoWindow;
-    else if (window != 0) kind = RespUnit;
-    else if (!global_mapped(offset)) kind = RespNoWord;
-    else if (write && global_read_only(offset)) kind = RespReadOnly;
-    else if (write && offset >= 'h100 && offset <= 'h1E0) kind = RespRange;
-    else kind = RespOther;
-    response_cover.sample(kind, kind == RespUnit ? window : -1);
+    if (!error) kind = write ? ResponseWriteOk : ResponseReadOk;
+    else if (addr[1:0] != 2'b00) kind = ResponseUnaligned;
+    else if (window >= 13) kind = ResponseNoWindow;
+    else if (window != 0) kind = ResponseUnit;
+    else if (!global_mapped(offset)) kind = ResponseNoWord;
+    else if (write && global_read_only(offset)) kind = ResponseReadOnly;
+    else if (write && offset >= 'h100 && offset <= 'h1E0) kind = ResponseRange;
+    else kind = ResponseOther;
+    response_cover.sample(kind, kind == ResponseUnit ? window : -1);
   endfunction
 
   function automatic void write_seen(input logic [19:0] addr, input logic [31:0] data,
@@ -490,7 +493,7 @@ module tdpd_tb_cover
   function automatic int counter_seen(input int value, input int last, input event_e code);
     if (value != last) begin
       event_cover.sample(code);
-      if (code == EvCommit && traffic()) bank_cover.sample(4);
+      if (code == EventCommit && traffic()) bank_cover.sample(4);
     end
     return value;
   endfunction
@@ -500,28 +503,28 @@ module tdpd_tb_cover
     case (addr)
       AddrStatus: begin
         if (apply_pending && !data[0]) apply_seen();
-        if (data[11] && !data[10]) event_cover.sample(EvCommit);
+        if (data[11] && !data[10]) event_cover.sample(EventCommit);
       end
-      AddrBankStatus: if (data[3] && !data[2]) event_cover.sample(EvCommit);
+      AddrBankStatus: if (data[3] && !data[2]) event_cover.sample(EventCommit);
       AddrSupStatus: begin
         state   = int'(data[20:16]);
         running = data[8];
-        if (data[0]) event_cover.sample(EvStartRefused);
-        if (data[1]) event_cover.sample(EvSwapRefused);
-        if (data[2]) event_cover.sample(EvSaturated);
-        if (data[11]) event_cover.sample(EvTrip);
-        if (!data[13]) event_cover.sample(EvBaseline);
-        if (data[10] && data[8] && state >= 2 && state <= 7) event_cover.sample(EvRetry);
-        if (data[30:28] != 0) event_cover.sample(EvTimeout);
+        if (data[0]) event_cover.sample(EventStartRefused);
+        if (data[1]) event_cover.sample(EventSwapRefused);
+        if (data[2]) event_cover.sample(EventSaturated);
+        if (data[11]) event_cover.sample(EventTrip);
+        if (!data[13]) event_cover.sample(EventBaseline);
+        if (data[10] && data[8] && state >= 2 && state <= 7) event_cover.sample(EventRetry);
+        if (data[30:28] != 0) event_cover.sample(EventTimeout);
         if (data[26:24] != 0) freeze_cover.sample(int'(data[26:24]));
-        if (data[26:24] == FREEZE_ROLLBACKS) event_cover.sample(EvLearningStopped);
+        if (data[26:24] == FREEZE_ROLLBACKS) event_cover.sample(EventLearningStopped);
       end
-      AddrSupAccept:  last_accepted = counter_seen(int'(data), last_accepted, EvAccepted);
-      AddrSupCommits: last_commits = counter_seen(int'(data), last_commits, EvCommit);
-      AddrSupRollbk:  last_rollbacks = counter_seen(int'(data), last_rollbacks, EvRolledBack);
-      AddrSupFreezes: last_freezes = counter_seen(int'(data), last_freezes, EvFrozen);
-      AddrSupTimeout: last_timeouts = counter_seen(int'(data), last_timeouts, EvTimeout);
-      AddrAlignStat: if (data[1]) align_cover.sample(data[2] ? int'(data[6:4]) : int'(ALIGN_OK));
+      AddrSupAccepted:  last_accepted = counter_seen(int'(data), last_accepted, EventAccepted);
+      AddrSupCommits: last_commits = counter_seen(int'(data), last_commits, EventCommit);
+      AddrSupRollbacks:  last_rollbacks = counter_seen(int'(data), last_rollbacks, EventRolledBack);
+      AddrSupFreezes: last_freezes = counter_seen(int'(data), last_freezes, EventFrozen);
+      AddrSupTimeouts: last_timeouts = counter_seen(int'(data), last_timeouts, EventTimeout);
+      AddrAlignStatus: if (data[1]) align_cover.sample(data[2] ? int'(data[6:4]) : int'(ALIGN_OK));
       AddrCapStatus: begin
         if (data[2]) capture_cover.sample(int'(data[6:4]));
         if (!data[0]) capture_armed = 1'b0;
@@ -535,17 +538,17 @@ module tdpd_tb_cover
         if (data[8*i+:8] != 0) irq_cover.sample(4 * int'(addr[3:2]) + i, 0);
       if (addr == AddrIrqStatus0 && apply_pending && done_bit_clear && data[0]) apply_seen();
       if (addr == AddrIrqStatus0) begin
-        if (data[26]) event_cover.sample(EvRolledBack);
-        if (data[27]) event_cover.sample(EvAccepted);
+        if (data[26]) event_cover.sample(EventRolledBack);
+        if (data[27]) event_cover.sample(EventAccepted);
       end
       if (addr == AddrIrqStatus0 + 4) begin
-        if (data[25]) event_cover.sample(EvFrozen);
-        if (data[26]) event_cover.sample(EvRolledBack);
-        if (data[27]) event_cover.sample(EvAccepted);
-        if (data[28]) event_cover.sample(EvLearningStopped);
-        if (data[29]) event_cover.sample(EvTrip);
-        if (data[30]) event_cover.sample(EvTimeout);
-        if (data[31]) event_cover.sample(EvSaturated);
+        if (data[25]) event_cover.sample(EventFrozen);
+        if (data[26]) event_cover.sample(EventRolledBack);
+        if (data[27]) event_cover.sample(EventAccepted);
+        if (data[28]) event_cover.sample(EventLearningStopped);
+        if (data[29]) event_cover.sample(EventTrip);
+        if (data[30]) event_cover.sample(EventTimeout);
+        if (data[31]) event_cover.sample(EventSaturated);
       end
     end
   endfunction
@@ -561,13 +564,13 @@ module tdpd_tb_cover
     // reset entry and its context
     if (rst_n !== 1'b1 && rst_prev && released) begin
       reset_start = cycle;
-      if (traffic()) reset_cover.sample(RstTraffic, 0, 0);
-      if (psel === 1'b1) reset_cover.sample(RstTransfer, 0, 0);
-      if (running) reset_cover.sample(RstRunning, 0, 0);
-      if (apply_pending) reset_cover.sample(RstApplyPending, 0, 0);
-      if (capture_armed) reset_cover.sample(RstCaptureArmed, 0, 0);
+      if (traffic()) reset_cover.sample(ResetTraffic, 0, 0);
+      if (psel === 1'b1) reset_cover.sample(ResetTransfer, 0, 0);
+      if (running) reset_cover.sample(ResetRunning, 0, 0);
+      if (apply_pending) reset_cover.sample(ResetApplyPending, 0, 0);
+      if (capture_armed) reset_cover.sample(ResetCaptureArmed, 0, 0);
       if (!traffic() && psel !== 1'b1 && !running && !apply_pending && !capture_armed)
-        reset_cover.sample(RstQuiet, 0, 0);
+        reset_cover.sample(ResetQuiet, 0, 0);
     end
     if (rst_n !== 1'b1) reset_model();
 
