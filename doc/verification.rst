@@ -1547,11 +1547,12 @@ Cover point                         Bins                           Counted when
 ``apply_group.mode_transition``     Six changes of ``SUP_MODE``    Apply seen that changes the mode
 ``apply_group.apply_kind``          ``structure_while_learning``,  Structure change while learning runs
                                     ``structure_while_stopped``,   under traffic, structure change while
-                                    ``cfr_under_traffic``,         stopped, CFR change without one
+                                    ``cfr_under_traffic``,         stopped, change of CFR settings only
                                     ``no_change``                  under traffic, apply that changes
                                                                    nothing
-``start_group.start_mode``          ``frozen``, ``characterize``,  Start or cold start command, with the
-                                    ``learn``                      mode of the last apply seen
+``start_group.start_mode``          ``frozen``, ``characterize``,  Start or cold start command while
+                                    ``learn``                      stopped, with the mode of the last
+                                                                   apply seen
 ``start_group.start_kind``          ``start_command``,             The same
                                     ``cold_start``
 ``event_group.supervisor_event``    ``commit``, ``accepted``,      ``SUP_COMMITS`` and the other
