@@ -1617,9 +1617,11 @@ Results
 
 The last run of ``make -j2 coverage`` hit 152 of the 153 bins, and the
 excluded bin was the only one missed. The same run gave 98.9 % of lines and
-97.4 % of branches over all units. It took 40 minutes on a shared machine
-with eight cores, unit binaries built in the run. The top-level testbench
-binary was built just before it from the same sources, in 4.6 minutes. The hits per cover point
+97.4 % of branches over all units. It took 28 minutes on a shared machine
+with eight cores, with the top-level testbench built in the run and the
+unit testbenches kept from an earlier run of the target (40 minutes with
+them built, on the same sources apart from the testbench's own cover
+module). The hits per cover point
 are listed in the table below.
 
 ====================================  ====  ==============
@@ -1668,7 +1670,7 @@ Case                           Bins it hits that the earlier cases missed
                                ``rollbacks`` freeze reason, ``commit_under_traffic``
 =============================  ==============================================================
 
-Under Verilator the five cases took 0.2 s, 0.1 s, 6 s, 92 s and 148 s of
+Under Verilator the five cases took 0.2 s, 0.2 s, 4 s, 101 s and 133 s of
 simulation. Under the simulator of ``make test`` their targets
 ``$(BUILD)/test/CASE/result`` took about 1 s for each static case, 6 to 13 s
 for ``align_curvature``, 74 s for ``loop_timeout`` and 65 s for
