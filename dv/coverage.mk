@@ -10,7 +10,7 @@ COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
 # The run-once code is compiled without optimization, because at -Os the
 # compiler spends over twenty minutes on the top testbench's initial blocks.
-COV_FLAGS := --binary --timing --coverage-line --assert --timescale 1ps/1ps \
+COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timescale 1ps/1ps \
              --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
              -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
              -j $(COV_JOBS) rtl/lint_waivers.vlt
@@ -50,6 +50,12 @@ $(COV_DIR)/bin/%/done:
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
 	@touch $@
+
+# Each unit run names its binary as an explicit prerequisite. Without it
+# make takes the top-level rule below for a unit run whose binary is not
+# built yet, because a prerequisite of a pattern rule that no rule names
+# does not count as one that ought to exist.
+$(foreach t,$(COV_UNIT),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/bin/$($(t)_TOP)/done))
 
 # A run fails when its testbench fails under Verilator. The unit tests reuse
 # the inputs of make test; random start tests start from random register
