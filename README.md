@@ -62,9 +62,10 @@ ASAP7 macros) and renders the documents, and `make elab` reads the design
 with the synthesis lint for latches, loops, and undriven or multiply driven
 nets. `make formal` runs the SymbiYosys proofs of bank exclusivity, swap
 atomicity and supervisor recovery (`doc/formal.rst`). `make coverage`, after
-`make test`, runs the tests again under Verilator and sums line and branch
-coverage per unit against 90 % (`doc/verification.rst`, "Line and branch
-coverage"). `make mutants` applies each planted fault of
+`make test`, runs the tests again under Verilator, sums line and branch
+coverage per unit against 90 % and counts the test plan's cover points, each
+of which must be hit or excluded with a reason (`doc/verification.rst`, "Line
+and branch coverage" and "Functional cover points"). `make mutants` applies each planted fault of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and
 runs its test. `bash .ci/run` installs the Python packages and runs lint,
 test, formal, elab, the mutants and coverage. `make synth` synthesizes the
@@ -100,6 +101,7 @@ The figures below were measured on this release by the make target named.
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 98.9 % of lines and 97.4 % of branches over all units, lowest unit 96.9 % of lines (`tdpd_coef`) and 94.3 % of branches (`rtl/common`) | `make coverage` |
+| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.43 dB lower | `make test` (`loop_learn_wh`) |
 
 ### Synthesis
@@ -147,6 +149,6 @@ Each line gives an issue and its reason.
 - The PAPR target is met with little margin (7.44 dB against 7.5 dB). In the model alone, six other stimulus seeds gave 7.44 to 7.45 dB and EVM up to 2.86 %.
 - The mixed-set check follows two learned sets only in `learn_set_change`, where both are read back through the bank windows. The other learning cases see only changes to or from the identity set.
 - Two clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached either, so no test reaches them.
-- The test plan's cover points are not collected as covergroups. Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_pa_step` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests.
+- Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_pa_step` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory or for step vectors.
 - The specification does not fix the first edge at which the statistics unit uses an applied value, so the statistics cases place each apply within a spread of 64 cycles and check only reads that every placement decides.
 - Rows M04, M06 and M27 of the mutant table are proved equivalent with eqy, and rows M05 and M14 are waived with their reasons in the table. The equivalence proof of M14 decides only the partition that reads its register.
