@@ -118,6 +118,20 @@ Order     Reason               Fails when
 4         ``ALIGN_CURVATURE``  kappa < ``cfg.align.min_curvature``
 ========  ===================  ==================================================
 
+The reason is coded on ``reason`` and in ``STATUS[6:4]`` as the table below
+gives.
+
+======  ===================
+Code    Reason
+======  ===================
+0       ``ALIGN_OK``
+1       ``ALIGN_QUALITY``
+2       ``ALIGN_UNIQUE``
+3       ``ALIGN_CURVATURE``
+4       ``ALIGN_EDGE``
+5       ``ALIGN_STOPPED``
+======  ===================
+
 ``unique_ratio`` is an unsigned 4.4 fixed-point power ratio. A tone or
 other periodic input gives several lobes of nearly equal height and fails
 the uniqueness check, and a flat correlation fails the curvature check. A

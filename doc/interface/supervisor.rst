@@ -227,6 +227,10 @@ Stream pass of an engine pass         ``SUP_PASS_TIMEOUT``                2
 Bank operation held (busy)            1,024                               5
 ====================================  ==================================  ==============
 
+An engine pass has one bound for its three waits. When it expires, the
+code is 4 if the learning engine has not finished a learn pass, else 3 if
+the PA engine has not finished, else 2.
+
 ``SUP_PASS_TIMEOUT`` must exceed the longest engine pass of the applied
 configuration, which follows from the block length B and the sample periods
 of the Estimation engines section. Both engines take every tuple of a
