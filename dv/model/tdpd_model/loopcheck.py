@@ -291,13 +291,36 @@ def check_recovery(dump, meta, arrays):
             "resumed learning (%.1f dB or better required)" % (start, end, loop["recovered_nmse"]))
 
 
-CHECKS = {"loop_clean", "loop_nmse", "loop_acpr", "loop_recovery"}
+def check_pa_energy(meta, outdir):
+    """E_err and E_ref of the PA engine's last block against the case's bounds."""
+    from .statcheck import read_transfers
+
+    energy = meta["loop"]["pa_energy"]
+    values = {}
+    for transfer in read_transfers(os.path.join(outdir, "reads.txt")):
+        if not transfer.write:
+            values[transfer.addr] = transfer.data
+    lo_err, hi_err, lo_ref, hi_ref = energy["addresses"]
+    if not all(addr in values for addr in energy["addresses"]):
+        return False, "E_err and E_ref were not all read"
+    err = values[hi_err] << 32 | values[lo_err]
+    ref = values[hi_ref] << 32 | values[lo_ref]
+    ok = err < energy["err_bound"] and ref >= energy["ref_least"] and ref > 0
+    nmse = db(err / ref) if ref else float("inf")
+    return ok, ("E_err %d (below %.4g required), E_ref %d (at least %.4g required), "
+                "PA NMSE of the block %.2f dB (limit %.1f dB)"
+                % (err, energy["err_bound"], ref, energy["ref_least"], nmse, energy["limit_db"]))
+
+
+CHECKS = {"loop_clean", "loop_nmse", "loop_acpr", "loop_recovery", "loop_pa_energy"}
 
 
 def run(name, meta, arrays, outdir):
     dump = dump_map(outdir)
     if name == "loop_clean":
         return check_clean(dump, meta)
+    if name == "loop_pa_energy":
+        return check_pa_energy(meta, outdir)
     if dump is None:
         return False, "no dump"
     if name == "loop_nmse":

@@ -85,6 +85,8 @@ PACHAR_BASE = 0x40000
 PACHAR_STATUS = PACHAR_BASE + 0x0000
 PACHAR_ERR_LO = PACHAR_BASE + 0x0010
 PACHAR_ERR_HI = PACHAR_BASE + 0x0014
+PACHAR_REF_LO = PACHAR_BASE + 0x0018
+PACHAR_REF_HI = PACHAR_BASE + 0x001C
 PACHAR_STEP = PACHAR_BASE + 0x2000
 LEARN_STEP = 0x50000 + 0x2000
 
@@ -263,6 +265,9 @@ class LoopCase:
 
     def poll(self, addr, data, mask, cycles):
         self.commands.append("poll %05x %08x %08x %d" % (addr, data & mask, mask, int(cycles)))
+
+    def log(self, addr):
+        self.commands.append("log %05x" % addr)
 
     def at(self, line):
         self.commands.append("at %d" % line)
@@ -466,13 +471,13 @@ def char_case(name, seed, description, pa, order, memory, within):
     value, mask = nmse_bucket(-64.0, -32.0)
     case.comment("PA NMSE of the last pass in [-64, -32) dB")
     case.read(SUP_PA_NMSE, value, mask)
-    # E_err below 2^bound, with E_ref at least 0.8 times the least of the model
-    # blocks, bounds the PA NMSE below the limit from the window alone
-    bound = int(np.floor(np.log2(0.8 * e_ref * 10 ** (settings.pa_limit_db / 10))))
-    case.comment("E_err of the last block below 2^%d" % bound)
-    case.read(PACHAR_ERR_HI, 0, (0xFFFF << max(0, bound - 32)) & 0xFFFF)
-    if bound < 32:
-        case.read(PACHAR_ERR_LO, 0, (0xFFFFFFFF << bound) & 0xFFFFFFFF)
+    # E_err below 0.8 times the least E_ref of the model blocks at the limit,
+    # and E_ref above that least value, bound the PA NMSE below the limit from
+    # the window alone (post-check loop_pa_energy)
+    bound = 0.8 * e_ref * 10 ** (settings.pa_limit_db / 10)
+    case.comment("E_err and E_ref of the last block, for the post-check")
+    for addr in (PACHAR_ERR_LO, PACHAR_ERR_HI, PACHAR_REF_LO, PACHAR_REF_HI):
+        case.log(addr)
     case.comment("no saturation, no freeze, no timeout, no commit, within %d cycles" % within)
     case.read(PACHAR_STATUS, 0, 0x3)
     case.read(SUP_STATUS, 0, REASON_MASK | TIMEOUT_MASK | FROZEN)
@@ -484,10 +489,14 @@ def char_case(name, seed, description, pa, order, memory, within):
     case.read(regmap.STATUS, 0x400, 0x700)
     case.finish(lines)
     case.max_cycles = lines + 20000
-    case.checks = ["loop_clean"]
+    case.checks = ["loop_clean", "loop_pa_energy"]
+    case.loop = {"pa_energy": {"err_bound": bound, "ref_least": 0.8 * e_ref,
+                               "limit_db": settings.pa_limit_db,
+                               "addresses": [PACHAR_ERR_LO, PACHAR_ERR_HI, PACHAR_REF_LO,
+                                             PACHAR_REF_HI]}}
     case.figures["float PA NMSE per block (dB)"] = floats
     case.figures["PA steps"] = list(settings.pa_steps)
-    case.figures["E_err bound"] = "2^%d" % bound
+    case.figures["E_err bound"] = "%.4g (2^%.2f)" % (bound, np.log2(bound))
     return Built(case)
 
 
