@@ -894,9 +894,10 @@ Case                     Checks
 ``loop_char_arctan``     Characterize only, arctangent PA, P_pa 13, M_pa 0, all steps
                          2^-3. ``PA_READY`` with ``SUP_PA_NMSE_LIMIT`` at -32 dB within
                          three capture cycles (``SUP_CYCLES`` at most 3 after the
-                         stop), ``SUP_PA_NMSE`` in [-64, -32) dB, E_err of the PA
-                         window below 2^29, no saturation, freeze, timeout, commit or
-                         rollback, and every output line equal to the model
+                         stop), ``SUP_PA_NMSE`` in [-64, -32) dB, E_err and E_ref of
+                         the PA window (``loop_pa_energy``), no saturation, freeze,
+                         timeout, commit or rollback, and every output line equal to
+                         the model
 ``loop_char_wh``         The same with the Wiener-Hammerstein PA, P_pa 13, M_pa 3
 ``loop_unusable``        Characterize only. Dead path with zeros (``FREEZE_ALIGN``),
                          gain 3 (``FREEZE_OVERRANGE``), dead path with tvalid low
@@ -955,6 +956,10 @@ Check               Pass condition
 ``loop_acpr``       The worse adjacent 100 MHz channel against the carrier at the PA
                     output, from SciPy Welch (Hann, 4096 points), improves by at least
                     15 dB from the window before the cold start to the final window
+``loop_pa_energy``  E_err of the last PA block is below 0.8 times the least E_ref of the
+                    float model's blocks times the PA NMSE limit, and E_ref is at least
+                    0.8 times that least value, so the PA NMSE is below the limit from
+                    the window alone
 ``loop_recovery``   The final window after the PA step is within -30 dB of G u
 ==================  ========================================================================
 
