@@ -998,9 +998,9 @@ Case                     Figure
                          ACPR improves from -33.21 to -48.57 dBc (15.36 dB), and the
                          out-of-band estimate of the observation tap falls by
                          23.43 dB
-``loop_learn_cfr``       Fails. 33 commits in the budget and 10 rollbacks. -37.92 dB
-                         against G u, -54.05 dB with the delay fitted, 2.78 dB short
-                         of the twin. The ACPR improves by 17.05 dB
+``loop_learn_cfr``       Fails. 33 commits in the budget and 8 rollbacks. -42.65 dB
+                         against G u, -55.01 dB with the delay fitted, 1.82 dB short
+                         of the twin (-56.83 dB). The ACPR improves by 16.20 dB
 ``loop_pa_step``         Passes. -13.86 dB before learning, -30.53 dB after the step
                          and the resumed learning
 =======================  ===============================================================
@@ -1135,10 +1135,12 @@ remained with the delay fitted was 1.6 dB. With the window at 4096 samples,
 which scatters the fraction less, the same case ends at -56.48 dB, 0.27 dB
 from the twin, and the case now uses that window.
 
-The peak-cancellation run ``loop_learn_cfr`` (shift 0) ends at -37.92 dB
+The peak-cancellation run ``loop_learn_cfr`` (shift 0) ended at -37.92 dB
 against G u and -54.05 dB with the delay fitted, 2.78 dB short of its twin
-(-56.83 dB), with 33 commits in the budget and 10 rollbacks. Its adjacent
-channel improves by 17.05 dB (-33.50 to -50.55 dBc).
+(-56.83 dB), with 33 commits in the budget and 10 rollbacks, at the window
+of 2048 samples. At 4096 samples it ends at -55.01 dB with the delay fitted,
+1.82 dB short, with 33 commits and 8 rollbacks. Its adjacent channel
+improves by 17.05 and 16.20 dB in the two runs.
 
 Learning through mode changes
 -----------------------------

@@ -95,7 +95,7 @@ The figures below were measured on this release by the make target named.
 | System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, phase and delay of G u fitted (`doc/verification.rst`, "Closed loop") | -40 dB or better after 2^19 updates | -56.5 dB after 2^19 updates (-40.6 dB without the delay fit) | `make test` (`loop_learn_wh`) |
 | The same, against the float twin with the same settings | within 1.5 dB | 0.3 dB from the twin's -56.8 dB | `make test` (`loop_learn_wh`) |
 | Adjacent-channel power improvement, 100 MHz carrier, CFR clip only | 15 dB or more | 15.4 dB | `make test` (`loop_learn_wh`) |
-| Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 17.1 dB (the case fails its commit budget and twin margin, see known issues) | `make test` (`loop_learn_cfr`) |
+| Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 16.2 dB (the case fails its commit budget and twin margin, see known issues) | `make test` (`loop_learn_cfr`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -34.1 dB | `make test` (`loop_pa_step`) |
 | System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.9 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
@@ -142,7 +142,7 @@ Each line gives an issue and its reason.
 
 - The closed-loop case `loop_learn_wh` meets its targets only with the correlation window at its widest (4096 samples). With 2048 samples it ended 1.6 dB short of the float twin, and twin runs put about 1 dB of that on the per-capture scatter of the fractional delay estimate (up to 3/64 sample). A delay held across captures (`ALIGN_DELAY_SHIFT`) was built to remove the scatter, but every held or smoothed setting made the loop worse (4 to 6 dB short), so the cases keep the delay of every correlation (`doc/verification.rst`, "Delay hold and the measured NMSE"). Its adjacent-channel improvement (15.4 dB) has little margin.
 - The NMSE figures of the closed-loop cases fit the delay of G u as well as its phase, because the loop linearizes toward the delay its alignment measures, which includes the PA's own apparent delay. Without the delay fit `loop_learn_wh` measures -40.6 dB.
-- The closed-loop case with peak cancellation on, `loop_learn_cfr`, improves the adjacent channel by 17.1 dB and reaches -54.1 dB with the delay fitted, but makes only 33 of its 34 commits within its cycle budget, rolls back 10 times (fewer than 8 required) and ends 2.8 dB short of its float twin. It is listed in `dv/known_issues.txt`.
+- The closed-loop case with peak cancellation on, `loop_learn_cfr`, improves the adjacent channel by 16.2 dB and reaches -55.0 dB with the delay fitted, but makes only 33 of its 34 commits within its cycle budget, rolls back 8 times (fewer than 8 required) and ends 1.8 dB short of its float twin, where 1.5 dB is allowed. It is listed in `dv/known_issues.txt`.
 - `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin: the whole block by 8 ps, the alignment unit by 5 ps and the PA engine by 3 ps. Runs of one unit on nearly the same RTL moved by up to 40 ps, because synthesis trades spare time for area. The timer with ideal clocks and unbuffered nets shows negative slack down to -440 ps (the learning engine's gradient products), -367 ps in the actuator and -233 ps in the alignment unit, on wide multiplies and high fan-out nets that layout must buffer.
 - No layout has run (`make pnr` is not built), so there is no routed timing, equivalence check of a routed netlist or gate-level test. The full block is about 2.6 million cells, far past the 40,000-cell layout size, and no reduced-size configuration is set up yet.
 - The synthesis lint still warns that some array reads could pass the end of their arrays in `rtl/cfr/tdpd_cfr_gen.sv` and in the alignment unit's reader, refinement and CORDIC. Whether they can be reached is not checked there. The warned reads of the engines, banks, capture and register file were checked, made in range by construction and given assertions.
