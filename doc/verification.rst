@@ -1006,21 +1006,13 @@ Case                     Figure
 =======================  ===============================================================
 
 The figures above are from the make target
-``$(BUILD)/test/loop_learn_wh/result``. Its simulation of 19.9 million
-cycles passed every read of the case, and the whole target took about 13
-minutes beside two shorter runs. A run on the tree before the actuator's
-22-bit power rows and the CFR peak cancellation gave -44.25 dB against G u,
-an ACPR improvement of 16.37 dB and an out-of-band fall of 19.92 dB. An
-earlier run, whose commit poll expired after 19.6 million cycles with 29
-commits and 12 rollbacks, gave -51.28 dB and 16.18 dB. With the verdict against the best accepted NMSE
-alone the same case gave 29 commits, 12 rollbacks and -53.74 dB. A run with
-the correlation window at 4096 samples reached the 34 commits with fewer
-than 8 rollbacks, but its window was at -36.49 dB against G u (ACPR
-improvement 15.37 dB). That run was not traced. The likely path, read from
-the baseline rule and the probe, is a baseline capture with a misaligned
-observation that reads several dB high, which raises both references, so
-that worse sets are accepted afterwards. The outcome of a run therefore
-follows the alignment errors of a few captures.
+``$(BUILD)/test/loop_learn_wh/result`` in a run of ``.ci/run``. Its
+simulation of 21.7 million cycles passed every read of the case, and the
+whole target took about 18.5 minutes beside the other cases of ``make
+test`` on eight cores. Earlier runs, before the verdict against a level
+and before the NMSE was taken with the delay fitted, gave -36.49 to
+-53.74 dB against G u without the delay fit, and their outcome followed the
+alignment errors of a few captures.
 
 Convergence of ``loop_learn_wh``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
