@@ -1780,14 +1780,10 @@ Bin                                         Reason
 Results
 -------
 
-The last run of ``make -j2 coverage`` hit 152 of the 153 bins, and the
-excluded bin was the only one missed. The same run gave 98.9 % of lines and
-97.4 % of branches over all units. It took 28 minutes on a shared machine
-with eight cores, with the top-level testbench built in the run and the
-unit testbenches kept from an earlier run of the target (40 minutes with
-them built, on the same sources apart from the testbench's own cover
-module). The hits per cover point
-are listed in the table below.
+The last run of ``make coverage`` in ``.ci/run`` hit 152 of the 153 bins,
+and the excluded bin was the only one missed. The same run gave 99.1 % of
+lines and 97.4 % of branches over all units. The hits per cover point are
+listed in the table below.
 
 ====================================  ====  ==============
 Cover point                           Bins  Hit

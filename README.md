@@ -100,7 +100,7 @@ The figures below were measured on this release by the make target named.
 | System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -35.9 dB, twin -34.8 dB | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR (input PAPR 9.62 dB) | 7.5 dB and 3 % or below | 7.44 dB and 2.66 % (100 MHz carrier), 7.44 dB and 2.75 % (four carriers over 400 MHz) | `make test` (`cfr_papr_100m`, `cfr_papr_400m`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
-| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 98.9 % of lines and 97.4 % of branches over all units, lowest unit 96.9 % of lines (`tdpd_coef`) and 94.3 % of branches (`rtl/common`) | `make coverage` |
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.1 % of lines and 97.4 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_coef`) and 94.3 % of branches (`rtl/common`) | `make coverage` |
 | Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.43 dB lower | `make test` (`loop_learn_wh`) |
 
