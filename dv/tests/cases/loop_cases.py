@@ -513,15 +513,22 @@ def build_char_wh(name, seed):
 # -----------------------------------------------------------------------------
 # Unusable observation
 # -----------------------------------------------------------------------------
-def build_unusable(name, seed):
+def short_char_settings(seed, **changes):
+    """Settings of the short characterize-only cases (arctangent PA, order 5,
+    4K capture) and the cycles of one capture cycle with its retry."""
     settings = LoopSettings(pa=obs.PA_ARCTAN, pa_order=5, pa_memory=0, length_k=4,
-                            window=2048, pa_limit_db=-25.0, retry=10000)
+                            window=2048, pa_limit_db=-25.0, retry=10000, **changes)
     segment, _ = loop_stimulus(seed, 0)
     clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
     settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, 5, 0, 0.5, 3, 34)
     block = 1024 * settings.length_k - 528
     cycle = (capture_cycles(settings.length_k) + evaluate_cycles(block, settings.window)
              + char_pass_cycles(5, 0, block) + settings.retry)
+    return settings, cycle
+
+
+def build_unusable(name, seed):
+    settings, cycle = short_char_settings(seed)
 
     case = LoopCase(name, seed, "dead, overranged and weak observation while running", settings)
     case.read(regmap.ID, 0x54445044)
@@ -593,14 +600,7 @@ def build_unusable(name, seed):
 # Engine pass bound
 # -----------------------------------------------------------------------------
 def build_timeout(name, seed):
-    settings = LoopSettings(pa=obs.PA_ARCTAN, pa_order=5, pa_memory=0, length_k=4,
-                            window=2048, pa_limit_db=-25.0, retry=10000, pass_timeout=0)
-    segment, _ = loop_stimulus(seed, 0)
-    clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
-    settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, 5, 0, 0.5, 3, 34)
-    block = 1024 * settings.length_k - 528
-    cycle = (capture_cycles(settings.length_k) + evaluate_cycles(block, settings.window)
-             + char_pass_cycles(5, 0, block) + settings.retry)
+    settings, cycle = short_char_settings(seed, pass_timeout=0)
 
     case = LoopCase(name, seed, "engine pass bound of zero, freeze and recovery", settings)
     case.read(regmap.ID, 0x54445044)
