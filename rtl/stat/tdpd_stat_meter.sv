@@ -62,7 +62,7 @@ module tdpd_stat_meter
   assign window_sum  = {high_q + HighWidth'(carry_q), low_q};
   assign window_mean = window_sum >> shift_q;
   assign mean_next   = (|window_mean[MeterWidth-1:32]) ? '1 : window_mean[31:0];
-  assign mean_load  = close_q;
+  assign mean_load   = close_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
