@@ -245,19 +245,33 @@ baseline. A structure change therefore never transmits a truncated set or
 stale slots from an earlier structure.
 
 The apply proceeds in the steps below. Each step is taken on a rising edge
-and is seen by software in the following cycle.
+and is seen by software in the following cycle. Edge X is the edge at which
+the APB transfer that writes the apply command completes.
 
-1. The apply command sets ``STATUS.APPLY_PENDING``. An apply command while
-   the bit is already set has no further effect.
-2. While ``APPLY_PENDING`` is set and the supervisor reports the safe point,
-   the drain request to the CFR stages is raised (``STATUS.DRAINING``).
+1. The apply command sets ``STATUS.APPLY_PENDING`` at edge X. An apply
+   command while the bit is already set has no further effect.
+2. At every edge from X + 1 on at which ``APPLY_PENDING`` is set, the
+   supervisor reports the safe point and no apply is taken, the drain request
+   to the CFR stages is raised (``STATUS.DRAINING``), so it is high from the
+   cycle after that edge.
 3. If the supervisor leaves the safe point before the drain completes, the
    drain request is withdrawn, ``APPLY_PENDING`` stays set and the apply goes
    back to step 2.
-4. When the CFR stages report that they have drained while the supervisor is
-   still at the safe point, every shadow value is copied to its active
-   register on one edge. On the same edge ``APPLY_PENDING`` and
-   ``DRAINING`` clear and ``APPLY_DONE`` is set in ``IRQ_STATUS0``.
+4. The apply edge D is the first edge at which the drain request is high,
+   the CFR stages report that they have drained and the supervisor reports
+   the safe point. At edge D every shadow value is copied to its active
+   register, ``APPLY_PENDING`` and ``DRAINING`` clear and ``APPLY_DONE`` is
+   set in ``IRQ_STATUS0``.
+
+A unit that takes a setting from the active configuration at edge j sees the
+value that the active register holds just before edge j. That is the old
+value up to and including edge D and the applied value from edge D + 1 on.
+When the supervisor reports the safe point at edges X + 1 and X + 2 and the
+CFR stages report drained at edge X + 2, as they do when neither stage has a
+peak to drain, the apply edge is D = X + 2 and the applied values are first
+used at edge X + 3. A drain delays edge D by at most 32 edges (CFR section,
+"Configuration changes and drain"), and a supervisor away from the safe
+point delays it until the safe point is reached.
 
 A shadow write that completes before the apply command is always part of the
 apply. A shadow write that completes after the apply command and before

@@ -57,6 +57,29 @@ Field                         Symbol  Use
                                       l_c in bits 15:8
 ============================  ======  ==============================================================
 
+Each field is sampled from its active register at the edge of its use, and
+no earlier copy is held, so the applied value of a field is used at every
+edge of use from D + 1 on, where D is the apply edge (Registers section,
+"Configuration apply"). With the supervisor at the safe point and no CFR
+peak to drain, D = X + 2 for an apply command whose APB transfer completes
+at edge X. The first uses of an applied value are listed in the table below.
+
+============================  =================================================================
+Field                         First use of the applied value
+============================  =================================================================
+``STAT_POWER_WINDOW_LOG2``    The window that closes at the first edge j from D + 1 on with
+                              j mod N equal to N - 1, N from the applied k. That window holds
+                              every group since the last closing edge at or before edge D, and
+                              both meters divide its sum by the applied 2^k
+``STAT_TRIP_LEVEL``           The trip comparison at the first edge j + 4 from D + 1 on, that is,
+                              the windows that close at edges j of D - 3 and later
+``STAT_FFT_TAP``              The first snapshot whose start edge j0 is D + 1 or later
+``STAT_HIST_TAP``             The groups sampled at edge D + 1 and later, in the histogram and
+                              in the histogram tap meter
+``STAT_CARRIERS``,            The first run whose last snapshot starts at an edge j0 of D + 1 or
+``STAT_CARRIER_BINc``         later
+============================  =================================================================
+
 Output power meter
 ------------------
 
@@ -77,8 +100,9 @@ window that can be longer or shorter than 2^k samples. A window longer than
 stopped.
 
 A second meter of the same design, with the same k and the same closing
-edges, measures the histogram tap. Its mean is only used as the histogram
-reference.
+edges, measures the histogram tap, taking each group from the tap that
+``STAT_HIST_TAP`` selects at the edge that samples it. Its mean is only used
+as the histogram reference.
 
 Output-power trip
 -----------------
