@@ -278,6 +278,14 @@
 #define TDPD_SUP_ROLLBACK_LIMIT_RESET       4u
 #define TDPD_SUP_ROLLBACK_LIMIT_MASK        0x0FFu
 
+#define TDPD_SUP_RECHECK_MARGIN             0x1B8u        /* Recheck margin in dB, 8 fraction bits, 0 for no recheck */
+#define TDPD_SUP_RECHECK_MARGIN_RESET       0x600u
+#define TDPD_SUP_RECHECK_MARGIN_MASK        0xFFFFu
+
+#define TDPD_SUP_ACCEPT_LEVEL               0x1BCu        /* Acceptance level in dB, 8 fraction bits, signed */
+#define TDPD_SUP_ACCEPT_LEVEL_RESET         0x8000u
+#define TDPD_SUP_ACCEPT_LEVEL_MASK          0xFFFFu
+
 #define TDPD_STAT_POWER_WINDOW_LOG2         0x1C0u        /* Power meter window, log2 of samples */
 #define TDPD_STAT_POWER_WINDOW_LOG2_RESET   10u
 #define TDPD_STAT_POWER_WINDOW_LOG2_MASK    0x00Fu
@@ -669,6 +677,7 @@
 #define TDPD_SUP_STATUS_BEST_KNOWN          (1u << 15)
 #define TDPD_SUP_STATUS_STATE_SHIFT         16u
 #define TDPD_SUP_STATUS_STATE_MASK          0x001F0000u
+#define TDPD_SUP_STATUS_RECHECK             (1u << 21)
 #define TDPD_SUP_STATUS_FREEZE_REASON_SHIFT 24u
 #define TDPD_SUP_STATUS_FREEZE_REASON_MASK  0x07000000u
 #define TDPD_SUP_STATUS_TIMEOUT_SHIFT       28u
@@ -739,6 +748,9 @@
 
 #define TDPD_SUP_CONSECUTIVE                0x02Cu        /* Consecutive rollbacks */
 #define TDPD_SUP_CONSECUTIVE_RESET          0u
+
+#define TDPD_SUP_RECHECKS                   0x030u        /* Sets held for a recheck */
+#define TDPD_SUP_RECHECKS_RESET             0u
 
 /* events of window 7, in IRQ_STATUS1 */
 #define TDPD_EVENT_SUP_REFUSED              0u            /* A start, cold start or swap was refused */

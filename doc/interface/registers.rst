@@ -205,6 +205,8 @@ Offset  Name                         Width  Reset        Meaning and range
 0x1AC   ``SUP_OBS_POWER_FLOOR``      32     0x00100000   Minimum observation power
 0x1B0   ``SUP_RETRY_INTERVAL``       32     0x00400000   Retry interval in cycles
 0x1B4   ``SUP_ROLLBACK_LIMIT``       8      4            Consecutive rollbacks before learning stops
+0x1B8   ``SUP_RECHECK_MARGIN``       16     0x0600       Recheck margin, 6 dB, 0 for no recheck
+0x1BC   ``SUP_ACCEPT_LEVEL``         16     0x8000       Acceptance level, -128 dB, signed
 0x1C0   ``STAT_POWER_WINDOW_LOG2``   4      10           Power meter window, log2 of samples
 0x1C4   ``STAT_TRIP_LEVEL``          32     0xFFFFFFFF   Output power trip level
 0x1C8   ``STAT_FFT_TAP``             2      0            Spectrum tap, 0 to 3
@@ -219,8 +221,8 @@ Offset  Name                         Width  Reset        Meaning and range
 Word offsets inside 0x100 to 0x1E0 that the table does not list are unmapped.
 The unit sections define the meaning of their fields. ``SUP_MODE`` takes 0
 for frozen, 1 for characterize only and 2 for learn. NMSE thresholds and
-margins are in dB with 8 fraction bits, the limit signed and the margin
-unsigned. The register file does not relate ``ACT_CROSS_ORDER`` to
+margins are in dB with 8 fraction bits, the limit and the acceptance level
+signed and both margins unsigned. The register file does not relate ``ACT_CROSS_ORDER`` to
 ``ACT_ORDER``, so software must keep K_x at most P - 1 when cross terms are
 enabled.
 

@@ -46,8 +46,8 @@ section.
    block length B, that is when the mean observation power per sample is
    below the floor.
 5. The usable capture is judged, as the Verification section describes.
-6. The engine pass of the mode follows, unless the set was rolled back, an
-   apply is pending or the mode is frozen.
+6. The engine pass of the mode follows, unless the set was rolled back or
+   held for a recheck, an apply is pending or the mode is frozen.
 
 In a characterize-only cycle, and in a learn-mode cycle while the PA model is
 not ready, the engine pass is a ``PASS_CHAR`` stream to the PA
@@ -83,11 +83,43 @@ last good bank (``verified`` low), the capture verifies it against two
 references, the best accepted NMSE since the last baseline (N_best) and the
 verdict level (N_level), which follows the accepted NMSEs. The set is
 accepted when its NMSE is at most N_level plus ``SUP_DIVERGENCE_MARGIN`` and
-at most N_best plus twice the margin. An accepted set is confirmed with its
-NMSE, N_best becomes the lower of the two, N_level moves a quarter of the way
-toward the new NMSE, and the count of consecutive rollbacks clears. A set
-that fails is rolled back, the PA model is made not ready, and the cycle
-ends.
+at most N_best plus twice the margin, and also whenever its NMSE is at most
+``SUP_ACCEPT_LEVEL``, whatever the references. An accepted set is confirmed
+with its NMSE, N_best becomes the lower of the two, N_level moves a quarter
+of the way toward the new NMSE, and the count of consecutive rollbacks
+clears. A set that fails is rolled back, the PA model is made not ready, and
+the cycle ends, unless it is held for a recheck.
+
+A set that fails by a small amount is judged again on a second capture
+before it is rolled back. The set is doubtful when it fails the acceptance,
+``SUP_RECHECK_MARGIN`` is not zero, its NMSE is at most N_level plus
+``SUP_RECHECK_MARGIN``, no apply is pending, and the recheck flag is low. A
+doubtful set is held for a recheck: it stays active and unverified, the
+recheck flag is set, ``SUP_RECHECKS`` counts one, and the cycle ends in the
+idle state with no engine pass, no rollback and no event. The next usable
+capture verifies the set again with the same references. With the recheck
+flag high it is either accepted or rolled back, so no set is held twice. The
+recheck flag clears when the set is accepted or rolled back, by any path. A
+set whose NMSE exceeds N_level plus ``SUP_RECHECK_MARGIN`` is rolled back at
+its first verifying capture, and so is a doubtful set while an apply is
+pending. An unusable capture rolls back a held set as it does any unverified
+set.
+
+Near the best NMSE of the loop one capture can read several dB worse than
+its set, for example when the alignment is one fractional step off, and a
+false rollback costs a verifying capture, a characterization pass and a
+learning pass. The acceptance level and the recheck keep such captures from
+rolling back good sets. ``SUP_ACCEPT_LEVEL`` should lie above the NMSE that
+a converged set reads in nearly every capture and below the NMSE that a real
+divergence or a PA change causes. It should be left at its reset value,
+which accepts by this rule only an NMSE saturated at -128 dB, when no such
+level is known. ``SUP_RECHECK_MARGIN`` should exceed the error that a
+one-step alignment error causes and stay well below the change that a real
+divergence causes. With a 1 dB margin, a 6 dB recheck margin, the acceptance
+level at its reset value, N_level at -55.0 dB and N_best at -56.0 dB, a set
+measured at -54.5 dB is accepted, one at -51.0 dB is held for a recheck, and
+one at -48.0 dB is rolled back at once. With the acceptance level at -48.0
+dB, the sets at -51.0 and -48.0 dB are accepted as well.
 
 The NMSE of one capture scatters around the NMSE of the set, because the
 error energy depends on the signal peaks of the block. The least of many
@@ -293,8 +325,8 @@ Reset
 
 Reset ends a cycle in progress without stop pulses and enters the stopped
 state. The PA model is not ready, no best accepted NMSE is held, a baseline
-is pending, every counter is zero, and every NMSE register reads 0x7FFF, as
-does N_level.
+is pending, the recheck flag is low, every counter is zero, and every NMSE
+register reads 0x7FFF, as does N_level.
 
 NMSE arithmetic
 ---------------
@@ -333,12 +365,16 @@ The result is within 0.003 dB of 10 log10(E_err / E_ref) inside the
 saturation range. The unit is pipelined and gives its result eight cycles
 after its inputs.
 
-NMSE comparisons are signed. With M = ``SUP_DIVERGENCE_MARGIN`` a set is
-accepted when N <= min(N_level + M, N_best + 2M), formed in 19 bits, and
-always when no best accepted NMSE is held. An acceptance sets
+NMSE comparisons are signed. With M = ``SUP_DIVERGENCE_MARGIN`` and A =
+``SUP_ACCEPT_LEVEL`` a set is accepted when N <= A or
+N <= min(N_level + M, N_best + 2M), formed in 19 bits, and always when no
+best accepted NMSE is held. An acceptance sets
 N_level to N_level + ((N - N_level) >> 2), the difference formed in 17 bits,
-or to N when no best accepted NMSE is held. A baseline raises the references
-when N > N_best + M. The PA model is ready when
+or to N when no best accepted NMSE is held. With R =
+``SUP_RECHECK_MARGIN``, a set that is not accepted is held for a recheck
+when R is not zero, N <= N_level + R, formed in 19 bits, the recheck flag is
+low and no apply is pending. Otherwise it is rolled back. A baseline raises
+the references when N > N_best + M. The PA model is ready when
 N_pa < ``SUP_PA_NMSE_LIMIT``. The observation power is low when
 ``obs_energy`` < ``SUP_OBS_POWER_FLOOR`` times B, a 48-bit product.
 
@@ -364,6 +400,7 @@ Offset  Name                   Access  Reset         Function
 0x24    ``SUP_PA_NMSE``        RO      0x00007FFF    PA NMSE of the last engine pass
 0x28    ``SUP_BEST_NMSE``      RO      0x00007FFF    Best accepted NMSE since the last baseline
 0x2C    ``SUP_CONSECUTIVE``    RO      0             Consecutive rollbacks
+0x30    ``SUP_RECHECKS``       RO      0             Sets held for a recheck
 ======  =====================  ======  ============  ===============================================
 
 Counters are 32 bits wide, wrap, and clear only at reset. ``SUP_PASS_TIMEOUT``
@@ -386,6 +423,7 @@ Bits     Name                   Function
 14       ``VERIFY_PENDING``     The active set awaits verification
 15       ``BEST_KNOWN``         ``SUP_BEST_NMSE`` holds a measurement
 20:16    ``STATE``              Sequencer state, see below
+21       ``RECHECK``            The active set is held for a recheck (recheck flag)
 26:24    ``FREEZE_REASON``      Freeze reason code
 30:28    ``TIMEOUT``            Unit code of the last expired wait, 0 when none
 =======  =====================  ======================================================
