@@ -12,6 +12,7 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "tests"))
 
 from tdpd_model import obs, plant, twin  # noqa: E402
 
@@ -25,6 +26,8 @@ PA_STEP_FLOOR = 3
 LEARN_STEP_FLOOR = 4
 STEP_SEED = 7
 FINAL_BLOCKS = 4
+# at least the 2^18 samples of the measurement window of a closed-loop case
+FITTED_BLOCKS = 17
 CLIP_LEVEL = 23198
 
 
@@ -35,6 +38,8 @@ def parse():
     p.add_argument("--memory", type=int)
     p.add_argument("--rms", type=float, default=DRIVE_DBFS, help="drive in dBFS RMS")
     p.add_argument("--clip", type=int, default=CLIP_LEVEL, help="CFR hard clip level in 16-bit units, 0 for none")
+    p.add_argument("--peak-cancellation", action="store_true",
+                   help="both CFR stages and the clip of the 100 MHz PAPR case instead of the clip alone")
     p.add_argument("--snr", type=float, default=60.0, help="observation SNR in dB, 0 for none")
     p.add_argument("--adc-bits", type=int, default=plant.ADC_BITS, help="0 for no ADC")
     p.add_argument("--block", type=int, default=twin.BLOCK_MAX)
@@ -49,6 +54,13 @@ def parse():
     p.add_argument("--tail", choices=["flush", "drop"], default="flush")
     p.add_argument("--pa-limit", type=float, default=-25.0)
     p.add_argument("--margin", type=float, default=1.0, help="divergence margin in dB")
+    p.add_argument("--recheck", type=float, default=6.0,
+                   help="recheck margin in dB over the verdict level, 0 for none")
+    p.add_argument("--accept-level", type=float, default=-128.0,
+                   help="NMSE in dB at or below which a set is always accepted")
+    p.add_argument("--aligned-path", action="store_true",
+                   help="observe through the testbench path model and the bit-exact alignment")
+    p.add_argument("--obs-seed", type=int, help="seed of the observation noise, the seed plus 1000 if not given")
     p.add_argument("--rollback-limit", type=int, default=0, help="0 disables the limit")
     p.add_argument("--round-bank", action="store_true",
                    help="the actuator uses the 18-bit rounded set")
@@ -221,7 +233,12 @@ def main():
 
     # steps from the statistics of a separate stretch of the same stimulus
     clip = args.clip or None
-    probe = twin.Stimulus(STEP_SEED, args.rms, clip).take(1 << 17)
+    cfr_config = None
+    if args.peak_cancellation:
+        from cases.cfr_cases import papr_settings
+        cfr_config = papr_settings(((0.0, 3276, "64qam"),))
+        clip = None
+    probe = twin.Stimulus(STEP_SEED, args.rms, clip, cfr=cfr_config).take(1 << 17)
     if args.pa_steps:
         pa_steps = step_vector(args.pa_steps, pa_structure)
     else:
@@ -236,20 +253,23 @@ def main():
     cycles = args.max_cycles
     errors = tuple(int(v) / 64 for v in args.fraction_errors.split(",")) \
         if args.fraction_errors else ()
-    stimulus = twin.Stimulus(args.seed, args.rms, clip)
+    stimulus = twin.Stimulus(args.seed, args.rms, clip, cfr=cfr_config)
     pa = plant.make_pa(args.pa, step_at=args.drift_at * (args.block + twin.WARM_UP),
                        gain_db=args.drift_gain, phase_deg=args.drift_phase,
                        ampm_deg=args.drift_ampm)
     path = plant.ObservationPath(gain=pa.gain, reference_power=stimulus.power,
                                  snr_db=args.snr if args.snr > 0 else None,
-                                 bits=args.adc_bits, seed=args.seed + 1000,
+                                 bits=args.adc_bits,
+                                 seed=args.seed + 1000 if args.obs_seed is None else args.obs_seed,
                                  delay_errors=errors)
+    if args.aligned_path:
+        path = twin.AlignedPath(args.pa, args.rms, args.snr, path.seed)
     settings = twin.LoopSettings(
         structure=structure, pa_structure=pa_structure, pa_steps=pa_steps,
         learn_steps=learn_steps, block=args.block, target_updates=args.updates,
         pa_limit_db=args.pa_limit, margin_db=args.margin, rollback_limit=args.rollback_limit,
         max_cycles=cycles, bank_rounding=args.round_bank, working_rounding=args.round_working,
-        verdict=args.verdict,
+        verdict=args.verdict, recheck_db=args.recheck, accept_db=args.accept_level,
         learn=twin.LearnSettings(form=args.form, delay=args.delay, tail=args.tail))
 
     print("PA %s, order %d, memory %d, drive %.1f dBFS RMS, SNR %s, ADC %s bits, block %d"
@@ -281,8 +301,9 @@ def main():
 
     final = records[-1]
     learned = [r for r in records if r.kind == "learn"]
-    print("learn passes %d, rollbacks %d, characterize passes %d"
+    print("learn passes %d, rollbacks %d, rechecks %d, characterize passes %d"
           % (len(learned), sum(r.verdict == "rolled back" for r in records),
+             sum(r.verdict == "recheck" for r in records),
              sum(r.kind == "char" for r in records)))
     if loop.final_set is None:
         print("FAIL: the loop ended after %d updates without reaching %d%s"
@@ -299,6 +320,18 @@ def main():
               "%.2f dB, range %.2f to %.2f dB" % (args.spread, np.mean(figures),
                                                   np.std(figures, ddof=1), np.min(figures),
                                                   np.max(figures)))
+    if args.aligned_path:
+        from tdpd_model.loopcheck import aligned_nmse
+        segments = []
+        for _ in range(FITTED_BLOCKS):
+            cap = twin.capture(loop.stimulus, loop.active, structure, loop.pa, path, args.block)
+            segments.append((cap.u, cap.d))
+        fitted, delay = aligned_nmse(segments)
+        print("set on air after the verdict, %d further blocks, phase and delay fitted: %.2f dB "
+              "at %+.4f sample" % (FITTED_BLOCKS, fitted, delay))
+        values, counts = np.unique(path.refined, return_counts=True)
+        print("refined delays in 1/64 sample: %s" % ", ".join("%d (%d)" % pair
+                                                         for pair in zip(values, counts)))
     print("run time %.1f s" % elapsed)
     if args.expect is not None:
         reached = final.true_nmse <= args.expect

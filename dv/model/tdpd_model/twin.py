@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import cfr, ofdm, plant
+from . import align, cfr, obs, ofdm, plant
 
 MAX_ORDER = 13
 SLOTS = 160
@@ -349,6 +349,60 @@ class Capture:
     d: np.ndarray
     act_saturations: int
     overrange: int
+    system: float = None
+
+
+@dataclass
+class AlignedPath:
+    """Observation through the testbench path model and the bit-exact alignment.
+
+    Each capture is taken with the guard of the capture unit, passed through
+    the path model with its delay, noise and ADC, and aligned by one
+    alignment unit that keeps its holds from capture to capture. The
+    observation of the block is the unit's interpolated and normalized
+    stream, and the system NMSE is formed from its evaluate sums.
+    """
+
+    kind: str
+    rms_dbfs: float
+    snr_db: float
+    seed: int
+    window: int = 4096
+    lag: float = 3.25
+    lead: int = 320
+
+    def __post_init__(self):
+        code = {"wh": obs.PA_WH, "arctan": obs.PA_ARCTAN}[self.kind]
+        self.settings = obs.ObsSettings(pa=code, delay_samples=int(self.lag) + align.LEAD_IN,
+                                        fraction=self.lag % 1, snr=self.snr_db,
+                                        signal_dbfs=self.rms_dbfs)
+        self.config = align.AlignConfig(window=self.window)
+        self.unit = align.AlignUnit()
+        self.count = 0
+        self.refined = []
+
+    def capture(self, stimulus, w, structure, pa, length):
+        total = length + align.GUARD
+        raw = stimulus.take(self.lead + total)
+        pa.reset()
+        y, _ = actuate(raw, w, structure)
+        block = slice(self.lead, self.lead + length)
+        _, saturations = saturate(basis(raw, structure)[block] @ w)
+        out = pa.run(y)
+
+        # path model and alignment on the integer samples
+        u_int = np.round(raw * ofdm.FULL_SCALE)
+        y_int = np.round(y * ofdm.FULL_SCALE)
+        self.count += 1
+        o = obs.observe(y_int, self.settings, rng_seed=self.seed * 65536 + self.count)
+        window = slice(self.lead, self.lead + total)
+        result = self.unit.evaluate(u_int[window], y_int[window], o[window], total, self.config)
+        if result.fail:
+            raise RuntimeError("alignment failed with reason %d" % result.reason)
+        self.refined.append(result.correlation.refined)
+        z = np.asarray(result.z, complex) / ofdm.FULL_SCALE
+        return Capture(raw[block], y[block], z, out[block] / pa.gain, saturations, 0,
+                       db(result.err_energy / result.ref_energy))
 
 
 def capture(stimulus, w, structure, pa, path, length):
@@ -357,6 +411,8 @@ def capture(stimulus, w, structure, pa, path, length):
     An alignment error of the path shifts the observation against u, and
     the block then takes DELAY_TAPS more samples to feed the shift.
     """
+    if isinstance(path, AlignedPath):
+        return path.capture(stimulus, w, structure, pa, length)
     delta = path.delay_error()
     extra = plant.DELAY_TAPS if delta else 0
     raw = stimulus.take(WARM_UP + length + extra)
@@ -409,6 +465,8 @@ class LoopSettings:
     bank_rounding: bool = False
     working_rounding: bool = False
     verdict: str = "level"
+    recheck_db: float = 6.0
+    accept_db: float = -128.0
     learn: LearnSettings = field(default_factory=LearnSettings)
 
 
@@ -439,10 +497,11 @@ class Twin:
         self.pachar.reset()
 
         level = None
+        recheck = False
         for cycle in range(st.max_cycles):
             on_air = round_bank(active, st.structure) if st.bank_rounding else active
             cap = capture(self.stimulus, on_air, st.structure, self.pa, self.path, st.block)
-            system = nmse(cap.u, cap.z)
+            system = nmse(cap.u, cap.z) if cap.system is None else cap.system
             true = nmse(cap.u, cap.d)
             committed = updates
 
@@ -454,8 +513,15 @@ class Twin:
                 elif st.verdict == "best":
                     accept = system <= best + st.margin_db
                 else:
-                    accept = system <= min(level, best + st.margin_db) + st.margin_db
-                if accept:
+                    accept = (system <= st.accept_db
+                              or system <= min(level, best + st.margin_db) + st.margin_db)
+                doubtful = (not accept and st.verdict == "level" and st.recheck_db > 0
+                            and not recheck and system <= level + st.recheck_db)
+                if doubtful:
+                    verdict = "recheck"
+                    recheck = True
+                elif accept:
+                    recheck = False
                     verdict = "accepted"
                     last_good = active.copy()
                     verified = True
@@ -463,6 +529,7 @@ class Twin:
                     best = system if best is None else min(best, system)
                     consecutive = 0
                 else:
+                    recheck = False
                     verdict = "rolled back"
                     active = round_bank(last_good, st.structure) if st.bank_rounding \
                         else last_good.copy()
@@ -476,6 +543,11 @@ class Twin:
                     best = system
                     level = system
                 baseline = False
+
+            if verdict == "recheck":
+                self._log(BlockRecord(cycle, "evaluate", system, true, np.nan, updates, verdict,
+                                      cap.act_saturations, cap.overrange), report)
+                continue
 
             if updates >= st.target_updates or verdict == "rolled back":
                 record = BlockRecord(cycle, "evaluate", system, true, np.nan, updates, verdict,
@@ -536,7 +608,7 @@ class Twin:
         figures = []
         for _ in range(captures):
             cap = capture(self.stimulus, weights, st.structure, self.pa, self.path, st.block)
-            figures.append(nmse(cap.u, cap.z))
+            figures.append(nmse(cap.u, cap.z) if cap.system is None else cap.system)
         return figures
 
     def _log(self, record, report):

@@ -34,7 +34,8 @@ def learned_set(order, memory, updates, seed):
     settings = twin.LoopSettings(
         structure=structure, pa_structure=structure, pa_steps=pa_steps, learn_steps=learn_steps,
         block=twin.BLOCK_MAX, target_updates=updates, pa_limit_db=-25.0, margin_db=1.0,
-        rollback_limit=0, max_cycles=200, bank_rounding=False, learn=twin.LearnSettings())
+        rollback_limit=0, max_cycles=200, bank_rounding=False, recheck_db=0.0,
+        learn=twin.LearnSettings())
     loop = twin.Twin(settings, stimulus, pa, path)
     records = loop.run()
     final = loop.final_set if loop.final_set is not None else loop.active
