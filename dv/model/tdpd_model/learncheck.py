@@ -126,7 +126,8 @@ def twin_result(meta):
         pa_steps=np.tile(np.array(loop["pa_steps"], int), loop["pa_memory"] + 1),
         learn_steps=np.tile(np.array(loop["learn_steps"], int), loop["memory"] + 1),
         target_updates=loop["updates"], block=loop["block"], pa_limit_db=loop["pa_limit_db"],
-        margin_db=loop["margin_db"], rollback_limit=loop["rollback_limit"], bank_rounding=True)
+        margin_db=loop["margin_db"], rollback_limit=loop["rollback_limit"],
+        recheck_db=loop["recheck_db"], accept_db=loop["accept_db"], bank_rounding=True)
     stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
     pa = plant.make_pa(loop["pa"])
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),

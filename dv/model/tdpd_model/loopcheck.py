@@ -205,7 +205,9 @@ def twin_figure(meta, arrays):
                                  learn_steps=learn_steps, target_updates=loop["updates"],
                                  block=loop["block"], pa_limit_db=loop["pa_limit_db"],
                                  margin_db=loop["margin_db"],
-                                 rollback_limit=loop["rollback_limit"], bank_rounding=True)
+                                 rollback_limit=loop["rollback_limit"],
+                                 recheck_db=loop["recheck_db"], accept_db=loop["accept_db"],
+                                 bank_rounding=True)
     if loop.get("twin_cfr"):
         cfr = CfrConfig.from_dict(meta["regimes"][0]["cfr"])
         stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], cfr=cfr)

@@ -327,6 +327,7 @@ def build_arctan(name, seed):
         "learn_steps": list(STEPS), "clip_level": CLIP_LEVEL, "rms_dbfs": RMS_DBFS,
         "snr": SNR_DB, "block": block, "pa_limit_db": settings.pa_limit_db,
         "margin_db": settings.margin_db, "rollback_limit": settings.rollback_limit,
+        "recheck_db": settings.recheck_db, "accept_db": settings.accept_db,
         "measure_samples": MEASURE_LINES * 4,
     }
     case.figures["cycle bound, char and learn cycle estimates"] = [timing.bound, timing.char,

@@ -35,6 +35,8 @@ SUP_PA_NMSE_LIMIT = 0x1A4
 SUP_DIVERGENCE_MARGIN = 0x1A8
 SUP_RETRY_INTERVAL = 0x1B0
 SUP_ROLLBACK_LIMIT = 0x1B4
+SUP_RECHECK_MARGIN = 0x1B8
+SUP_ACCEPT_LEVEL = 0x1BC
 
 SUP_BASE = 0x70000
 SUP_STATUS = SUP_BASE + 0x00
@@ -46,6 +48,7 @@ SUP_ROLLBACKS = SUP_BASE + 0x14
 SUP_FREEZES = SUP_BASE + 0x18
 SUP_TIMEOUTS = SUP_BASE + 0x1C
 SUP_PA_NMSE = SUP_BASE + 0x24
+SUP_RECHECKS = SUP_BASE + 0x30
 
 RUNNING = 1 << 8
 FROZEN = 1 << 10
@@ -181,6 +184,8 @@ class LoopSettings:
     retry: int = 20000
     margin_db: float = 1.0
     rollback_limit: int = 4
+    recheck_db: float = 6.0
+    accept_db: float = -128.0
     delay_shift: int = 0
     cfr: CfrConfig = LOOP_CFR
 
@@ -317,6 +322,8 @@ class LoopCase:
         self.write(SUP_PA_NMSE_LIMIT, db_word(s.pa_limit_db))
         self.write(SUP_DIVERGENCE_MARGIN, db_word(s.margin_db))
         self.write(SUP_ROLLBACK_LIMIT, s.rollback_limit)
+        self.write(SUP_RECHECK_MARGIN, db_word(s.recheck_db))
+        self.write(SUP_ACCEPT_LEVEL, db_word(s.accept_db))
         self.write(SUP_RETRY_INTERVAL, s.retry)
         self.write(SUP_PASS_TIMEOUT, s.pass_timeout)
         self.command(regmap.CMD_APPLY)
@@ -663,6 +670,7 @@ LEARN_ROLLBACKS = 6
 STATE_EVALUATE_PASS = 5
 STATE_LEARN_PASS = 13
 VERIFY_PENDING = 1 << 14
+RECHECK = 1 << 21
 # Least fall of the out-of-band to carrier power on the observation tap.
 # The estimator sums every bin outside the widened carrier over 16 snapshots
 # of 256 samples, so the path noise at 60 dB SNR and the CFR's own regrowth
@@ -746,6 +754,8 @@ def build_learn_wh(name, seed, peak_cancellation=False):
     case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
     case.read(SUP_TIMEOUTS, 0)
     case.read(regmap.STATUS, 0x400, 0x400)
+    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
+        case.log(counter)
     oob_measure(case, measure, "after learning")
     # the first commit needs a char pass and a learn pass, each of B tuples at most one per cycle
     case.finish(start + 2 * BLOCK)
@@ -759,8 +769,8 @@ def build_learn_wh(name, seed, peak_cancellation=False):
         "pa_steps": list(settings.pa_steps), "learn_steps": [s for _, s in settings.learn_steps[:13]],
         "clip_level": settings.cfr.clip_level, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
         "block": BLOCK, "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
-        "rollback_limit": settings.rollback_limit,
-        "measure_samples": MEASURE_LINES * LANES, "oob_fall_db": OOB_FALL_DB,
+        "rollback_limit": settings.rollback_limit, "recheck_db": settings.recheck_db,
+        "accept_db": settings.accept_db, "measure_samples": MEASURE_LINES * LANES, "oob_fall_db": OOB_FALL_DB,
         "twin_cfr": peak_cancellation,
     }
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
@@ -817,6 +827,54 @@ def build_pa_step(name, seed):
     return Built(case)
 
 
+def build_diverge(name, seed):
+    settings = learn_settings(seed)
+    settings.rollback_limit = 0
+    settings.window = 4096
+    case = LoopCase(name, seed, "PA step during a learning pass, rollback at the first "
+                    "verifying capture", settings)
+    case.read(regmap.ID, 0x54445044)
+    case.configure(MODE_LEARN)
+    case.obspath(path_settings(obs.PA_WH))
+    before_step = 3
+    verify, char, learn, budget = learn_plan(case, before_step, 2)
+    start = SETTLE_LINES + MEASURE_LINES
+    # the verifying capture's evaluate pass, its NMSE, the verdict and the
+    # rollback, well short of a second capture and evaluate pass
+    verdict = evaluate_cycles(BLOCK, settings.window) + 2000
+    lines = start + budget + 2 * learn + verify + verdict + 20000
+    case.start_stream(loop_stimulus(seed, lines))
+
+    case.at(start)
+    case.command(regmap.CMD_COLD_START)
+    case.poll(SUP_COMMITS, before_step, 0xFFFFFFFF, budget)
+    case.comment("a learning pass from a verified set is under way")
+    case.poll(SUP_STATUS, STATE_LEARN_PASS << STATE_SHIFT, STATE_MASK | VERIFY_PENDING, 2 * learn)
+    case.comment("PA steps by -1 dB and 20 degrees while the pass runs on the earlier capture")
+    case.obskey("pa_gain", "0.891251")
+    case.obskey("pa_phase", "20")
+    case.clear_events(IRQ_STATUS1, EVENT_ROLLED_BACK | EVENT_ACCEPTED)
+    case.comment("the committed set is judged by the first capture after the step")
+    case.poll(SUP_STATUS, (STATE_EVALUATE_PASS << STATE_SHIFT) | VERIFY_PENDING,
+              STATE_MASK | VERIFY_PENDING, learn + verify)
+    case.poll(SUP_STATUS, 0, VERIFY_PENDING, verdict)
+    case.comment("rolled back by that capture, without a recheck or an acceptance")
+    case.read(IRQ_STATUS1, EVENT_ROLLED_BACK, EVENT_ROLLED_BACK | EVENT_ACCEPTED)
+    case.read(SUP_STATUS, 0, RECHECK)
+    case.stop()
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK | VERIFY_PENDING)
+    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
+        case.log(counter)
+    case.finish(start + 2 * BLOCK)
+    case.max_cycles = lines + 3 * learn
+    case.checks = ["loop_clean"]
+    case.figures["cycle bounds (verify, char, learn, budget, verdict)"] = [verify, char, learn,
+                                                                          budget, verdict]
+    case.figures["lines"] = lines
+    return Built(case)
+
+
 CASES = {
     "loop_char_arctan": Entry(build_char_arctan, 11, "characterize only, arctangent PA"),
     "loop_char_wh": Entry(build_char_wh, 12, "characterize only, Wiener-Hammerstein PA 13/3"),
@@ -826,4 +884,6 @@ CASES = {
     "loop_learn_cfr": Entry(lambda name, seed: build_learn_wh(name, seed, peak_cancellation=True), 16,
                             "learn 2^19 updates, WH PA 13/3, peak cancellation on, NMSE and ACPR"),
     "loop_pa_step": Entry(build_pa_step, 15, "PA step in mid-learning, rollback and resume"),
+    "loop_diverge": Entry(build_diverge, 17, "PA step in a learning pass, rollback at the first "
+                          "verifying capture"),
 }
