@@ -225,6 +225,8 @@ package tdpd_pkg;
     logic [31:0] obs_power_floor;
     logic [31:0] retry_interval;
     logic [7:0]  rollback_limit;
+    logic [15:0] recheck_margin;
+    logic [15:0] accept_level;
   } sup_cfg_t;
 
   typedef struct packed {

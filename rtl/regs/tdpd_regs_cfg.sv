@@ -68,6 +68,8 @@ module tdpd_regs_cfg
     REG_SUP_OBS_POWER_FLOOR    = 16'h01AC,
     REG_SUP_RETRY_INTERVAL     = 16'h01B0,
     REG_SUP_ROLLBACK_LIMIT     = 16'h01B4,
+    REG_SUP_RECHECK_MARGIN     = 16'h01B8,
+    REG_SUP_ACCEPT_LEVEL       = 16'h01BC,
     REG_STAT_POWER_WINDOW_LOG2 = 16'h01C0,
     REG_STAT_TRIP_LEVEL        = 16'h01C4,
     REG_STAT_FFT_TAP           = 16'h01C8,
@@ -124,6 +126,8 @@ module tdpd_regs_cfg
     c.sup.obs_power_floor    = 32'h0010_0000;
     c.sup.retry_interval     = 32'h0040_0000;
     c.sup.rollback_limit     = 8'd4;
+    c.sup.recheck_margin     = 16'h0600;
+    c.sup.accept_level       = 16'h8000;
     c.stat.power_window_log2 = 4'd10;
     c.stat.trip_level        = 32'hFFFF_FFFF;
     c.stat.fft_tap           = 2'd0;
@@ -186,6 +190,8 @@ module tdpd_regs_cfg
       REG_SUP_OBS_POWER_FLOOR:    r.data = c.sup.obs_power_floor;
       REG_SUP_RETRY_INTERVAL:     r.data = c.sup.retry_interval;
       REG_SUP_ROLLBACK_LIMIT:     r.data = 32'(c.sup.rollback_limit);
+      REG_SUP_RECHECK_MARGIN:     r.data = 32'(c.sup.recheck_margin);
+      REG_SUP_ACCEPT_LEVEL:       r.data = 32'(signed'(c.sup.accept_level));
       REG_STAT_POWER_WINDOW_LOG2: r.data = 32'(c.stat.power_window_log2);
       REG_STAT_TRIP_LEVEL:        r.data = c.stat.trip_level;
       REG_STAT_FFT_TAP:           r.data = 32'(c.stat.fft_tap);
@@ -264,6 +270,8 @@ module tdpd_regs_cfg
       REG_SUP_OBS_POWER_FLOOR:    n.sup.obs_power_floor = w;
       REG_SUP_RETRY_INTERVAL:     n.sup.retry_interval = w;
       REG_SUP_ROLLBACK_LIMIT:     n.sup.rollback_limit = w[7:0];
+      REG_SUP_RECHECK_MARGIN:     n.sup.recheck_margin = w[15:0];
+      REG_SUP_ACCEPT_LEVEL:       n.sup.accept_level = w[15:0];
       REG_STAT_POWER_WINDOW_LOG2: n.stat.power_window_log2 = w[3:0];
       REG_STAT_TRIP_LEVEL:        n.stat.trip_level = w;
       REG_STAT_FFT_TAP:           n.stat.fft_tap = w[1:0];

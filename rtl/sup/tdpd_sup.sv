@@ -49,6 +49,7 @@ module tdpd_sup
   logic signed [          15:0] system_nmse_q;
   logic signed [          15:0] pa_nmse_q;
   logic        [           7:0] consecutive_q;
+  logic                         recheck_q;
   logic                         swap_pending_q;
   adapt_mode_e                  mode_q;
 
@@ -106,30 +107,42 @@ module tdpd_sup
   reference_t margin;
   reference_t best_bound;
   reference_t level_bound;
+  reference_t recheck_bound;
   reference_t best_bound_q;
   reference_t reference_q;
-  logic       within_margin;
+  reference_t recheck_bound_q;
+  logic       acceptable;
+  logic       recheckable;
   logic       beyond_margin;
   logic       pa_below_limit;
   logic       power_low;
 
-  assign margin      = reference_t'({1'b0, cfg.cfg.sup.divergence_margin});
-  assign best_bound  = reference_t'(best_q) + margin;
-  assign level_bound = reference_t'(level_q) + margin;
+  assign margin        = reference_t'({1'b0, cfg.cfg.sup.divergence_margin});
+  assign best_bound    = reference_t'(best_q) + margin;
+  assign level_bound   = reference_t'(level_q) + margin;
+  assign recheck_bound = reference_t'(level_q) + reference_t'({1'b0, cfg.cfg.sup.recheck_margin});
 
   // The bounds are registered. The best and level NMSE and the margin cannot
   // change while the NMSE is formed, so the verdict sees current bounds.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      best_bound_q <= '0;
-      reference_q  <= '0;
+      best_bound_q    <= '0;
+      reference_q     <= '0;
+      recheck_bound_q <= '0;
     end else begin
-      best_bound_q <= best_bound;
-      reference_q  <= (level_bound < best_bound + margin) ? level_bound : best_bound + margin;
+      best_bound_q    <= best_bound;
+      reference_q     <= (level_bound < best_bound + margin) ? level_bound : best_bound + margin;
+      recheck_bound_q <= recheck_bound;
     end
   end
 
-  assign within_margin  = !best_known_q || (reference_t'(nmse) <= reference_q);
+  assign acceptable = !best_known_q || (nmse <= $signed(cfg.cfg.sup.accept_level)) ||
+      (reference_t'(nmse) <= reference_q);
+
+  // a set is held for a second capture at most once
+  assign recheckable = (cfg.cfg.sup.recheck_margin != '0) &&
+      (reference_t'(nmse) <= recheck_bound_q) && !recheck_q && !ctl.apply_pending;
+
   assign beyond_margin  = best_known_q && (reference_t'(nmse) > best_bound_q);
   assign pa_below_limit = (nmse < $signed(cfg.cfg.sup.pa_nmse_limit));
   assign power_low      = (obs_energy_q < power_floor_q);
@@ -176,6 +189,7 @@ module tdpd_sup
   timeout_e timeout_unit;
   logic     verdict_reject;
   logic     verdict_accept;
+  logic     verdict_hold;
   logic     rollback_limit_hit;
   logic     units_idle;
   logic     finish;
@@ -223,7 +237,8 @@ module tdpd_sup
       .learn_busy        (learn_ctl.busy),
       .nmse_valid        (nmse_valid),
       .power_low         (power_low),
-      .within_margin     (within_margin),
+      .acceptable        (acceptable),
+      .recheckable       (recheckable),
       .align_done_q      (align_done_q),
       .align_fail_q      (align_fail_q),
       .pachar_done_q     (pachar_done_q),
@@ -243,6 +258,7 @@ module tdpd_sup
       .timeout_unit      (timeout_unit),
       .verdict_accept    (verdict_accept),
       .verdict_reject    (verdict_reject),
+      .verdict_hold      (verdict_hold),
       .rollback_limit_hit(rollback_limit_hit),
       .finish            (finish),
       .nmse_start        (nmse_start),
@@ -301,6 +317,8 @@ module tdpd_sup
       .usable          (usable),
       .accept          (verdict_accept),
       .reject          (verdict_reject),
+      .hold            (verdict_hold),
+      .verified        (bankctl.verified),
       .rollback        (rollback_d),
       .baseline_set    (baseline_d),
       .rebase          (rebase),
@@ -325,6 +343,7 @@ module tdpd_sup
       .system_nmse_q   (system_nmse_q),
       .pa_nmse_q       (pa_nmse_q),
       .consecutive_q   (consecutive_q),
+      .recheck_q       (recheck_q),
       .swap_pending_q  (swap_pending_q),
       .mode_q          (mode_q)
   );
@@ -464,6 +483,7 @@ module tdpd_sup
       .pa_nmse         (pa_nmse_q),
       .best_nmse       (best_q),
       .consecutive     (consecutive_q),
+      .recheck         (recheck_q),
       .start_refused   (start_refused),
       .swap_refused    (swap_refused),
       .cycle_started   (arm_d),
@@ -471,6 +491,7 @@ module tdpd_sup
       .rolled_back     (rollback_d),
       .froze           (freeze_set),
       .accepted        (verdict_accept),
+      .held            (verdict_hold),
       .learning_stopped(learning_stopped),
       .trip_event      (trip_new),
       .timed_out       (timeout || bank_timeout),

@@ -39,7 +39,8 @@ module tdpd_sup_seq
     // measurements and pass results
     input  logic                   nmse_valid,
     input  logic                   power_low,
-    input  logic                   within_margin,
+    input  logic                   acceptable,
+    input  logic                   recheckable,
     input  logic                   align_done_q,
     input  logic                   align_fail_q,
     input  logic                   pachar_done_q,
@@ -60,6 +61,7 @@ module tdpd_sup_seq
     output timeout_e               timeout_unit,
     output logic                   verdict_accept,
     output logic                   verdict_reject,
+    output logic                   verdict_hold,
     output logic                   rollback_limit_hit,
     output logic                   finish,
     // one-cycle commands
@@ -80,6 +82,7 @@ module tdpd_sup_seq
   timer_t  timer_d;
   logic    abortable;
   logic    idle_leave;
+  logic    verdict;
 
   assign expired = (timer_q == '0);
 
@@ -167,8 +170,12 @@ module tdpd_sup_seq
     endcase
   end
 
-  assign verdict_accept = (state_q == ST_VERDICT) && !verified && within_margin;
-  assign verdict_reject = (state_q == ST_VERDICT) && !verified && !within_margin;
+  // A stop or trip in the verdict cycle leaves the set to the halt path,
+  // which rolls it back, so the verdict is not taken then.
+  assign verdict = (state_q == ST_VERDICT) && !verified && !halt_stop && !halt_trip;
+  assign verdict_accept = verdict && acceptable;
+  assign verdict_hold = verdict && !acceptable && recheckable;
+  assign verdict_reject = verdict && !acceptable && !recheckable;
 
   // end of a bank sequence or a halt
   assign finish = ((state_q == ST_BANK_WAIT) && (!bank_busy || expired)) ||
@@ -267,6 +274,10 @@ module tdpd_sup_seq
             state_d  = ST_ROLLBACK;
             finish_d = rollback_limit_hit ? FINISH_STOPPED : FINISH_IDLE;
             timer_d  = timer_t'(BankBound);
+          end else if (verdict_hold) begin
+            // the set stays on air unverified until the next usable capture
+            state_d = ST_IDLE;
+            timer_d = '0;
           end else begin
             confirm_d  = verdict_accept;
             baseline_d = verified && baseline_q;

@@ -33,6 +33,8 @@ module tdpd_sup_state
     input  logic               usable,
     input  logic               accept,
     input  logic               reject,
+    input  logic               hold,
+    input  logic               verified,
     input  logic               rollback,
     input  logic               baseline_set,
     input  logic               rebase,
@@ -59,6 +61,7 @@ module tdpd_sup_state
     output logic signed [15:0] system_nmse_q,
     output logic signed [15:0] pa_nmse_q,
     output logic        [ 7:0] consecutive_q,
+    output logic               recheck_q,
     output logic               swap_pending_q,
     output adapt_mode_e        mode_q
 );
@@ -120,6 +123,7 @@ module tdpd_sup_state
       system_nmse_q   <= 16'sh7FFF;
       pa_nmse_q       <= 16'sh7FFF;
       consecutive_q   <= '0;
+      recheck_q       <= 1'b0;
       swap_pending_q  <= 1'b0;
       mode_q          <= MODE_FROZEN;
     end else begin
@@ -206,6 +210,13 @@ module tdpd_sup_state
         consecutive_q <= '0;
       end else if (rollback && consecutive_q != 8'hFF) begin
         consecutive_q <= consecutive_q + 8'd1;
+      end
+
+      // recheck of a held set, dropped as soon as no set awaits verification
+      if (hold) begin
+        recheck_q <= 1'b1;
+      end else if (accept || rollback || verified) begin
+        recheck_q <= 1'b0;
       end
 
       // PA model readiness

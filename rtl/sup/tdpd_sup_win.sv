@@ -23,6 +23,7 @@ module tdpd_sup_win
     input  logic signed    [15:0] pa_nmse,
     input  logic signed    [15:0] best_nmse,
     input  logic           [ 7:0] consecutive,
+    input  logic                  recheck,
     input  logic                  start_refused,
     input  logic                  swap_refused,
     input  logic                  cycle_started,
@@ -30,6 +31,7 @@ module tdpd_sup_win
     input  logic                  rolled_back,
     input  logic                  froze,
     input  logic                  accepted,
+    input  logic                  held,
     input  logic                  learning_stopped,
     input  logic                  trip_event,
     input  logic                  timed_out,
@@ -52,6 +54,7 @@ module tdpd_sup_win
   localparam logic [WinAddrWidth-1:0] AddrPaNmse = 16'h0024;
   localparam logic [WinAddrWidth-1:0] AddrBestNmse = 16'h0028;
   localparam logic [WinAddrWidth-1:0] AddrConsecutive = 16'h002C;
+  localparam logic [WinAddrWidth-1:0] AddrRechecks = 16'h0030;
 
   localparam logic [31:0] PassTimeoutReset = 32'h0010_0000;
 
@@ -65,7 +68,7 @@ module tdpd_sup_win
   localparam int unsigned EvTimeout = 6;
   localparam int unsigned EvSaturate = 7;
 
-  localparam int unsigned Counters = 6;
+  localparam int unsigned Counters = 7;
 
   typedef enum logic [2:0] {
     COUNT_CYCLES    = 3'd0,
@@ -73,7 +76,8 @@ module tdpd_sup_win
     COUNT_COMMITS   = 3'd2,
     COUNT_ROLLBACKS = 3'd3,
     COUNT_FREEZES   = 3'd4,
-    COUNT_TIMEOUTS  = 3'd5
+    COUNT_TIMEOUTS  = 3'd5,
+    COUNT_RECHECKS  = 3'd6
   } counter_e;
 
   typedef struct packed {
@@ -81,7 +85,8 @@ module tdpd_sup_win
     logic [2:0] timeout_unit;
     logic       reserved27;
     freeze_e    reason;
-    logic [2:0] reserved23;
+    logic [1:0] reserved22;
+    logic       recheck;
     logic [4:0] state;
     logic       best_known;
     logic       verify_pending;
@@ -149,6 +154,7 @@ module tdpd_sup_win
     count_up[COUNT_ROLLBACKS] = rolled_back;
     count_up[COUNT_FREEZES]   = froze;
     count_up[COUNT_TIMEOUTS]  = timed_out;
+    count_up[COUNT_RECHECKS]  = held;
   end
 
   always_ff @(posedge clk) begin
@@ -185,6 +191,7 @@ module tdpd_sup_win
     status.verify_pending = verify_pending;
     status.best_known     = best_known;
     status.state          = state;
+    status.recheck        = recheck;
     status.reason         = reason;
     status.timeout_unit   = timeout_unit;
   end
@@ -205,6 +212,7 @@ module tdpd_sup_win
       AddrPaNmse:      read_data = 32'(pa_nmse);
       AddrBestNmse:    read_data = 32'(best_nmse);
       AddrConsecutive: read_data = 32'(consecutive);
+      AddrRechecks:    read_data = count_q[COUNT_RECHECKS];
       default:         read_hit = 1'b0;
     endcase
   end

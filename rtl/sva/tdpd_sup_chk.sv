@@ -27,7 +27,11 @@ module tdpd_sup_chk (
     input logic        align_start,
     input logic        pachar_start,
     input logic        learn_start,
-    input logic        timeout_bank
+    input logic        timeout_bank,
+    input logic        accept,
+    input logic        reject,
+    input logic        hold,
+    input logic        recheck
 );
 
   // state codes of tdpd_sup
@@ -77,6 +81,28 @@ module tdpd_sup_chk (
 
   a_no_start_at_safe_point :
   assert property (safe |-> !(arm || align_start || pachar_start || learn_start));
+
+  // verdict and recheck
+  a_one_verdict :
+  assert property ($onehot0({accept, reject, hold}));
+
+  a_hold_once :
+  assert property (hold |-> !recheck);
+
+  a_hold_unverified :
+  assert property (hold |-> !verified && !apply_pending);
+
+  a_hold_ends_cycle :
+  assert property (hold |-> state_next == StIdle && !any_bank);
+
+  a_recheck_from_hold :
+  assert property ($rose(recheck) |-> $past(hold));
+
+  a_recheck_cleared :
+  assert property (accept || rollback |=> !recheck);
+
+  a_recheck_unverified :
+  assert property (recheck && verified |=> !recheck);
 
   // recovery reaches the safe state in bounded time
   logic        in_fault_q;
@@ -188,5 +214,9 @@ bind tdpd_sup tdpd_sup_chk u_sup_chk (
     .align_start   (alignctl.start),
     .pachar_start  (pachar_ctl.start),
     .learn_start   (learn_ctl.start),
-    .timeout_bank  (timeout_q == tdpd_sup_pkg::TIMEOUT_BANK)
+    .timeout_bank  (timeout_q == tdpd_sup_pkg::TIMEOUT_BANK),
+    .accept        (verdict_accept),
+    .reject        (verdict_reject),
+    .hold          (verdict_hold),
+    .recheck       (recheck_q)
 );
