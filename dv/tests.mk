@@ -81,6 +81,8 @@ unit_halfband_ARGS  := +stim=$(TEST_DIR)/unit_halfband/case/hb_stim.txt +exp=$(T
 
 unit_sup_FILES   := dv/unit/sup/tdpd_sup_tb.f
 unit_sup_TOP     := tdpd_sup_tb
+unit_sup_ARGS    := +trace=$(TEST_DIR)/unit_sup/verdicts.txt
+unit_sup_POST    := $(PYTHON) dv/unit/sup/sup_model.py --check $(TEST_DIR)/unit_sup/verdicts.txt
 
 unit_sup_nmse_FILES := dv/unit/sup/tdpd_sup_nmse_tb.f
 unit_sup_nmse_TOP   := tdpd_sup_nmse_tb

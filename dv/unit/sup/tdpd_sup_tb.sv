@@ -18,6 +18,7 @@ module tdpd_sup_tb;
   localparam logic [15:0] AddrPaNmse = 16'h0024;
   localparam logic [15:0] AddrBestNmse = 16'h0028;
   localparam logic [15:0] AddrConsecutive = 16'h002C;
+  localparam logic [15:0] AddrRechecks = 16'h0030;
 
   // status fields
   localparam int unsigned StRunning = 8;
@@ -25,6 +26,8 @@ module tdpd_sup_tb;
   localparam int unsigned StFrozen = 10;
   localparam int unsigned StTripped = 11;
   localparam int unsigned StPaReady = 12;
+  localparam int unsigned StVerifyPending = 14;
+  localparam int unsigned StRecheck = 21;
 
   // events
   localparam int unsigned EvFrozen = 1;
@@ -95,6 +98,7 @@ module tdpd_sup_tb;
   real                set_quality          [int];
   real                plan                 [$];
   real                plan_default = -20.0;
+  real                scatter              [$];
   int                 next_set = 1;
 
   // ---------------------------------------------------------------------------
@@ -264,7 +268,10 @@ module tdpd_sup_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (capctl.done) captured_db <= quality(set_of[bankctl.active]) + pa_offset_db;
+    if (capctl.done) begin
+      captured_db <= quality(set_of[bankctl.active]) + pa_offset_db +
+          ((scatter.size() != 0) ? scatter.pop_front() : 0.0);
+    end
   end
 
   always_comb begin
@@ -401,6 +408,52 @@ module tdpd_sup_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Verdict trace, replayed by the model after the run
+  // ---------------------------------------------------------------------------
+  int   trace_fd = 0;
+  logic trace_reset_q = 1'b0;
+
+  initial begin
+    string path;
+    if ($value$plusargs("trace=%s", path)) begin
+      trace_fd = $fopen(path, "w");
+      if (trace_fd == 0) fail({"cannot write ", path});
+    end
+  end
+
+  function automatic string outcome();
+    if (dut.verdict_accept) return "accept";
+    if (dut.verdict_hold) return "hold";
+    return "reject";
+  endfunction
+
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      if (!rst_n) begin
+        if (!trace_reset_q) $fdisplay(trace_fd, "reset");
+        trace_reset_q <= 1'b1;
+      end else begin
+        trace_reset_q <= 1'b0;
+        if (ctl.cmd_cold_start && !ctl.running) $fdisplay(trace_fd, "cold");
+        else if (ctl.cmd_start && !ctl.running) $fdisplay(trace_fd, "start");
+        if (cfg.apply) $fdisplay(trace_fd, "apply");
+        if (bankctl.swap) $fdisplay(trace_fd, "swap");
+        if (bankctl.rollback) $fdisplay(trace_fd, "rollback");
+        if (bankctl.baseline) begin
+          $fdisplay(trace_fd, "baseline %h %h %h", alignctl.err_energy, alignctl.ref_energy,
+                    cfg.cfg.sup.divergence_margin);
+        end
+        if (dut.verdict_accept || dut.verdict_hold || dut.verdict_reject) begin
+          $fdisplay(trace_fd, "verify %h %h %h %h %h %0d %s %h %h", alignctl.err_energy,
+                    alignctl.ref_energy, cfg.cfg.sup.divergence_margin,
+                    cfg.cfg.sup.recheck_margin, cfg.cfg.sup.accept_level, ctl.apply_pending,
+                    outcome(), dut.best_q, dut.level_q);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window access
   // ---------------------------------------------------------------------------
   task automatic win_access(input logic write, input logic [15:0] addr, input logic [31:0] data,
@@ -485,6 +538,15 @@ module tdpd_sup_tb;
     if (mon_commits < count) fail($sformatf("only %0d of %0d commits", mon_commits, count));
   endtask
 
+  task automatic wait_verified(input int limit);
+    int waited = 0;
+    while (!bankctl.verified && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!bankctl.verified) fail("active set not verified in time");
+  endtask
+
   task automatic wait_cycles(input int count);
     repeat (count) @(posedge clk);
   endtask
@@ -514,6 +576,8 @@ module tdpd_sup_tb;
     cfg.cfg.sup.obs_power_floor   <= 32'h0010_0000;
     cfg.cfg.sup.retry_interval    <= RetryInterval;
     cfg.cfg.sup.rollback_limit    <= 8'd4;
+    cfg.cfg.sup.recheck_margin    <= 16'h0600;
+    cfg.cfg.sup.accept_level      <= 16'h8000;
     cfg.cfg.cap.timeout           <= 32'd0;
     cap_hang      = 1'b0;
     align_hang    = 1'b0;
@@ -531,6 +595,7 @@ module tdpd_sup_tb;
     set_quality.delete();
     rejected.delete();
     plan.delete();
+    scatter.delete();
     set_quality[0] = -20.0;
     plan_default = -20.0;
     next_set = 1;
@@ -770,6 +835,8 @@ module tdpd_sup_tb;
     pulse(2);
     wait_commits(1, 40000);
     wait_cycles(700);
+    // a set held for a recheck is rolled back later, so wait for a verified set
+    wait_verified(4000);
     learn_sat = 1'b1;
     active_set = set_of[bankctl.active];
     commits = mon_commits;
@@ -959,6 +1026,120 @@ module tdpd_sup_tb;
     wait_commits(1, 40000);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Recheck of a doubtful set
+  // ---------------------------------------------------------------------------
+  // Identity at -30 dB, then sets at -32, -33 and -34 dB. Set 1 moves the
+  // level to -30.5 dB and the best to -32 dB, so set 2 read 4 dB worse (-29 dB)
+  // misses the bound of -30 dB and lies within the 6 dB recheck margin.
+  task automatic start_recheck_case(input real first_read, input real second_read = 0.0);
+    reset_all(MODE_LEARN);
+    set_quality[0] = -30.0;
+    plan = '{-32.0, -33.0, -34.0};
+    plan_default = -34.0;
+    pulse(2);
+    wait_commits(2, 40000);
+    scatter.push_back(first_read);
+    scatter.push_back(second_read);
+  endtask
+
+  task automatic wait_recheck(input logic want, input int limit);
+    logic [31:0] data;
+    int          waited = 0;
+    do begin
+      wait_cycles(20);
+      read(AddrStatus, data);
+      waited += 20;
+    end while (data[StRecheck] != want && waited < limit);
+    if (data[StRecheck] != want) fail($sformatf("recheck flag not %0d", want));
+    if (want && !data[StVerifyPending]) fail("held set not pending verification");
+  endtask
+
+  task automatic test_recheck_accept();
+    int rollbacks;
+    $display("test: doubtful set held, then accepted on the recheck");
+    start_recheck_case(4.0);
+    rollbacks = mon_rollbacks;
+    wait_recheck(1'b1, 3000);
+    expect_reg(AddrRechecks, 1, "recheck counter");
+    if (set_of[bankctl.active] != 2 || bankctl.verified) fail("held set not on air");
+    if (ev_count[EvAccepted] != mon_confirms) fail("event at the hold");
+    wait_recheck(1'b0, 3000);
+    wait_cycles(4);
+    if (!bankctl.verified || set_of[bankctl.last_good] != 2) fail("held set not accepted");
+    if (mon_rollbacks != rollbacks) fail("rollback of a set that recovered");
+    expect_reg(AddrRechecks, 1, "recheck counter after the accept");
+    expect_nmse(AddrBestNmse, -33.0, "best NMSE after the recheck");
+  endtask
+
+  task automatic test_recheck_reject();
+    logic [31:0] data;
+    $display("test: doubtful set held, then rolled back on the recheck");
+    start_recheck_case(4.0, 4.0);
+    wait_recheck(1'b1, 3000);
+    wait_state(5'd16, 3000, "rollback after the recheck");
+    wait_cycles(4);
+    if (set_of[bankctl.active] != 1 || !bankctl.verified) fail("held set not rolled back");
+    if (mon_rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", mon_rollbacks));
+    read(AddrStatus, data);
+    if (data[StRecheck]) fail("recheck flag kept after the rollback");
+    expect_reg(AddrRechecks, 1, "recheck counter");
+    expect_reg(AddrConsecutive, 1, "consecutive rollbacks");
+  endtask
+
+  task automatic test_recheck_limits();
+    $display("test: no recheck beyond its margin, with a zero margin or an apply pending");
+    // -20 dB lies 10.5 dB above the level, beyond the recheck margin
+    start_recheck_case(13.0);
+    wait_state(5'd16, 3000, "rollback beyond the recheck margin");
+    expect_reg(AddrRechecks, 0, "recheck beyond the margin");
+    // a zero recheck margin rolls back at once
+    start_recheck_case(4.0);
+    cfg.cfg.sup.recheck_margin <= '0;
+    wait_state(5'd16, 3000, "rollback with no recheck margin");
+    expect_reg(AddrRechecks, 0, "recheck with a zero margin");
+    // an apply pending at the verdict rolls back at once
+    start_recheck_case(4.0);
+    request_apply();
+    wait_state(5'd16, 3000, "rollback with an apply pending");
+    expect_reg(AddrRechecks, 0, "recheck with an apply pending");
+    while (ctl.apply_pending) @(posedge clk);
+    if (applies != 1) fail("apply not taken after the rollback");
+  endtask
+
+  task automatic test_accept_level();
+    $display("test: acceptance level accepts a set that misses the references");
+    start_recheck_case(4.0);
+    cfg.cfg.sup.accept_level <= 16'hE400;  // -28 dB
+    wait_commits(3, 6000);
+    if (mon_rollbacks != 0) fail("rollback of a set below the acceptance level");
+    expect_reg(AddrRechecks, 0, "recheck of a set below the acceptance level");
+    expect_nmse(AddrBestNmse, -32.0, "best NMSE after the acceptance level");
+  endtask
+
+  task automatic test_recheck_faults();
+    logic [31:0] data;
+    $display("test: held set rolled back by an unusable capture and by a stop");
+    start_recheck_case(4.0);
+    wait_recheck(1'b1, 3000);
+    cap_overrange = 16'd3;
+    wait_state(5'd16, 3000, "rollback of a held set on an unusable capture");
+    wait_cycles(4);
+    read(AddrStatus, data);
+    if (data[StRecheck] || !data[StFrozen]) fail("held set after an unusable capture");
+    if (set_of[bankctl.active] != 1) fail("held set not rolled back on an unusable capture");
+    cap_overrange = '0;
+    start_recheck_case(4.0);
+    wait_recheck(1'b1, 3000);
+    pulse(1);
+    wait_state(5'd0, 3000, "stop with a held set");
+    read(AddrStatus, data);
+    if (data[StRecheck]) fail("recheck flag kept after a stop");
+    if (set_of[bankctl.active] != 1) fail("held set not rolled back on a stop");
+    expect_safe_state("stop with a held set");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -971,12 +1152,18 @@ module tdpd_sup_tb;
     test_apply_pending();
     test_slow_divergence();
     test_verdict_level();
+    test_recheck_accept();
+    test_recheck_reject();
+    test_recheck_limits();
+    test_accept_level();
+    test_recheck_faults();
     test_saturation();
     test_trip();
     test_stop_unverified();
     test_timeouts();
     test_held_commit_trip();
     test_reset_mid_cycle();
+    if (trace_fd != 0) $fclose(trace_fd);
     if (errors == 0) begin
       $display("PASS tdpd_sup_tb");
     end else begin
