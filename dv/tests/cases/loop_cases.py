@@ -692,6 +692,10 @@ def learn_settings(seed):
     longest = max(char_pass_cycles(13, 3), learn_pass_cycles(13, 3, 13, 3))
     settings.pass_timeout = int(1.25 * longest)
     settings.retry = 20000
+    # A converged set reads from about -55 to -47 dB through the alignment, and
+    # a diverged set or a stepped PA well above that, so sets at -48 dB or
+    # better are kept whatever the verdict references.
+    settings.accept_db = -48.0
     return settings
 
 
