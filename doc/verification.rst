@@ -875,6 +875,9 @@ Observation path             175.25 samples of delay, gain 1, SNR 60 dB against
 Capture and alignment        ``CAP_LOOP_DELAY`` 260, ``CAP_POWER_LOW`` 0,
                              ``ALIGN_NORM`` 1.0
 Capture length               16K (B = 15,856), 4K in ``loop_unusable``
+Verdict                      Divergence margin 1 dB, recheck margin 6 dB,
+                             acceptance level -48 dB in the learn cases (the
+                             reset value elsewhere)
 ===========================  ==================================================
 
 The clip level is a reading of the CFR section, which gives no setting for
@@ -933,6 +936,16 @@ Case                     Checks
                          event and then an accepted event must follow. Adaptation is
                          stopped in the pass after the acceptance, and the final
                          window is measured against the stepped PA
+``loop_diverge``         Learn as above with the window of 4096 samples and rollback
+                         limit 0. After three commits, while a learning pass runs on
+                         a capture taken before, the PA gain steps by -1 dB and its
+                         phase by 20 degrees. The committed set must be rolled back
+                         by the first capture after the step: ``VERIFY_PENDING``
+                         must fall within one evaluate pass and 2,000 cycles of the
+                         start of that capture's evaluate pass, far shorter than a
+                         recheck's further capture and evaluate pass, with the
+                         rollback event set, the acceptance event clear and
+                         ``RECHECK`` low
 =======================  =============================================================
 
 Expected lines cover the whole stream of a characterize-only case, because
@@ -1134,6 +1147,74 @@ of 2048 samples. At 4096 samples it ends at -55.01 dB with the delay fitted,
 1.82 dB short, with 33 commits and 8 rollbacks. Its adjacent channel
 improves by 17.05 and 16.20 dB in the two runs.
 
+Rollbacks with peak cancellation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``loop_learn_cfr`` failed with the verdict of a level and the best accepted
+NMSE alone, by 8 rollbacks and a commit outside its budget. Each hypothesis
+below was tested by one run of the float twin or of the bit-exact models
+with the settings of the case. "Chain" means the capture through the
+testbench path model and the bit-exact alignment model
+(``run_scatter.py``, or ``run_twin.py --aligned-path``), seeds 16 (CFR) and
+14 (clip only) as in the two cases. The results are listed below.
+
+=============================  ===========================================  ==============================
+Hypothesis                     Run                                          Result
+=============================  ===========================================  ==============================
+The system NMSE of one         Twin: final set on 40 further captures       Twin: 0.71 dB standard
+capture scatters more at the   (``--spread 40``), with CFR and with the     deviation with CFR, 1.87 dB
+lower PAPR of the CFR output   clip only. Chain: ``run_scatter.py`` on      with the clip only. Chain:
+                               40 captures of each                          2.11 dB (-55.85 to -46.87 dB)
+                                                                            and 2.15 dB (-55.99 to
+                                                                            -47.40 dB). Not the cause
+The power-window trigger       The capture settings of the case, and the    ``CAP_POWER_LOW`` is 0 and
+picks captures of other        power and peak of the 40 chain captures      ``CAP_POWER_HIGH`` at reset,
+statistics                                                                  so the first window always
+                                                                            triggers. Block power 0.119
+                                                                            and 0.112 dB standard
+                                                                            deviation, peaks 7.15 to 7.72
+                                                                            and 8.05 to 9.23 dB. Not the
+                                                                            cause
+The distortion of the peak     Twin with the bit-exact CFR against the      -56.95 dB with CFR and
+cancellation enters the        twin with the clip only                      -55.48 dB with the clip, 2
+learning error                                                              rollbacks each. Not the cause
+The fraction of the            Fraction error of each of the 40 chain       0, +1 and +2/64 in 34, 4 and 2
+alignment scatters more with   captures, and the NMSE at each error         captures with CFR, 26, 13 and
+CFR                                                                         1 with the clip. NMSE -53.37,
+                                                                            -50.86 and -47.14 dB (CFR).
+                                                                            1.58 dB standard deviation at
+                                                                            error 0 with either input. Not
+                                                                            larger with CFR
+The verdict's margin is too    Chain twin (``--aligned-path``) with the     CFR: 5 rollbacks, -55.66 dB
+small for the scatter of one   verdict of the level alone                   fitted, against 1 rollback and
+capture                        (``--recheck 0``), then with the recheck     1 recheck, -55.59 dB. Clip: 7
+                               and an acceptance level of -48 dB            rollbacks, -52.36 dB, against
+                                                                            none and 1 recheck, -55.70 dB.
+                                                                            The cause of the rollbacks
+=============================  ===========================================  ==============================
+
+Peak cancellation does not make the loop worse. Through the measurement
+chain the system NMSE of a fixed converged set scatters by about 2.1 dB
+(standard deviation) with or without it, three times the scatter of the
+twin's exact alignment, and with a 1 dB divergence margin the chain twin
+rolled back 5 to 7 of its 34 sets. The Supervisor section asks for a margin of at least
+three times that scatter. A one-step fraction error costs 2.5 to 3.1 dB and
+gives about 45 % of the variance, and the captures at the right step
+scatter by 1.6 dB on their own. The two cases differ by chance, as the
+chain twin gave 5 rollbacks with CFR and 7 with the clip only.
+
+The supervisor therefore keeps a set that reads at or below an acceptance
+level and judges a set that fails by less than a recheck margin again on a
+second capture (Supervisor section, "Verification and baseline"). The
+closed-loop learn cases set the level to -48 dB, which 5 of the 80 chain
+captures of a converged set read worse than (at most -46.87 dB), and leave
+the recheck margin at 6 dB. A PA step or a diverged set reads far
+above both and is rolled back at its first verifying capture
+(``loop_diverge``). With the new verdict the chain twin with CFR ends at
+-55.59 dB, 1.24 dB below the twin with exact alignment (-56.83 dB), so the
+alignment chain itself, not the verdict, sets the remaining gap to the
+twin.
+
 Learning through mode changes
 -----------------------------
 
@@ -1272,15 +1353,32 @@ below ``SUP_PA_NMSE_LIMIT`` (-25 dB) without saturation, then learn cycles
 in which both engines take every tuple of the block in lockstep, a commit
 after every learn pass, and verification of the committed set by the next
 capture against the verdict level and the best accepted NMSE with the
-divergence margin (1 dB), with rollback, re-characterization and a new
-baseline when it fails. The twin counts B updates for every committed learn
+divergence margin (1 dB), the acceptance level and the recheck of a doubtful
+set (6 dB), with rollback, re-characterization and a new baseline when it
+fails. A set held for a recheck is judged again by the next capture, with no
+engine pass in between. The twin counts B updates for every committed learn
 pass and ends with the capture that verifies the commit that brings the
 count to 2^19 or more, that is 34 commits and 539,104 updates. The set on
-air after that verdict is the final set, and the NMSE of that capture is
-the final figure. The option ``--verdict best`` judges against the best
-accepted NMSE alone, ``--round-working`` starts every learning block from
-the 18-bit set, and ``--spread N`` measures the final set on N further
-captures.
+air after that verdict is the final set, and the NMSE of that capture is the
+final figure. The option ``--verdict best`` judges against the best accepted
+NMSE alone, ``--round-working`` starts every learning block from the 18-bit
+set, and ``--spread N`` measures the final set on N further captures.
+``--recheck`` and ``--accept-level`` set the recheck margin (6 dB unless
+given, 0 for none) and the acceptance level (-128 dB unless given).
+``--peak-cancellation`` takes the stimulus through both CFR stages and the
+clip of ``cfr_papr_100m`` instead of the clip alone.
+
+The option ``--aligned-path`` replaces the known delay by the block's own
+measurement chain. Every capture of 16K samples then passes through the
+testbench path model (175.25 samples of delay, 60 dB SNR, 14-bit ADC) and
+the bit-exact alignment model, one unit that keeps its holds from capture
+to capture, and the learning pass and the verdict take the unit's
+interpolated observation and evaluate sums, as in the block. The run also
+reports the final set with the phase and delay fitted over 17 fresh blocks,
+as ``loop_nmse`` does, and the refined delays of its captures.
+``python3 dv/model/run_scatter.py`` learns a set with the twin and measures
+it on 40 fresh captures through the same chain, each with its fraction
+error, system NMSE, block power and peak.
 
 Both engines follow the Estimation engines section in float64. The PA
 characterization engine runs the strict LMS h <- h + 2^-k e phi*(y_c) with
