@@ -20,12 +20,21 @@ SAMPLE_MIN = -1.0
 
 BLOCK_MAX = 16384 - 528
 WARM_UP = 64
-# share of a new accepted NMSE in the verdict reference, as in the supervisor
-LEVEL_WEIGHT = 0.25
+# a new accepted NMSE moves the verdict level by a quarter of the difference
+LEVEL_SHIFT = 2
+NMSE_WORD_MIN = -32768
+NMSE_WORD_MAX = 32767
 
 
 def db(value):
     return 10 * np.log10(value) if value > 0 else -np.inf
+
+
+def db_word(value_db):
+    """dB with 8 fraction bits in the signed 16-bit range of the supervisor."""
+    if value_db == -np.inf:
+        return NMSE_WORD_MIN
+    return int(min(max(np.floor(256 * value_db + 0.5), NMSE_WORD_MIN), NMSE_WORD_MAX))
 
 
 # -----------------------------------------------------------------------------
@@ -498,6 +507,9 @@ class Twin:
 
         level = None
         recheck = False
+        margin = db_word(st.margin_db)
+        recheck_margin = db_word(st.recheck_db)
+        accept_level = db_word(st.accept_db)
         for cycle in range(st.max_cycles):
             on_air = round_bank(active, st.structure) if st.bank_rounding else active
             cap = capture(self.stimulus, on_air, st.structure, self.pa, self.path, st.block)
@@ -505,18 +517,18 @@ class Twin:
             true = nmse(cap.u, cap.d)
             committed = updates
 
-            # verification of a committed set, then the baseline
+            # verification of a committed set, then the baseline, on NMSE words
             verdict = ""
+            word = db_word(system)
             if not verified:
                 if best is None:
                     accept = True
                 elif st.verdict == "best":
-                    accept = system <= best + st.margin_db
+                    accept = word <= best + margin
                 else:
-                    accept = (system <= st.accept_db
-                              or system <= min(level, best + st.margin_db) + st.margin_db)
-                doubtful = (not accept and st.verdict == "level" and st.recheck_db > 0
-                            and not recheck and system <= level + st.recheck_db)
+                    accept = word <= accept_level or word <= min(level + margin, best + 2 * margin)
+                doubtful = (not accept and st.verdict == "level" and recheck_margin != 0
+                            and not recheck and word <= level + recheck_margin)
                 if doubtful:
                     verdict = "recheck"
                     recheck = True
@@ -525,8 +537,8 @@ class Twin:
                     verdict = "accepted"
                     last_good = active.copy()
                     verified = True
-                    level = system if best is None else level + (system - level) * LEVEL_WEIGHT
-                    best = system if best is None else min(best, system)
+                    level = word if best is None else level + ((word - level) >> LEVEL_SHIFT)
+                    best = word if best is None else min(best, word)
                     consecutive = 0
                 else:
                     recheck = False
@@ -539,9 +551,9 @@ class Twin:
                     consecutive += 1
             elif baseline:
                 verdict = "baseline"
-                if best is None or system > best + st.margin_db:
-                    best = system
-                    level = system
+                if best is None or word > best + margin:
+                    best = word
+                    level = word
                 baseline = False
 
             if verdict == "recheck":
