@@ -99,11 +99,17 @@ recheck flag is set, ``SUP_RECHECKS`` counts one, and the cycle ends in the
 idle state with no engine pass, no rollback and no event. The next usable
 capture verifies the set again with the same references. With the recheck
 flag high it is either accepted or rolled back, so no set is held twice. The
-recheck flag clears when the set is accepted or rolled back, by any path. A
-set whose NMSE exceeds N_level plus ``SUP_RECHECK_MARGIN`` is rolled back at
-its first verifying capture, and so is a doubtful set while an apply is
-pending. An unusable capture rolls back a held set as it does any unverified
-set.
+recheck flag clears when the set is accepted or rolled back, by any path,
+and it is low in every cycle in which the active set is the last good bank
+(``verified`` high), for example after a bank wait that expired on the way
+to the stopped state and a later firmware swap. A set whose NMSE exceeds
+N_level plus ``SUP_RECHECK_MARGIN`` is rolled back at its first verifying
+capture, and so is a doubtful set while an apply is pending. An unusable
+capture rolls back a held set as it does any unverified set. A stop or a
+trip that halts the supervisor in the cycle of a verdict takes precedence:
+no verdict is taken in that cycle (no acceptance, hold or rollback by the
+verdict, and no change of a counter, event, reference or the recheck flag),
+and the halt path rolls the unverified set back.
 
 Near the best NMSE of the loop one capture can read several dB worse than
 its set, for example when the alignment is one fractional step off, and a
