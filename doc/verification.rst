@@ -1493,7 +1493,13 @@ After 1, 2, 4 and 8 commits (seed 1)           -39.3, -44.9, -48.4,    -31.5, -3
                                                -52.2 dB                -34.2 dB
 Final NMSE after 539,104 updates               -55.4, -54.9, -55.2 dB  -42.5, -42.2, -42.3 dB
 Rollbacks before the end (seed 1)              2                       7
+The same with the recheck (seed 1)             -54.4 dB, 1 rollback,   -42.7 dB, 2 rollbacks,
+                                               no recheck              3 rechecks
 =============================================  ======================  ======================
+
+The rows above the last were measured before the twin had the recheck. The
+last row is the default verdict of the twin, with the recheck margin of
+6 dB.
 
 The drifting PA with the step at capture 12 is rolled back at the capture
 after the step, re-characterized and relearned, and ends at -45.5 dB. The
@@ -1501,11 +1507,11 @@ system NMSE against the observation lies 1.3 dB above the figure against
 G u at an SNR of 60 dB, and stops near -40 dB at an SNR of 40 dB while the
 figure against G u still reaches -52.5 dB.
 
-The verification rolls back sets that are good. The best accepted NMSE
-keeps the lowest value ever measured, and the NMSE of one set varies by
-about 1.5 dB from block to block, so with the margin of 1 dB every run
-above has 2 to 10 rollbacks in 34 commits, and the arctangent runs reach 3
-in a row. The twin therefore disables the rollback limit unless
+Without the recheck the verification rolled back sets that are good. The
+best accepted NMSE keeps the lowest value ever measured, and the NMSE of one
+set varies by about 1.5 dB from block to block, so with the margin of 1 dB
+every run above had 2 to 10 rollbacks in 34 commits, and the arctangent runs
+reached 3 in a row. The twin therefore disables the rollback limit unless
 ``--rollback-limit`` is given. With the register default of 4 every run
 above still reaches 2^19 updates. Rolled-back passes count their updates,
 as ``SUP_COMMITS`` counts their commits. NMSE against G u is read as
