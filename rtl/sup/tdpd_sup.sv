@@ -50,6 +50,7 @@ module tdpd_sup
   logic signed [          15:0] pa_nmse_q;
   logic        [           7:0] consecutive_q;
   logic                         recheck_q;
+  logic                         recheck;
   logic                         swap_pending_q;
   adapt_mode_e                  mode_q;
 
@@ -139,9 +140,11 @@ module tdpd_sup
   assign acceptable = !best_known_q || (nmse <= $signed(cfg.cfg.sup.accept_level)) ||
       (reference_t'(nmse) <= reference_q);
 
-  // a set is held for a second capture at most once
+  // A set is held for a second capture at most once. The flag reads low as
+  // soon as the last good bank is active, one cycle before the register clears.
+  assign recheck = recheck_q && !bankctl.verified;
   assign recheckable = (cfg.cfg.sup.recheck_margin != '0) &&
-      (reference_t'(nmse) <= recheck_bound_q) && !recheck_q && !ctl.apply_pending;
+      (reference_t'(nmse) <= recheck_bound_q) && !recheck && !ctl.apply_pending;
 
   assign beyond_margin  = best_known_q && (reference_t'(nmse) > best_bound_q);
   assign pa_below_limit = (nmse < $signed(cfg.cfg.sup.pa_nmse_limit));
@@ -483,7 +486,7 @@ module tdpd_sup
       .pa_nmse         (pa_nmse_q),
       .best_nmse       (best_q),
       .consecutive     (consecutive_q),
-      .recheck         (recheck_q),
+      .recheck         (recheck),
       .start_refused   (start_refused),
       .swap_refused    (swap_refused),
       .cycle_started   (arm_d),

@@ -102,7 +102,7 @@ module tdpd_sup_chk (
   assert property (accept || rollback |=> !recheck);
 
   a_recheck_unverified :
-  assert property (recheck && verified |=> !recheck);
+  assert property (recheck |-> !verified);
 
   // recovery reaches the safe state in bounded time
   logic        in_fault_q;
@@ -218,5 +218,5 @@ bind tdpd_sup tdpd_sup_chk u_sup_chk (
     .accept        (verdict_accept),
     .reject        (verdict_reject),
     .hold          (verdict_hold),
-    .recheck       (recheck_q)
+    .recheck       (recheck)
 );
