@@ -28,9 +28,9 @@ Proof                  FILE                           TASK   RUN               T
 Bank exclusivity       ``tdpd_coef_exclusivity.sby``  prove  coef_exclusivity  50 s
 Swap atomicity         ``tdpd_coef_swap.sby``         prove  coef_swap         47 s
 Bank reachability      ``tdpd_coef_swap.sby``         cover  coef_cover        25 s
-Supervisor recovery    ``tdpd_sup_recovery.sby``      prove  sup_recovery      2 s
-Supervisor bounded     ``tdpd_sup_recovery.sby``      bmc    sup_bmc           23 s
-Recovery reachability  ``tdpd_sup_recovery.sby``      cover  sup_cover         284 s
+Supervisor recovery    ``tdpd_sup_recovery.sby``      prove  sup_recovery      4 s
+Supervisor bounded     ``tdpd_sup_recovery.sby``      bmc    sup_bmc           28 s
+Recovery reachability  ``tdpd_sup_recovery.sby``      cover  sup_cover         482 s
 =====================  =============================  =====  ================  =====
 
 The ``prove`` tasks are unbounded proofs by k-induction with smtbmc and
@@ -160,6 +160,11 @@ a_recovery_exit_units_idle  A fault path ends with every unit idle
 a_recovery_no_start         No capture, stream pass, engine start, copy or commit is issued
                             on the path
 a_recovery_bounded          A fault path ends within 2,314 cycles
+a_recheck_hold_once         A set is never held for a recheck while the recheck flag is set
+a_recheck_unverified        While the recheck flag is set, the active set is not the last good
+                            bank
+a_recheck_no_pass           While the recheck flag is set, no copy, commit or engine start is
+                            issued
 ==========================  ====================================================================
 
 The proof needs the strengthening invariants below, which are proved with
@@ -174,6 +179,8 @@ the properties.
   whenever the supervisor issues one. A firmware swap waits only in the
   stopped or the idle state.
 * On a fault path the bank wait has the last good bank active.
+* While the recheck flag is set, the supervisor is neither stopped nor in a
+  state of an engine pass or a commit.
 * The count of cycles on the path is at most 263 in the halt, 520 in the
   unit wait and 522 in the rollback and the bank wait.
 
@@ -182,14 +189,14 @@ cycles of the latest fault, well inside the 2,314 cycles of the
 specification, and the exit with ``TIMEOUT`` = 5 never occurs. The cover
 task reaches, from reset, the end of a fault path in the frozen idle state
 (7 cycles), a ready PA model (19), a learned commit (38), an unverified set
-in the idle state (40), a rollback on a fault path (40) and the stopped
-state after that rollback (42).
+in the idle state (40), a rollback on a fault path (40), the stopped state
+after that rollback (42) and a learned set held for a recheck (50).
 
 What is left out
 ----------------
 
 The proof says nothing about a unit or a learning engine that breaks the
 rules above, so the 2,314-cycle figure, which counts bank waits that run
-out, is not proved for that case. The NMSE arithmetic, the verdict, the
+out, is not proved for that case. The NMSE arithmetic, the verdict's comparisons, the
 baseline logic, the counters and the window registers are outside the
-proof.
+proof. Of the verdict only the rules of the recheck flag are proved.

@@ -494,6 +494,38 @@ module tdpd_sup_prop
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Recheck of a doubtful set
+  // ---------------------------------------------------------------------------
+  localparam logic [4:0] StCharStart = 5'd8;
+  localparam logic [4:0] StCopy = 5'd10;
+  localparam logic [4:0] StCopyWait = 5'd11;
+  localparam logic [4:0] StLearnStart = 5'd12;
+  localparam logic [4:0] StPaEvaluate = 5'd14;
+  localparam logic [4:0] StCommit = 5'd15;
+
+  always_comb begin
+    a_recheck_hold_once : assert (!rst_n || !(u_sup.verdict_hold && u_sup.recheck_q));
+  end
+
+  always_comb begin
+    a_recheck_unverified : assert (!rst_n || !u_sup.recheck_q || !bankctl.verified);
+  end
+
+  always_comb begin
+    a_recheck_no_pass :
+    assert (!rst_n || !u_sup.recheck_q || !(bankctl.copy || bankctl.commit ||
+            u_sup.pachar_start_d || u_sup.learn_start_d));
+  end
+
+  // A held set is judged again before any engine pass, and it is rolled back
+  // before the supervisor stops.
+  always_comb begin
+    a_inv_recheck_states :
+    assert (!rst_n || !u_sup.recheck_q || !(state inside {StStopped, StCharStart, StChar, StCopy,
+            StCopyWait, StLearnStart, StLearn, StPaEvaluate, StCommit}));
+  end
+
   // reachability of both ends of the path
   always_comb begin
     c_left_after_halt : cover (left_recovery && (state == StIdle) && u_sup.frozen_q);
@@ -509,6 +541,10 @@ module tdpd_sup_prop
 
   always_comb begin
     c_idle_unverified : cover (rst_n && (state == StIdle) && !bankctl.verified);
+  end
+
+  always_comb begin
+    c_recheck_hold : cover (rst_n && u_sup.verdict_hold);
   end
 
   always_comb begin
