@@ -65,6 +65,26 @@ synth-%: FORCE
 	@$(call synth_run,$*,$(BUILD)/synth/$*)
 
 # -----------------------------------------------------------------------------
+# Layout at the slow and fast corners (outside CI)
+# -----------------------------------------------------------------------------
+# Each unit is synthesized with setup margin for layout and taken to a routed
+# netlist under build/pnr/NAME by the stock flow (syn/README.rst).
+include tools/pnr.mk
+
+PNR_UNITS := tdpd_sup tdpd_regs tdpd_cap tdpd_coef tdpd_stat tdpd_pachar tdpd_align
+PNR_DIRS   = $(PNR_UNITS:%=$(BUILD)/pnr/%)
+
+.PHONY: pnr
+pnr: $(PNR_UNITS:%=pnr-%)
+	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_DIRS) > $(BUILD)/pnr/summary.rpt; \
+	  status=$$?; cat $(BUILD)/pnr/summary.rpt; exit $$status
+
+pnr-%: FORCE
+	@$(call pnr_synth,$*,$(BUILD)/pnr/$*)
+	@$(call pnr_flow,$*,$(BUILD)/pnr/$*)
+	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 include dv/tests.mk

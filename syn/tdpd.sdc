@@ -10,8 +10,13 @@ set clock_period 2713
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Synthesis times against an estimate of the wires and the clock tree. The
-# setup uncertainty holds back 100 ps for what placement and routing add.
-set_clock_uncertainty -setup 100 [get_clocks clk]
+# setup uncertainty holds back 100 ps for what placement and routing add. The
+# netlist for layout sets tdpd_setup_margin to hold back more, because the
+# estimate alone left too little for the router.
+if {![info exists tdpd_setup_margin]} {
+  set tdpd_setup_margin 100
+}
+set_clock_uncertainty -setup $tdpd_setup_margin [get_clocks clk]
 
 # -----------------------------------------------------------------------------
 # Port budgets
