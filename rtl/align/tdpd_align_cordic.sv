@@ -55,6 +55,12 @@ module tdpd_align_cordic #(
     20'd131072
   };
 
+  // index is five bits wide, so the steps read a table of 32 with zero past the last
+  localparam int unsigned TableDepth = 32;
+  localparam logic [TableDepth-1:0][AngleWidth-1:0] AtanTable = {
+    {((TableDepth - Iterations) * AngleWidth) {1'b0}}, Atan
+  };
+
   cordic_state_e                      state;
   logic                               mode_rotate;
   logic signed   [         Width-1:0] x;
@@ -145,9 +151,9 @@ module tdpd_align_cordic #(
           {y_carry, y[LowWidth-1:0]} <= {1'b0, y[LowWidth-1:0]} + {1'b0, y_operand}
               + (LowWidth + 1)'(x_adds);
           if (positive) begin
-            angle <= mode_rotate ? angle - Atan[index] : angle + Atan[index];
+            angle <= mode_rotate ? angle - AtanTable[index] : angle + AtanTable[index];
           end else begin
-            angle <= mode_rotate ? angle + Atan[index] : angle - Atan[index];
+            angle <= mode_rotate ? angle + AtanTable[index] : angle - AtanTable[index];
           end
           state <= CORDIC_HIGH;
         end

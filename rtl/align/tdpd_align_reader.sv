@@ -24,6 +24,7 @@ module tdpd_align_reader
 );
 
   localparam int unsigned TagDepth = 32;
+  localparam int unsigned BufferSlots = 4;
   localparam int unsigned OutstandingWidth = $clog2(TagDepth + 1);
 
   typedef logic [1:0] tag_t;
@@ -34,6 +35,8 @@ module tdpd_align_reader
   logic [         Buffers-1:0][  CountWidth-1:0] reserved;
   logic [         Buffers-1:0][  CountWidth-1:0] queue_count;
   logic [         Buffers-1:0]                   eligible;
+  logic [     BufferSlots-1:0]                   eligible_slots;
+  logic [     BufferSlots-1:0][CapWordWidth-1:0] next_word_slots;
   logic [                 1:0]                   turn;
   logic [                 1:0]                   pick;
   logic                                          pick_valid;
@@ -52,6 +55,11 @@ module tdpd_align_reader
     assign eligible[b] = active[b] && (reserved[b] < CountWidth'(QueueDepth));
   end
 
+  // Buffer indices are two bits wide, so the reads below see four slots and
+  // the one past the last buffer is never eligible.
+  assign eligible_slots  = {{(BufferSlots - Buffers) {1'b0}}, eligible};
+  assign next_word_slots = {{((BufferSlots - Buffers) * CapWordWidth) {1'b0}}, next_word};
+
   always_comb begin
     pick_valid = 1'b0;
     pick       = turn;
@@ -63,7 +71,7 @@ module tdpd_align_reader
         wrapped = wrapped - 3'(Buffers);
       end
       candidate = wrapped[1:0];
-      if (!pick_valid && eligible[candidate]) begin
+      if (!pick_valid && eligible_slots[candidate]) begin
         pick_valid = 1'b1;
         pick       = candidate;
       end
@@ -83,7 +91,7 @@ module tdpd_align_reader
     end else if (issue) begin
       caprd.req_valid <= 1'b1;
       caprd.req_buf   <= cap_buf_e'(pick);
-      caprd.req_word  <= next_word[pick];
+      caprd.req_word  <= next_word_slots[pick];
       turn            <= (pick == 2'(Buffers - 1)) ? 2'd0 : pick + 2'd1;
     end else if (handshake || flush) begin
       caprd.req_valid <= 1'b0;

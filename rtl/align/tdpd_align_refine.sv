@@ -41,6 +41,7 @@ module tdpd_align_refine
   localparam int unsigned BalanceWidth = PowerWidth + 1;
   localparam int unsigned PairWidth = BalanceWidth + 1;
   localparam int unsigned IndexWidth = $clog2(Neighbours);
+  localparam int unsigned NeighbourSlots = 1 << IndexWidth;
 
   // cubic Farrow coefficients, row d = 0..3, tap k = -3..4
   localparam logic [3:0][Taps-1:0][TapWidth-1:0] Farrow = {
@@ -172,7 +173,7 @@ module tdpd_align_refine
       count          <= '0;
       downward       <= 1'b0;
       tap            <= '0;
-      degree         <= '0;
+      degree         <= 2'd3;
       horner         <= '0;
       horner_product <= '0;
       horner_high    <= '0;
@@ -246,7 +247,7 @@ module tdpd_align_refine
             end
           end else begin
             horner <= horner_product
-                + (HornerWidth'(signed'(Farrow[degree-1][tap])) <<< (6 * (4 - degree)));
+                + (HornerWidth'(signed'(Farrow[degree-2'd1][tap])) <<< (6 * (4 - degree)));
             degree <= degree - 1'b1;
             state <= REFINE_HORNER_MUL;
           end
@@ -401,8 +402,13 @@ module tdpd_align_refine
   // ones. Each product is split at the middle of the correlation word into two
   // shorter products that are summed apart and joined after the last tap.
 
-  assign select_late  = neighbours[late_base+IndexWidth'(issue)];
-  assign select_early = neighbours[early_base+IndexWidth'(issue)];
+  // The indices are four bits wide, so the reads see sixteen slots, of which
+  // those past the last neighbour read zero.
+  logic signed [NeighbourSlots-1:0][1:0][CorrWidth-1:0] neighbour_slots;
+
+  assign neighbour_slots = {{((NeighbourSlots - Neighbours) * 2 * CorrWidth) {1'b0}}, neighbours};
+  assign select_late     = neighbour_slots[late_base+IndexWidth'(issue)];
+  assign select_early    = neighbour_slots[early_base+IndexWidth'(issue)];
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin

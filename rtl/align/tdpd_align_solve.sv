@@ -235,10 +235,16 @@ module tdpd_align_solve
     return value[CoefWidth-1:0];
   endfunction
 
+  // The clamp is kept as a guard on the applied delay, although no input
+  // reaches it. The peak lies within AlignMaxLag lags and the fraction within
+  // -64 to 63, so measured and every step toward it stay inside DelayMin to
+  // DelayMax. Its two limits are left out of coverage for that reason.
   function automatic logic signed [DelayWidth-1:0] clamp_delay(
       input logic signed [StepWidth-1:0] value);
+    /* verilator coverage_off */
     if (value > DelayMax) return DelayMax[DelayWidth-1:0];
     if (value < DelayMin) return DelayMin[DelayWidth-1:0];
+    /* verilator coverage_on */
     return value[DelayWidth-1:0];
   endfunction
 

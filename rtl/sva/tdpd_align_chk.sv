@@ -36,7 +36,14 @@ module tdpd_align_chk
     input logic signed [    9+FracBits:0] applied,
     input logic                           apply,
     input logic                           hold,
-    input logic                           delay_hold
+    input logic                           delay_hold,
+    input logic        [             1:0] reader_turn,
+    input logic        [             1:0] refine_degree,
+    input logic                           refine_select,
+    input logic        [             3:0] refine_late_base,
+    input logic        [             3:0] refine_early_base,
+    input logic        [             3:0] refine_issue,
+    input logic        [             4:0] cordic_index
 );
 
   localparam int DelayReach = 64 * (AlignMaxLag + 1);
@@ -151,9 +158,42 @@ module tdpd_align_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     solve_finish && (apply || apply_seen) |=> !hold && !delay_hold);
 
+  // keeps the delay clamp of the solver out of reach
+  a_peak_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    solve_finish |-> (int'(peak_lag) >= -int'(AlignMaxLag)) && (int'(peak_lag) <= int'(AlignMaxLag)));
+
   a_delay_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (int'(applied) >= -DelayReach) && (int'(applied) < DelayReach));
+
+  // array reads in range
+  localparam int ReaderBuffers = 3;
+  localparam int RefineNeighbours = 11;
+  localparam int CordicIterations = 18;
+
+  logic [4:0] late_index_q;
+  logic [4:0] early_index_q;
+
+  always_ff @(posedge clk) begin
+    late_index_q  <= 5'(refine_late_base) + 5'(refine_issue);
+    early_index_q <= 5'(refine_early_base) + 5'(refine_issue);
+  end
+
+  a_reader_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reader_turn) < ReaderBuffers);
+
+  a_refine_degree :
+  assert property (@(posedge clk) disable iff (!rst_n) refine_degree != 2'd0);
+
+  // select is the registered read of the dot step, so the index is a cycle old
+  a_refine_neighbour :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refine_select |-> (int'(late_index_q) < RefineNeighbours)
+      && (int'(early_index_q) < RefineNeighbours));
+
+  a_cordic_index :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(cordic_index) < CordicIterations);
 
   a_busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n) pending && !busy |-> done || $past(done));
@@ -161,36 +201,43 @@ module tdpd_align_chk
 endmodule
 
 bind tdpd_align tdpd_align_chk u_align_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req_valid   (caprd.req_valid),
-    .req_ready   (caprd.req_ready),
-    .req_buf     (caprd.req_buf),
-    .req_word    (caprd.req_word),
-    .rsp_valid   (caprd.rsp_valid),
-    .rsp_expected(!u_reader.tag_empty),
-    .length      (length),
-    .stream_valid(aligned.valid),
-    .stream_taken(u_stream.take),
-    .stream_u    (aligned.u),
-    .stream_yc   (aligned.yc),
-    .stream_z    (aligned.z),
-    .stream_first(aligned.first),
-    .stream_last (aligned.last),
-    .start       (alignctl.start),
-    .busy        (alignctl.busy),
-    .done        (alignctl.done),
-    .manual      (manual),
-    .stop        (stop_request),
-    .flush       (reader_flush),
-    .solve_finish((state == ALIGN_SOLVE) && solve_done && !solve_fail),
-    .parabola    (solve_fraction),
-    .refined     (solve_refined),
-    .peak_lag    (peak_lag),
-    .tap_lag     (tap_lag),
-    .delay       (solve_delay),
-    .applied     (applied),
-    .apply       (cfg.apply),
-    .hold        (hold),
-    .delay_hold  (delay_hold)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .req_valid        (caprd.req_valid),
+    .req_ready        (caprd.req_ready),
+    .req_buf          (caprd.req_buf),
+    .req_word         (caprd.req_word),
+    .rsp_valid        (caprd.rsp_valid),
+    .rsp_expected     (!u_reader.tag_empty),
+    .length           (length),
+    .stream_valid     (aligned.valid),
+    .stream_taken     (u_stream.take),
+    .stream_u         (aligned.u),
+    .stream_yc        (aligned.yc),
+    .stream_z         (aligned.z),
+    .stream_first     (aligned.first),
+    .stream_last      (aligned.last),
+    .start            (alignctl.start),
+    .busy             (alignctl.busy),
+    .done             (alignctl.done),
+    .manual           (manual),
+    .stop             (stop_request),
+    .flush            (reader_flush),
+    .solve_finish     ((state == ALIGN_SOLVE) && solve_done && !solve_fail),
+    .parabola         (solve_fraction),
+    .refined          (solve_refined),
+    .peak_lag         (peak_lag),
+    .tap_lag          (tap_lag),
+    .delay            (solve_delay),
+    .applied          (applied),
+    .apply            (cfg.apply),
+    .hold             (hold),
+    .delay_hold       (delay_hold),
+    .reader_turn      (u_reader.turn),
+    .refine_degree    (u_solve.u_refine.degree),
+    .refine_select    (u_solve.u_refine.select_valid),
+    .refine_late_base (u_solve.u_refine.late_base),
+    .refine_early_base(u_solve.u_refine.early_base),
+    .refine_issue     (u_solve.u_refine.issue),
+    .cordic_index     (u_solve.u_cordic.index)
 );
