@@ -37,10 +37,21 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
+# Repair pads hold to 20 ps rather than zero. Without the margin the input
+# paths of tdpd_cap, met by the estimate, ended 5 ps short at BC after
+# extraction.
+export HOLD_SLACK_MARGIN  = 20
+
 # The capture SRAMs take most of the unit's area, so the cells need room
 # around them for the channels to the macro pins.
 ifeq ($(DESIGN_NAME),tdpd_cap)
 export CORE_UTILIZATION = 35
+endif
+
+# The bank drives every coefficient of the actuator in parallel (6,511 ports),
+# which need a die edge longer than 45 % utilization gives.
+ifeq ($(DESIGN_NAME),tdpd_coef)
+export CORE_UTILIZATION = 30
 endif
 
 # -----------------------------------------------------------------------------
