@@ -25,7 +25,6 @@ pnr_flow = \
   mkdir -p $(2)/results && \
   cp $(2)/synth/$(1).v $(2)/results/1_2_yosys.v && \
   cp syn/pnr/tdpd_pnr.sdc $(2)/results/1_2_yosys.sdc && \
-  start=$$(date +%s); \
   $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) \
     PNR_DIR=$(CURDIR)/$(2) PNR_NETLIST=$(CURDIR)/$(2)/synth/$(1).v \
@@ -33,8 +32,6 @@ pnr_flow = \
     REPORTS_DIR=$(CURDIR)/$(2)/reports RESULTS_DIR=$(CURDIR)/$(2)/results \
     OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
     -o $(CURDIR)/$(2)/results/1_2_yosys.v -o $(CURDIR)/$(2)/results/1_2_yosys.sdc \
-    finish > $(2)/flow.log 2>&1; status=$$?; \
-  echo "wall seconds $$(( $$(date +%s) - start ))" > $(2)/run_time.rpt; \
-  test $$status -eq 0 || { tail -30 $(2)/flow.log; exit 1; }
+    finish > $(2)/flow.log 2>&1 || { tail -30 $(2)/flow.log; exit 1; }
 
 TOOL_VERSIONS += ; laypnr -version
