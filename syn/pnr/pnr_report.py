@@ -81,13 +81,23 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
 
 
-def read_run_time(path):
-    if not path.is_file():
-        raise ReportError(f"missing run time {path}")
-    match = re.fullmatch(r"wall seconds (\d+)\s*", path.read_text())
-    if not match:
-        raise ReportError(f"{path}: unparsed run time")
-    return int(match.group(1))
+def read_run_time(logs):
+    """Sum of the step times that the flow writes at the end of each log."""
+    seconds = 0.0
+    steps = 0
+    for path in sorted(logs.glob("*.log")):
+        for line in path.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line: {line}")
+            hours, minutes, secs = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            steps += 1
+    if not steps:
+        raise ReportError(f"{logs}: no step times in the logs")
+    return round(seconds)
 
 
 def read_run(folder):
@@ -98,7 +108,7 @@ def read_run(folder):
     if drc_listed != run["drc"]:
         raise ReportError(
             f"{folder}: router DRC count {run['drc']} differs from the {drc_listed} listed")
-    run["seconds"] = read_run_time(folder / "run_time.rpt")
+    run["seconds"] = read_run_time(folder / "logs")
     return run
 
 
