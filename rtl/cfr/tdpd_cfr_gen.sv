@@ -22,6 +22,7 @@ module tdpd_cfr_gen
 );
 
   localparam int unsigned Staged = 2 * Lanes;
+  localparam int unsigned StagedWidth = $clog2(Staged);
 
   logic                            ram_ce;
   logic       [PulseAddrWidth-1:0] ram_addr;
@@ -109,12 +110,14 @@ module tdpd_cfr_gen
     end
   end
 
+  // The offset is at most Lanes, so the slot index never wraps. Taking it
+  // modulo Staged keeps the read inside the slots for synthesis.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tap_q   <= '0;
       alpha_q <= '0;
     end else begin
-      for (int l = 0; l < Lanes; l++) tap_q[l] <= slots[l+Lanes-int'(play_offset_q)];
+      for (int l = 0; l < Lanes; l++) tap_q[l] <= slots[StagedWidth'(l+Lanes-int'(play_offset_q))];
       alpha_q <= play_alpha_q;
     end
   end

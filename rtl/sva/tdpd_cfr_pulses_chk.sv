@@ -12,6 +12,7 @@ module tdpd_cfr_pulses_chk
     input logic [GeneratorWidth-1:0] generators,
     input logic                      drain_req,
     input logic [    Generators-1:0] start,
+    input logic [   OffsetWidth-1:0] offset,
     input logic [    Generators-1:0] busy,
     input logic [    Generators-1:0] last,
     input logic [    Generators-1:0] table_ce,
@@ -55,6 +56,10 @@ module tdpd_cfr_pulses_chk
 
   a_drops_bounded :
   assert property (int'(dropped) <= Phases / 2);
+
+  // a larger offset would wrap the generator's slot index
+  a_offset_in_range :
+  assert property (|start |-> offset <= OffsetWidth'(Lanes));
 
   for (genvar g = 0; g < Generators; g++) begin : g_generator
     a_start_free :
@@ -103,6 +108,7 @@ bind tdpd_cfr_pulses tdpd_cfr_pulses_chk u_pulses_chk (
     .generators(generators),
     .drain_req (drain_req),
     .start     (start),
+    .offset    (pulse.offset),
     .busy      (busy),
     .last      (last),
     .table_ce  (table_ce),
