@@ -17,8 +17,6 @@ module tdpd_cfr_clip
 
   localparam int unsigned MagSqBits = 2 * SampleWidth;
   localparam int unsigned LevelSqWidth = 2 * LevelWidth;
-  localparam int unsigned LevelSplit = 8;
-  localparam int unsigned PartWidth = SampleWidth + LevelSplit + 1;
   localparam int unsigned ProductWidth = SampleWidth + LevelWidth;
   localparam int unsigned ShiftWidth = $clog2(MagSqBits / 2);
   localparam int unsigned RootWidth = 18;
@@ -33,7 +31,6 @@ module tdpd_cfr_clip
   localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
   localparam logic signed [FullWidth-1:0] FullHalf = FullWidth'(1) <<< OutFrac;
 
-  typedef logic signed [PartWidth-1:0] part_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
   typedef logic signed [UpperWidth-1:0] upper_t;
@@ -48,53 +45,41 @@ module tdpd_cfr_clip
   // ---------------------------------------------------------------------------
   // Pipeline registers, one group per edge
   // ---------------------------------------------------------------------------
-  logic     [           LevelWidth-1:0]                 level_limited;
-  logic     [           LevelSplit-1:0]                 level_low;
-  logic     [LevelWidth-LevelSplit-1:0]                 level_high;
+  logic        [  LevelWidth-1:0]                 level_limited;
+  logic        [  LevelWidth-1:0]                 level_q;
+  logic signed [ SampleWidth-1:0]                 level_factor;
 
-  beat_t                                                beat_q        [4];
-  logic                                                 enable_q;
-  logic     [         LevelSqWidth-1:0]                 level_sq_q;
-  logic     [                Lanes-1:0][ MagSqBits-1:0] mag_q;
-  part_t    [                Lanes-1:0][           1:0] part_i_q;
-  part_t    [                Lanes-1:0][           1:0] part_q_q;
-  product_t [                Lanes-1:0]                 product_i_q;
-  product_t [                Lanes-1:0]                 product_q_q;
-  logic     [                Lanes-1:0]                 over_q        [3];
-  scaled_t  [                Lanes-1:0]                 scaled_i_q;
-  scaled_t  [                Lanes-1:0]                 scaled_q_q;
-  upper_t   [                Lanes-1:0][           1:0] rooted_i_q;
-  upper_t   [                Lanes-1:0][           1:0] rooted_q_q;
-  logic     [                Lanes-1:0][ShiftWidth-1:0] shift;
-  logic     [                Lanes-1:0][ RootWidth-1:0] root;
+  beat_t                                          beat_q        [4];
+  logic                                           enable_q;
+  logic        [LevelSqWidth-1:0]                 level_sq_q;
+  logic        [       Lanes-1:0][ MagSqBits-1:0] mag_q;
+  product_t    [       Lanes-1:0]                 product_i_q;
+  product_t    [       Lanes-1:0]                 product_q_q;
+  logic        [       Lanes-1:0]                 over_q        [3];
+  scaled_t     [       Lanes-1:0]                 scaled_i_q;
+  scaled_t     [       Lanes-1:0]                 scaled_q_q;
+  upper_t      [       Lanes-1:0][           1:0] rooted_i_q;
+  upper_t      [       Lanes-1:0][           1:0] rooted_q_q;
+  logic        [       Lanes-1:0][ShiftWidth-1:0] shift;
+  logic        [       Lanes-1:0][ RootWidth-1:0] root;
 
   assign level_limited = level[SampleWidth-1] ? LevelMax : level[LevelWidth-1:0];
-  assign level_low     = level_limited[LevelSplit-1:0];
-  assign level_high    = level_limited[LevelWidth-1:LevelSplit];
 
   // ---------------------------------------------------------------------------
   // Magnitude and level products
   // ---------------------------------------------------------------------------
-  function automatic logic [1:0][PartWidth-1:0] level_parts(
-      input logic signed [SampleWidth-1:0] sample);
-    logic [1:0][PartWidth-1:0] parts;
-    parts[0] = PartWidth'(sample) * PartWidth'($signed({1'b0, level_low}));
-    parts[1] = PartWidth'(sample) * PartWidth'($signed({1'b0, level_high}));
-    return parts;
-  endfunction
-
-  function automatic product_t level_whole(input part_t [1:0] parts);
-    return ProductWidth'(parts[0]) + (ProductWidth'(parts[1]) <<< LevelSplit);
-  endfunction
-
+  // The level is registered with the beat and multiplied in the next cycle,
+  // which keeps the configuration input off the multiplier path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_q[0]  <= '0;
       enable_q   <= 1'b0;
+      level_q    <= '0;
       level_sq_q <= '0;
     end else begin
       beat_q[0]  <= in;
       enable_q   <= enable;
+      level_q    <= level_limited;
       level_sq_q <= level_limited * level_limited;
     end
   end
@@ -102,8 +87,6 @@ module tdpd_cfr_clip
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       mag_q[l] <= MagSqBits'(in.data[l].i * in.data[l].i) + MagSqBits'(in.data[l].q * in.data[l].q);
-      part_i_q[l] <= level_parts(in.data[l].i);
-      part_q_q[l] <= level_parts(in.data[l].q);
     end
   end
 
@@ -122,10 +105,12 @@ module tdpd_cfr_clip
     end
   end
 
+  assign level_factor = $signed({1'b0, level_q});
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      product_i_q[l] <= level_whole(part_i_q[l]);
-      product_q_q[l] <= level_whole(part_q_q[l]);
+      product_i_q[l] <= ProductWidth'(beat_q[0].data[l].i) * ProductWidth'(level_factor);
+      product_q_q[l] <= ProductWidth'(beat_q[0].data[l].q) * ProductWidth'(level_factor);
     end
   end
 
