@@ -1518,10 +1518,21 @@ Pulse                       Sum over the carriers of a sinc over the occupied
 
 Stage A takes the large peaks. Stage B takes the peaks that the sum of close
 pulses raises again, and the peaks that stage A dropped. The model with these
-settings gives, over the seeds 1 to 6 of the stimulus, a PAPR of 7.44 to
-7.45 dB on both signals, and an EVM of 2.45 to 2.82 % on the 100 MHz
-carrier and 2.73 to 2.86 % on the four carriers. The margins to both
-targets are therefore small. The pulse keeps the
+settings gives, over the seeds 1 to 12 of the stimulus, a PAPR of 7.44 to
+7.45 dB on both signals, and an EVM of 2.45 to 2.88 % on the 100 MHz
+carrier and 2.62 to 2.87 % on the four carriers. The margins to both
+targets are therefore small.
+
+Over the same seeds and the seeds of ``cfr_papr_100m`` and
+``cfr_papr_400m``, the two stages drop 0 to 5 peaks in 2^20 samples
+(0 to 1 on the 100 MHz carrier), out of about 1,200 and 4,900 peaks found.
+Every dropped peak is the smaller of two peaks in one beat, and no peak
+was dropped for want of a free generator. At most 2 samples were clipped.
+The one allocation per beat of the specification therefore has no
+measurable effect on the PAPR at 1e-4, which is set by about 100 samples
+of each run.
+
+The pulse keeps the
 cancellation noise inside the carriers. A pulse wider than the carriers
 lowers the EVM but spreads noise into the adjacent channels, and a narrower
 one raises the EVM by 0.1 to 0.3 %.
@@ -1543,6 +1554,11 @@ Case                     Checks
                          -12 dBFS. PAPR at 1e-4 of 7.5 dB or below and EVM of 3 % or
                          below on the dump (``cfr_papr``), every counter read back
 ``cfr_papr_400m``        The same on four carriers over 400 MHz
+``cfr_papr_100m_sN``     The same as ``cfr_papr_100m`` on stimulus seeds 2, 3 and 11,
+                         seed 11 having the highest EVM and a stage A drop in the
+                         model runs above
+``cfr_papr_400m_sN``     The same as ``cfr_papr_400m`` on stimulus seeds 2, 3 and 8,
+                         seed 8 having the most drops in the model runs above
 ``cfr_group_edge``       Two and three narrow peaks within 16 samples either side of
                          439 beat edges, centred on whole and half samples so that they
                          fall on even and odd 2x positions, with gaps and a random
@@ -1581,11 +1597,19 @@ Case                     Checks
 Results
 -------
 
-Every CFR case passes against the design, with every output line equal to
-the model. The figures of the last run are listed below. The run times
-are those of the make target ``$(BUILD)/test/CASE/result`` (generator,
-simulation and post-check) with three cases in parallel on a shared
-machine with eight cores.
+Every CFR case but ``cfr_papr_100m_s11`` passes against the design, with
+every output line equal to the model. In ``cfr_papr_100m_s11`` the last 16
+lines differ, because the model ends stage A at the last line of the stream
+and leaves out the tails of the stage A pulses after it, which stage B
+interpolates and searches. The model run on the same stream followed by
+64 lines of zeros equals every line of the dump. The case is listed in
+``dv/known_issues.txt``.
+
+The figures of the last run are listed below. The run times are those of
+the make target ``$(BUILD)/test/CASE/result`` (generator, simulation and
+post-check) with three cases in parallel on a shared machine with eight
+cores. The cases on further seeds were timed on a more heavily loaded
+machine.
 
 =======================  ===================================================================  ========
 Case                     Figures                                                              Run time
@@ -1596,6 +1620,20 @@ Case                     Figures                                                
 ``cfr_papr_400m``        PAPR at 1e-4 7.44 dB (95 % interval 7.44 to 7.45 dB) from 9.62 dB,   79 s
                          EVM 2.75 %, 2,196 and 2,758 peaks cancelled, one dropped by stage
                          B, no sample clipped
+``cfr_papr_100m_s2``     PAPR 7.45 dB from 9.68 dB, EVM 2.82 %, 554 and 687 peaks             161 s
+                         cancelled, none dropped, no sample clipped
+``cfr_papr_100m_s3``     PAPR 7.44 dB from 9.61 dB, EVM 2.66 %, 555 and 714 peaks             144 s
+                         cancelled, none dropped, no sample clipped
+``cfr_papr_100m_s11``    Fails in its last 16 lines (above). PAPR 7.44 dB from 9.88 dB on     112 s
+                         the dump, EVM 2.88 %, 547 and 679 peaks cancelled, one dropped by
+                         stage A, no sample clipped, every counter equal to the model
+``cfr_papr_400m_s2``     PAPR 7.45 dB from 9.63 dB, EVM 2.78 %, 2,181 and 2,729 peaks         147 s
+                         cancelled, none dropped, no sample clipped
+``cfr_papr_400m_s3``     PAPR 7.44 dB from 9.61 dB, EVM 2.73 %, 2,121 and 2,670 peaks         142 s
+                         cancelled, none dropped, no sample clipped
+``cfr_papr_400m_s8``     PAPR 7.45 dB from 9.70 dB, EVM 2.80 %, 2,214 and 2,777 peaks         132 s
+                         cancelled, 2 dropped by stage A and 3 by stage B, no sample
+                         clipped
 ``cfr_group_edge``       439 edges, 429 with peaks on both sides and 187 with three or more   32 s
                          within 16 samples, 486 and 540 stage A allocations at even and odd
                          2x positions
