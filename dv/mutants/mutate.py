@@ -5,6 +5,7 @@
 """Planted RTL faults for measuring the tests.
 
 draw FILES... --count N --seed S   draws lines with shuf and appends rows
+locate [IDS...]                    finds each row's line in the current tree
 run [IDS...]                       applies each row to a copy and runs its test
 """
 import argparse
@@ -21,6 +22,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WALL_LIMIT = 900
+SEARCH_WINDOW = 300
 MAX_WAIVERS = 2
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 
@@ -87,16 +89,33 @@ def mutate_line(text):
     return None
 
 
+def line_filters(items):
+    filters = {}
+    for item in items:
+        name, pattern = item.split("=", 1)
+        filters.setdefault(name, []).append(re.compile(pattern))
+    return filters
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
+    only = line_filters(args.only)
+    exclude = line_filters(args.exclude)
     candidates = []
     for name in args.files:
         lines = (ROOT / name).read_text().splitlines()
         for number, text in enumerate(lines, start=1):
             if SKIP.match(text) or not text.strip():
                 continue
-            if (name, str(number)) in taken or mutate_line(text) is None:
+            if (name, str(number)) in taken or (name, text.strip()) in taken_text:
+                continue
+            if name in only and not any(p.search(text) for p in only[name]):
+                continue
+            if any(p.search(text) for p in exclude.get(name, [])):
+                continue
+            if mutate_line(text) is None:
                 continue
             candidates.append(f"{name}:{number}")
     seed_file = ROOT / "build" / "mutant-seed"
@@ -124,11 +143,67 @@ def draw(args):
             "kind": "control" if is_control(text) else "datapath",
             "old": text.strip(),
             "new": mutate_line(text).strip(),
-            "test": args.test.get(name.split("/")[1], ""),
+            "test": args.test.get(name, args.test.get(name.split("/")[1], "")),
             "waiver": "",
         })
         next_id += 1
     write_table(rows)
+
+
+class LineError(Exception):
+    pass
+
+
+def drawn_copies(row):
+    """Line indices of the row's text in its file as committed with the row."""
+    entry = "\t".join(row[field] for field in FIELDS)
+    git = ["git", "-C", str(ROOT)]
+    found = subprocess.run(git + ["log", "-n", "1", "--format=%H", "-S", entry, "--",
+                                  str(TABLE.relative_to(ROOT))],
+                           capture_output=True, text=True)
+    commit = found.stdout.strip()
+    if found.returncode != 0 or not commit:
+        return None
+    shown = subprocess.run(git + ["show", f"{commit}:{row['file']}"],
+                           capture_output=True, text=True)
+    if shown.returncode != 0:
+        return None
+    return [index for index, text in enumerate(shown.stdout.splitlines())
+            if text.strip() == row["old"]]
+
+
+def locate(row, lines):
+    """Index of the row's line: its text, near the recorded number."""
+    recorded = int(row["line"]) - 1
+    copies = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    near = [index for index in copies if abs(index - recorded) <= SEARCH_WINDOW]
+    if not near:
+        raise LineError("LINE_GONE")
+    if len(copies) == 1:
+        return copies[0]
+
+    # A repeated line is told by its rank among the copies in the file as the
+    # row was committed, and only while the number of copies is unchanged.
+    drawn = drawn_copies(row)
+    if drawn is None or recorded not in drawn or len(drawn) != len(copies):
+        raise LineError("AMBIGUOUS")
+    return copies[drawn.index(recorded)]
+
+
+def locate_all(args):
+    failures = 0
+    for row in read_table():
+        if args.ids and row["id"] not in args.ids:
+            continue
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        try:
+            found = locate(row, lines) + 1
+            shift = found - int(row["line"])
+            print(f"{row['id']} {row['file']}:{found} ({shift:+d})")
+        except LineError as error:
+            failures += 1
+            print(f"{row['id']} {row['file']}:{row['line']} {error}")
+    return 1 if failures else 0
 
 
 def run_one(row):
@@ -138,9 +213,10 @@ def run_one(row):
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "LINE_GONE"
+    try:
+        index = locate(row, lines)
+    except LineError as error:
+        return str(error)
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     built = subprocess.run(
@@ -163,7 +239,7 @@ def run_one(row):
 
 def run(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_one, rows))
     waived = {row["id"] for row in rows if row.get("waiver")}
     failures = 0
@@ -195,10 +271,20 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--control", type=int)
-    draw_parser.add_argument("--test", action="append", default=[])
+    draw_parser.add_argument("--test", action="append", default=[],
+                             help="FOLDER=TEST or FILE=TEST, the file taking precedence")
+    draw_parser.add_argument("--only", action="append", default=[],
+                             help="FILE=REGEX, draw only the lines of FILE that match")
+    draw_parser.add_argument("--exclude", action="append", default=[],
+                             help="FILE=REGEX, never draw the lines of FILE that match")
+    locate_parser = sub.add_parser("locate")
+    locate_parser.add_argument("ids", nargs="*")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
+    if args.command == "locate":
+        return locate_all(args)
     if args.command == "draw":
         args.test = dict(item.split("=", 1) for item in args.test)
         draw(args)
