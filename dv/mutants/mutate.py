@@ -11,6 +11,7 @@ run [IDS...]                       applies each row to a copy and runs its test
 import argparse
 import concurrent.futures
 import csv
+import hashlib
 import os
 import pathlib
 import re
@@ -120,7 +121,10 @@ def draw(args):
             candidates.append(f"{name}:{number}")
     seed_file = ROOT / "build" / "mutant-seed"
     seed_file.parent.mkdir(exist_ok=True)
-    seed_file.write_bytes((str(args.seed) * 4096).encode())
+    # A repeated seed string is a periodic source, from which shuf draws
+    # neighbouring lines, so the source is a hash chain of the seed instead.
+    seed_file.write_bytes(b"".join(
+        hashlib.sha256(f"{args.seed}:{block}".encode()).digest() for block in range(4096)))
     shuffled = subprocess.run(
         ["shuf", f"--random-source={seed_file}"],
         input="\n".join(candidates), capture_output=True, text=True, check=True,
