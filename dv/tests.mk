@@ -74,6 +74,13 @@ unit_cfr_macros_PREP  := $(PYTHON) dv/unit/cfr/make_cfr_case.py $(TEST_DIR)/unit
 unit_cfr_macros_ARGS  := +define+TDPD_ASAP7_MACROS +stim=$(TEST_DIR)/unit_cfr_macros/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_macros/case/exp.txt
 UNIT_TESTS += unit_cfr_macros
 
+# stage outputs of every beat through resets with pulses playing
+unit_cfr_stage_reset_FILES := dv/unit/cfr/tdpd_cfr_stage_tb.f
+unit_cfr_stage_reset_TOP   := tdpd_cfr_stage_tb
+unit_cfr_stage_reset_PREP  := $(PYTHON) dv/unit/cfr/make_stage_case.py $(TEST_DIR)/unit_cfr_stage_reset/case --seed 1
+unit_cfr_stage_reset_ARGS  := +stim=$(TEST_DIR)/unit_cfr_stage_reset/case/stim.txt +exp=$(TEST_DIR)/unit_cfr_stage_reset/case/exp.txt
+UNIT_TESTS += unit_cfr_stage_reset
+
 unit_halfband_FILES := dv/unit/cfr/tdpd_cfr_halfband_tb.f
 unit_halfband_TOP   := tdpd_cfr_halfband_tb
 unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1
