@@ -6,9 +6,9 @@ module tdpd_cfr_stage_tb;
   import tdpd_pkg::*;
 
   localparam int unsigned MaxReports = 20;
-  localparam int unsigned CheckA = 1;
-  localparam int unsigned CheckB = 2;
-  localparam int unsigned CheckOut = 4;
+  localparam logic [3:0] CheckA = 4'd1;
+  localparam logic [3:0] CheckB = 4'd2;
+  localparam logic [3:0] CheckOut = 4'd4;
 
   logic clk;
   logic rst_n;
