@@ -160,7 +160,8 @@ class LineError(Exception):
 
 def drawn_copies(row):
     """Line indices of the row's text in its file as committed with the row."""
-    entry = "\t".join(row[field] for field in FIELDS)
+    # the test and waiver columns can change later, so the row is found by the rest
+    entry = "\t".join(row[field] for field in FIELDS[:6])
     git = ["git", "-C", str(ROOT)]
     found = subprocess.run(git + ["log", "-n", "1", "--format=%H", "-S", entry, "--",
                                   str(TABLE.relative_to(ROOT))],
