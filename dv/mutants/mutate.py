@@ -6,7 +6,8 @@
 
 draw FILES... --count N --seed S   draws lines with shuf and appends rows
 locate [IDS...]                    finds each row's line in the current tree
-run [IDS...]                       applies each row to a copy and runs its test
+run [IDS...]                       applies each row to a copy and runs its test, and
+                                   runs the eqy proof of a surviving equivalent row
 """
 import argparse
 import concurrent.futures
@@ -23,6 +24,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WALL_LIMIT = 900
+PROOF_LIMIT = 3600
+PROOF = re.compile(r"formal/mutants/\S+\.eqy")
 SEARCH_WINDOW = 300
 MAX_WAIVERS = 2
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
@@ -239,28 +242,49 @@ def run_one(row):
         os.killpg(test.pid, signal.SIGKILL)
         test.wait()
         return "TIMEOUT"
-    return "KILLED" if code != 0 else "SURVIVED"
+    if code != 0:
+        return "KILLED"
+    if row["waiver"].startswith("equivalent"):
+        return prove(row)
+    return "SURVIVED"
+
+
+def prove(row):
+    """Runs the equivalence proof that the row's waiver names, on the fresh copy."""
+    found = PROOF.search(row["waiver"])
+    if not found or not (ROOT / found.group(0)).exists():
+        return "NO_PROOF"
+    work = ROOT / "build" / "mutants" / f"{row['id']}-eqy"
+    proof = subprocess.Popen(["eqy", "-f", "-d", str(work.relative_to(ROOT)), found.group(0)],
+                             cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                             start_new_session=True)
+    try:
+        code = proof.wait(timeout=PROOF_LIMIT)
+    except subprocess.TimeoutExpired:
+        os.killpg(proof.pid, signal.SIGKILL)
+        proof.wait()
+        return "PROOF_TIMEOUT"
+    return "EQUIVALENT" if code == 0 else "NOT_PROVED"
 
 
 def run(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_one, rows))
-    waived = {row["id"] for row in rows if row.get("waiver")}
     failures = 0
     for row, verdict in zip(rows, verdicts):
         note = ""
-        if verdict == "SURVIVED" and row["id"] in waived:
+        if verdict == "SURVIVED" and row["waiver"].startswith("waived"):
             note = f" ({row['waiver']})"
-        elif verdict != "KILLED":
+        elif verdict not in ("KILLED", "EQUIVALENT"):
             failures += 1
         print(f"{row['id']} {row['test']} {verdict}{note}")
     killed = verdicts.count("KILLED")
-    equivalent = sum(v == "SURVIVED" and r["waiver"].startswith("equivalent")
-                     for r, v in zip(rows, verdicts))
-    excused = sum(v == "SURVIVED" and r["id"] in waived for r, v in zip(rows, verdicts))
+    equivalent = verdicts.count("EQUIVALENT")
+    excused = sum(v == "SURVIVED" and r["waiver"].startswith("waived")
+                  for r, v in zip(rows, verdicts))
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, "
-          f"{excused - equivalent} waived, {failures} failed")
+          f"{excused} waived, {failures} failed")
     waivers = sum(row["waiver"].startswith("waived") for row in read_table())
     if waivers > MAX_WAIVERS:
         print(f"mutants: {waivers} rows waived, at most {MAX_WAIVERS} allowed")
