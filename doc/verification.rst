@@ -1837,3 +1837,104 @@ simulation. Under the simulator of ``make test`` their targets
 for ``align_curvature``, 74 s for ``loop_timeout`` and 65 s for
 ``learn_limit_stop``, generation and post-check included, beside other runs
 on a shared machine.
+
+Planted faults
+==============
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults (deliberate
+test bugs) planted in the RTL, each with the test that must find it.
+``python3 dv/mutants/mutate.py run [ID ...]`` (``make mutants`` for every
+row) copies the tree to ``build/mutants/ID``, applies the row to the copy and
+runs the row's test there. A row is killed when its test fails by a check,
+an assertion or the testbench's cycle watchdog. A copy that does not build,
+a test stopped by the wall-clock limit of 900 s and a row whose line cannot
+be found fail the target and are never counted as kills.
+
+A row whose waiver begins with "equivalent" names an eqy proof under
+``formal/mutants/``. When its test passes, the proof is run on the same copy
+with a limit of 3,600 s, and the row passes only if the proof does. At most
+two rows may be waived without a proof, and these are M05 and M14.
+
+Drawing rows
+------------
+
+``mutate.py draw FILES --count N --seed S`` lists every line of the files
+that the script's fixed operator list can change, shuffles the list with
+``shuf`` and takes N lines, half of them control and half datapath by the
+script's rule. The random source of ``shuf`` is a SHA-256 hash chain of the
+seed, because the seed string repeated as text made ``shuf`` draw
+neighbouring lines. ``--only FILE=REGEX`` and ``--exclude FILE=REGEX`` limit
+the lines of one file, and a line that is already in the table, by its number
+or by its text, is never drawn again.
+
+The rows M35 to M44 were drawn with seed 2612 by the commands in the table
+below. The CFR draw leaves out the stage's delay line, which holds the
+earlier rows M04 to M06.
+
+======================  =======================================================  ====  =======
+Rows                    Lines drawn from                                         Rows  Control
+======================  =======================================================  ====  =======
+M35 to M38              ``rtl/cfr/*.sv``, without the delay line and the         4     2
+                        settings that travel with the beat in the stage
+M39, M40                ``rtl/align/tdpd_align_refine.sv``                       2     1
+M41                     Lines of ``delay_hold``, ``keep_holds`` and              1     1
+                        ``apply_seen`` in ``tdpd_align.sv``, and of
+                        ``delay_hold``, ``jump`` and ``follow`` in
+                        ``tdpd_align_solve.sv``
+M42 to M44              ``rtl/stat/*.sv``                                        3     1
+======================  =======================================================  ====  =======
+
+Finding a row's line
+--------------------
+
+Other work moves the lines of the RTL, so a row is found by its text and not
+by its number alone. The text must lie within 300 lines of the recorded
+number. A text that occurs once in the file is taken wherever it has moved.
+A repeated text is told apart by its rank among the copies in the file as it
+was committed with the row, and only while the number of copies is the
+same. Otherwise the row fails as ``LINE_GONE`` or ``AMBIGUOUS``, and its
+line number must be set again by hand. ``mutate.py locate`` finds every row
+without running a test, which is the check to make after a merge.
+
+Results
+-------
+
+The rows M35 to M44 were run with ``python3 dv/mutants/mutate.py run M35
+... M44``, which gave 6 killed and 4 proved equivalent. Their results are
+listed in the table below. The target reads only the test's pass or fail, so
+a test that fails to compile in the simulator after the build check with
+slang passed would count as a kill. Each kill below was therefore confirmed
+in the test's log as a failed check or assertion.
+
+=====  ==================================  ========  ==============================================
+Row    File                                Kind      Result
+=====  ==================================  ========  ==============================================
+M35    ``rtl/cfr/tdpd_cfr_pulses.sv``      control   Killed by ``unit_cfr_stage_reset``
+M36    ``rtl/cfr/tdpd_cfr_halfband.sv``    control   Proved equivalent (``m36_cfr_halfband.eqy``)
+M37    ``rtl/cfr/tdpd_cfr_gen.sv``         datapath  Proved equivalent (``m37_cfr_gen.eqy``)
+M38    ``rtl/cfr/tdpd_cfr_clip.sv``        datapath  Killed by ``unit_cfr``
+M39    ``rtl/align/tdpd_align_refine.sv``  control   Proved equivalent (``m39_align_refine.eqy``)
+M40    ``rtl/align/tdpd_align_refine.sv``  datapath  Killed by ``unit_align_balance``
+M41    ``rtl/align/tdpd_align.sv``         control   Killed by ``unit_align_hold``
+M42    ``rtl/stat/tdpd_stat.sv``           control   Proved equivalent (``m42_stat.eqy``)
+M43    ``rtl/stat/tdpd_stat_fft.sv``       datapath  Killed by ``unit_stat_spectrum``
+M44    ``rtl/stat/tdpd_stat_bfly.sv``      datapath  Killed by ``unit_stat_spectrum``
+=====  ==================================  ========  ==============================================
+
+M35 resets the flag that holds the cancellation sum at zero in the first
+cycle after a reset. After a reset of one cycle with pulses playing, the
+products left in the generators' last registers are then subtracted from a
+beat that the reset cleared. The clip sets the samples of that beat to zero,
+so the fault is seen only at the stage outputs, which Section "Pulse playback
+and subtraction" of the specification defines for every beat. No existing
+test read them, so ``unit_cfr_stage_reset`` was written for it. It drives
+the CFR unit through resets of one to three cycles with both stages
+cancelling peaks, some of them with the pulse tables written again after the
+reset and some with the zero tables that the reset leaves. It compares the
+stage A and stage B outputs of every beat and the unit output with the
+transaction-level model (``dv/model/tdpd_model/cfr.py``), which runs each
+stretch between resets from zero history. It fails when no pulse reaches a
+beat that is not valid.
+
+The proof of M42 black-boxes the meters, the spectrum, the histogram and the
+counters in both designs and compares the rest of the unit.
