@@ -1855,6 +1855,22 @@ A row whose waiver begins with "equivalent" names an eqy proof under
 with a limit of 3,600 s, and the row passes only if the proof does. At most
 two rows may be waived without a proof, and these are M05 and M14.
 
+The proofs run in every ``make mutants``. On the shared machine, beside other
+jobs, they took the times in the table below (``mutate.py run`` with two to
+four jobs).
+
+=====  =================================  ========
+Row    Proof                              Time
+=====  =================================  ========
+M04    ``m04_cfr_stage.eqy``              1,229 s
+M06    ``m06_cfr_stage.eqy``              1,217 s
+M27    ``m27_cap_seq.eqy``                247 s
+M36    ``m36_cfr_halfband.eqy``           171 s
+M37    ``m37_cfr_gen.eqy``                350 s
+M39    ``m39_align_refine.eqy``           201 s
+M42    ``m42_stat.eqy``                   400 s
+=====  =================================  ========
+
 Drawing rows
 ------------
 
