@@ -1922,6 +1922,10 @@ a test that fails to compile in the simulator after the build check with
 slang passed would count as a kill. Each kill below was therefore confirmed
 in the test's log as a failed check or assertion.
 
+The earlier rows were run again with the same script, M04, M06 and M27 in
+one run and the other 27 in a second. With the rows M35 to M44 the table
+then gave 31 killed, 7 proved equivalent, 2 waived and none failed.
+
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
 =====  ==================================  ========  ==============================================
