@@ -3,9 +3,9 @@
 # =============================================================================
 
 from . import (act_exact, align_cases, capture_cases, cfr_cases, figures, learn_modes, loop_cases,
-               refusals, stat_apply, stat_cases, transitions)
+               refusals, stat_apply, stat_cases, sup_cases, transitions)
 
 CASES = {}
 for _module in (act_exact, transitions, figures, refusals, capture_cases, align_cases, loop_cases,
-                learn_modes, stat_cases, stat_apply, cfr_cases):
+                learn_modes, stat_cases, stat_apply, cfr_cases, sup_cases):
     CASES.update(_module.CASES)
