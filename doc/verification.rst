@@ -1987,9 +1987,10 @@ neighbouring lines. ``--only FILE=REGEX`` and ``--exclude FILE=REGEX`` limit
 the lines of one file, and a line that is already in the table, by its number
 or by its text, is never drawn again.
 
-The rows M35 to M44 were drawn with seed 2612 by the commands in the table
-below. The CFR draw leaves out the stage's delay line, which holds the
-earlier rows M04 to M06.
+The rows M35 to M46 were drawn with seed 2612 from the lines given in the
+table below. The CFR draw leaves out the stage's delay line, which holds the
+earlier rows M04 to M06. M45 and M46 were drawn in a second draw on the
+supervisor with the acceptance level and the recheck of a doubtful set.
 
 ======================  =======================================================  ====  =======
 Rows                    Lines drawn from                                         Rows  Control
@@ -2002,6 +2003,11 @@ M41                     Lines of ``delay_hold``, ``keep_holds`` and             
                         ``delay_hold``, ``jump`` and ``follow`` in
                         ``tdpd_align_solve.sv``
 M42 to M44              ``rtl/stat/*.sv``                                        3     1
+M45, M46                Verdict lines: bounds, acceptance and recheck in         2     1
+                        ``tdpd_sup.sv``, the verdict signals in
+                        ``tdpd_sup_seq.sv``, and the references, the
+                        verdict level and the recheck flag in
+                        ``tdpd_sup_state.sv``
 ======================  =======================================================  ====  =======
 
 Finding a row's line
@@ -2020,15 +2026,16 @@ Results
 -------
 
 The rows M35 to M44 were run with ``python3 dv/mutants/mutate.py run M35
-... M44``, which gave 6 killed and 4 proved equivalent. Their results are
-listed in the table below. The target reads only the test's pass or fail, so
+... M44``, which gave 6 killed and 4 proved equivalent, and M45 and M46 with
+a second run, which killed both. Their results are listed in the table
+below. The target reads only the test's pass or fail, so
 a test that fails to compile in the simulator after the build check with
 slang passed would count as a kill. Each kill below was therefore confirmed
 in the test's log as a failed check or assertion.
 
 The earlier rows were run again with the same script, M04, M06 and M27 in
-one run and the other 27 in a second. With the rows M35 to M44 the table
-then gave 31 killed, 7 proved equivalent, 2 waived and none failed.
+one run and the other 27 in a second. With the rows M35 to M46 the table
+then gave 33 killed, 7 proved equivalent, 2 waived and none failed.
 
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
@@ -2043,6 +2050,8 @@ M41    ``rtl/align/tdpd_align.sv``         control   Killed by ``unit_align_hold
 M42    ``rtl/stat/tdpd_stat.sv``           control   Proved equivalent (``m42_stat.eqy``)
 M43    ``rtl/stat/tdpd_stat_fft.sv``       datapath  Killed by ``unit_stat_spectrum``
 M44    ``rtl/stat/tdpd_stat_bfly.sv``      datapath  Killed by ``unit_stat_spectrum``
+M45    ``rtl/sup/tdpd_sup_state.sv``       control   Killed by ``sup_cold_reference``
+M46    ``rtl/sup/tdpd_sup_state.sv``       datapath  Killed by ``unit_sup``
 =====  ==================================  ========  ==============================================
 
 M35 resets the flag that holds the cancellation sum at zero in the first
@@ -2059,6 +2068,18 @@ stage A and stage B outputs of every beat and the unit output with the
 transaction-level model (``dv/model/tdpd_model/cfr.py``), which runs each
 stretch between resets from zero history. It fails when no pulse reaches a
 beat that is not valid.
+
+M45 leaves ``BEST_KNOWN`` set at a cold start. The baseline capture that
+follows sets both references in either design, so the fault shows only
+between the cold start and that capture, and ``unit_sup`` replays verdicts
+without reading the status there. ``sup_cold_reference`` was written for it.
+In frozen-mode cycles with short captures it issues a cold start from reset
+and a second one with a best NMSE held. After each it reads ``SUP_STATUS``
+at once (``RUNNING`` and ``BASELINE`` set, ``BEST_KNOWN`` clear) and
+``SUP_BEST_NMSE`` (0x7FFF), as Sections "Commands" and "Verification and
+baseline" of the supervisor specification give, and then polls for the
+baseline capture, which must set ``BEST_KNOWN``, clear ``BASELINE`` and load
+a negative NMSE. The transmit output is compared with the model throughout.
 
 The proof of M42 black-boxes the meters, the spectrum, the histogram and the
 counters in both designs and compares the rest of the unit.
