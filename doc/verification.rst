@@ -2070,9 +2070,9 @@ stretch between resets from zero history. It fails when no pulse reaches a
 beat that is not valid.
 
 M45 leaves ``BEST_KNOWN`` set at a cold start. The baseline capture that
-follows sets both references in either design, so the fault shows only
-between the cold start and that capture, and ``unit_sup`` replays verdicts
-without reading the status there. ``sup_cold_reference`` was written for it.
+follows a cold start sets both references either way, so the fault is seen
+mainly in the status between the cold start and that capture, and
+``unit_sup`` passed with it. ``sup_cold_reference`` was written for it.
 In frozen-mode cycles with short captures it issues a cold start from reset
 and a second one with a best NMSE held. After each it reads ``SUP_STATUS``
 at once (``RUNNING`` and ``BASELINE`` set, ``BEST_KNOWN`` clear) and
