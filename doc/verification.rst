@@ -2067,7 +2067,9 @@ reset and some with the zero tables that the reset leaves. It compares the
 stage A and stage B outputs of every beat and the unit output with the
 transaction-level model (``dv/model/tdpd_model/cfr.py``), which runs each
 stretch between resets from zero history. It fails when no pulse reaches a
-beat that is not valid.
+beat that is not valid. The testbench reads the stage outputs through the
+hierarchy (``stage_out`` of ``tdpd_cfr``), so a change of that name breaks
+its build.
 
 M45 leaves ``BEST_KNOWN`` set at a cold start. The baseline capture that
 follows a cold start sets both references either way, so the fault is seen
