@@ -2015,11 +2015,12 @@ Finding a row's line
 
 Other work moves the lines of the RTL, so a row is found by its text and not
 by its number alone. The text must lie within 300 lines of the recorded
-number. A text that occurs once in the file is taken wherever it has moved.
+number. A text that occurs once in the file is taken where it has moved to.
 A repeated text is told apart by its rank among the copies in the file as it
 was committed with the row, and only while the number of copies is the
 same. Otherwise the row fails as ``LINE_GONE`` or ``AMBIGUOUS``, and its
-line number must be set again by hand. ``mutate.py locate`` finds every row
+line number must be set again by hand. A row leaves the table only when it
+no longer builds or its line is gone. ``mutate.py locate`` finds every row
 without running a test, which is the check to make after a merge.
 
 Results
