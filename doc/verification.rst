@@ -1979,3 +1979,148 @@ simulation. Under the simulator of ``make test`` their targets
 for ``align_curvature``, 74 s for ``loop_timeout`` and 65 s for
 ``learn_limit_stop``, generation and post-check included, beside other runs
 on a shared machine.
+
+Planted faults
+==============
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults (deliberate
+test bugs) planted in the RTL, each with the test that must find it.
+``python3 dv/mutants/mutate.py run [ID ...]`` (``make mutants`` for every
+row) copies the tree to ``build/mutants/ID``, applies the row to the copy and
+runs the row's test there. A row is killed when its test fails by a check,
+an assertion or the testbench's cycle watchdog. A copy that does not build,
+a test stopped by the wall-clock limit of 900 s and a row whose line cannot
+be found fail the target and are never counted as kills.
+
+A row whose waiver begins with "equivalent" names an eqy proof under
+``formal/mutants/``. When its test passes, the proof is run on the same copy
+with a limit of 3,600 s, and the row passes only if the proof does. At most
+two rows may be waived without a proof, and these are M05 and M14.
+
+The proofs run in every ``make mutants``. On the shared machine, beside other
+jobs, they took the times in the table below (``mutate.py run`` with two to
+four jobs).
+
+=====  =================================  ========
+Row    Proof                              Time
+=====  =================================  ========
+M04    ``m04_cfr_stage.eqy``              1,229 s
+M06    ``m06_cfr_stage.eqy``              1,217 s
+M27    ``m27_cap_seq.eqy``                247 s
+M36    ``m36_cfr_halfband.eqy``           171 s
+M37    ``m37_cfr_gen.eqy``                350 s
+M39    ``m39_align_refine.eqy``           201 s
+M42    ``m42_stat.eqy``                   400 s
+=====  =================================  ========
+
+Drawing rows
+------------
+
+``mutate.py draw FILES --count N --seed S`` lists every line of the files
+that the script's fixed operator list can change, shuffles the list with
+``shuf`` and takes N lines, half of them control and half datapath by the
+script's rule. The random source of ``shuf`` is a SHA-256 hash chain of the
+seed, because the seed string repeated as text made ``shuf`` draw
+neighbouring lines. ``--only FILE=REGEX`` and ``--exclude FILE=REGEX`` limit
+the lines of one file, and a line that is already in the table, by its number
+or by its text, is never drawn again.
+
+The rows M35 to M46 were drawn with seed 2612 from the lines given in the
+table below. The CFR draw leaves out the stage's delay line, which holds the
+earlier rows M04 to M06. M45 and M46 were drawn in a second draw on the
+supervisor with the acceptance level and the recheck of a doubtful set.
+
+======================  =======================================================  ====  =======
+Rows                    Lines drawn from                                         Rows  Control
+======================  =======================================================  ====  =======
+M35 to M38              ``rtl/cfr/*.sv``, without the delay line and the         4     2
+                        settings that travel with the beat in the stage
+M39, M40                ``rtl/align/tdpd_align_refine.sv``                       2     1
+M41                     Lines of ``delay_hold``, ``keep_holds`` and              1     1
+                        ``apply_seen`` in ``tdpd_align.sv``, and of
+                        ``delay_hold``, ``jump`` and ``follow`` in
+                        ``tdpd_align_solve.sv``
+M42 to M44              ``rtl/stat/*.sv``                                        3     1
+M45, M46                Verdict lines: bounds, acceptance and recheck in         2     1
+                        ``tdpd_sup.sv``, the verdict signals in
+                        ``tdpd_sup_seq.sv``, and the references, the
+                        verdict level and the recheck flag in
+                        ``tdpd_sup_state.sv``
+======================  =======================================================  ====  =======
+
+Finding a row's line
+--------------------
+
+Other work moves the lines of the RTL, so a row is found by its text and not
+by its number alone. The text must lie within 300 lines of the recorded
+number. A text that occurs once in the file is taken where it has moved to.
+A repeated text is told apart by its rank among the copies in the file as it
+was committed with the row, and only while the number of copies is the
+same. Otherwise the row fails as ``LINE_GONE`` or ``AMBIGUOUS``, and its
+line number must be set again by hand. A row leaves the table only when it
+no longer builds or its line is gone. ``mutate.py locate`` finds every row
+without running a test, which is the check to make after a merge.
+
+Results
+-------
+
+The rows M35 to M44 were run with ``python3 dv/mutants/mutate.py run M35
+... M44``, which gave 6 killed and 4 proved equivalent, and M45 and M46 with
+a second run, which killed both. Their results are listed in the table
+below. The target reads only the test's pass or fail, so
+a test that fails to compile in the simulator after the build check with
+slang passed would count as a kill. Each kill below was therefore confirmed
+in the test's log as a failed check or assertion.
+
+The earlier rows were run again with the same script, M04, M06 and M27 in
+one run and the other 27 in a second. With the rows M35 to M46 the table
+then gave 33 killed, 7 proved equivalent, 2 waived and none failed.
+
+=====  ==================================  ========  ==============================================
+Row    File                                Kind      Result
+=====  ==================================  ========  ==============================================
+M35    ``rtl/cfr/tdpd_cfr_pulses.sv``      control   Killed by ``unit_cfr_stage_reset``
+M36    ``rtl/cfr/tdpd_cfr_halfband.sv``    control   Proved equivalent (``m36_cfr_halfband.eqy``)
+M37    ``rtl/cfr/tdpd_cfr_gen.sv``         datapath  Proved equivalent (``m37_cfr_gen.eqy``)
+M38    ``rtl/cfr/tdpd_cfr_clip.sv``        datapath  Killed by ``unit_cfr``
+M39    ``rtl/align/tdpd_align_refine.sv``  control   Proved equivalent (``m39_align_refine.eqy``)
+M40    ``rtl/align/tdpd_align_refine.sv``  datapath  Killed by ``unit_align_balance``
+M41    ``rtl/align/tdpd_align.sv``         control   Killed by ``unit_align_hold``
+M42    ``rtl/stat/tdpd_stat.sv``           control   Proved equivalent (``m42_stat.eqy``)
+M43    ``rtl/stat/tdpd_stat_fft.sv``       datapath  Killed by ``unit_stat_spectrum``
+M44    ``rtl/stat/tdpd_stat_bfly.sv``      datapath  Killed by ``unit_stat_spectrum``
+M45    ``rtl/sup/tdpd_sup_state.sv``       control   Killed by ``sup_cold_reference``
+M46    ``rtl/sup/tdpd_sup_state.sv``       datapath  Killed by ``unit_sup``
+=====  ==================================  ========  ==============================================
+
+M35 resets the flag that holds the cancellation sum at zero in the first
+cycle after a reset. After a reset of one cycle with pulses playing, the
+products left in the generators' last registers are then subtracted from a
+beat that the reset cleared. The clip sets the samples of that beat to zero,
+so the fault is seen only at the stage outputs, which Section "Pulse playback
+and subtraction" of the specification defines for every beat. No existing
+test read them, so ``unit_cfr_stage_reset`` was written for it. It drives
+the CFR unit through resets of one to three cycles with both stages
+cancelling peaks, some of them with the pulse tables written again after the
+reset and some with the zero tables that the reset leaves. It compares the
+stage A and stage B outputs of every beat and the unit output with the
+transaction-level model (``dv/model/tdpd_model/cfr.py``), which runs each
+stretch between resets from zero history. It fails when no pulse reaches a
+beat that is not valid. The testbench reads the stage outputs through the
+hierarchy (``stage_out`` of ``tdpd_cfr``), so a change of that name breaks
+its build.
+
+M45 leaves ``BEST_KNOWN`` set at a cold start. The baseline capture that
+follows a cold start sets both references either way, so the fault is seen
+mainly in the status between the cold start and that capture, and
+``unit_sup`` passed with it. ``sup_cold_reference`` was written for it.
+In frozen-mode cycles with short captures it issues a cold start from reset
+and a second one with a best NMSE held. After each it reads ``SUP_STATUS``
+at once (``RUNNING`` and ``BASELINE`` set, ``BEST_KNOWN`` clear) and
+``SUP_BEST_NMSE`` (0x7FFF), as Sections "Commands" and "Verification and
+baseline" of the supervisor specification give, and then polls for the
+baseline capture, which must set ``BEST_KNOWN``, clear ``BASELINE`` and load
+a negative NMSE. The transmit output is compared with the model throughout.
+
+The proof of M42 black-boxes the meters, the spectrum, the histogram and the
+counters in both designs and compares the rest of the unit.
