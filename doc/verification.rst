@@ -2008,7 +2008,6 @@ M04    ``m04_cfr_stage.eqy``              1,229 s
 M06    ``m06_cfr_stage.eqy``              1,217 s
 M27    ``m27_cap_seq.eqy``                247 s
 M36    ``m36_cfr_halfband.eqy``           171 s
-M37    ``m37_cfr_gen.eqy``                350 s
 M39    ``m39_align_refine.eqy``           201 s
 M42    ``m42_stat.eqy``                   400 s
 =====  =================================  ========
@@ -2076,12 +2075,17 @@ The earlier rows were run again with the same script, M04, M06 and M27 in
 one run and the other 27 in a second. With the rows M35 to M46 the table
 then gave 33 killed, 7 proved equivalent, 2 waived and none failed.
 
+Row M37 (``tdpd_cfr_gen.sv``, the extra pass of the tap loop, proved
+equivalent) left the table afterwards, because its line is gone: the slot
+read of the generator now takes its index modulo eight, so that it stays in
+range by construction. The table then holds 41 rows, of which 6 are proved
+equivalent.
+
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
 =====  ==================================  ========  ==============================================
 M35    ``rtl/cfr/tdpd_cfr_pulses.sv``      control   Killed by ``unit_cfr_stage_reset``
 M36    ``rtl/cfr/tdpd_cfr_halfband.sv``    control   Proved equivalent (``m36_cfr_halfband.eqy``)
-M37    ``rtl/cfr/tdpd_cfr_gen.sv``         datapath  Proved equivalent (``m37_cfr_gen.eqy``)
 M38    ``rtl/cfr/tdpd_cfr_clip.sv``        datapath  Killed by ``unit_cfr``
 M39    ``rtl/align/tdpd_align_refine.sv``  control   Proved equivalent (``m39_align_refine.eqy``)
 M40    ``rtl/align/tdpd_align_refine.sv``  datapath  Killed by ``unit_align_balance``
