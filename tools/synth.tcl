@@ -1,12 +1,6 @@
 # =============================================================================
 # synth.tcl : gatesyn synthesis and timing of one module
 # =============================================================================
-# gatesyn tools/synth.tcl ROOT OUT TOP THREADS EFFORT
-#   ROOT     project folder (rtl/, syn/)
-#   OUT      result folder (netlist, report, cell usage)
-#   TOP      tdpd_top, or a module of it for a run unit by unit
-#   THREADS  thread count
-#   EFFORT   synthesize effort, 0 to 4
 
 lassign $argv root out top threads effort
 
