@@ -31,10 +31,13 @@ module tdpd_stat_fft
   localparam int unsigned BankDepth = FftHalf;
   localparam int unsigned BankAddrWidth = FftBits - 1;
   localparam int unsigned SnapAddrWidth = $clog2(SnapWords);
-  localparam int unsigned TagWidth = 3 + FftBits;
+  localparam int unsigned StageWidth = $clog2(FftStages);
+  localparam int unsigned StepWidth = 9;
+  localparam int unsigned TagWidth = StageWidth + FftBits;
   localparam int unsigned Stage0Steps = 138;
   localparam int unsigned StageSteps = 136;
   localparam int unsigned LastDrain = 11;
+  localparam int unsigned FeedDelay = 3;
 
   typedef enum logic [2:0] {
     FFT_IDLE    = 3'd0,
@@ -117,10 +120,10 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Stage sequence
   // ---------------------------------------------------------------------------
-  fft_state_e       state_q;
-  logic       [2:0] stage_q;
-  logic       [8:0] step_q;
-  logic       [1:0] phase_q;
+  fft_state_e                  state_q;
+  logic       [StageWidth-1:0] stage_q;
+  logic       [ StepWidth-1:0] step_q;
+  logic       [           1:0] phase_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,20 +147,20 @@ module tdpd_stat_fft
           end
         end
         FFT_STAGE0: begin
-          step_q <= step_q + 9'd1;
-          if (step_q == 9'(Stage0Steps - 1)) begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(Stage0Steps - 1)) begin
             state_q <= FFT_STAGES;
-            stage_q <= 3'd1;
+            stage_q <= StageWidth'(1);
             step_q  <= '0;
           end
         end
         FFT_STAGES: begin
-          step_q <= step_q + 9'd1;
-          if (step_q == 9'(StageSteps - 1)) begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(StageSteps - 1)) begin
             step_q  <= '0;
-            stage_q <= stage_q + 3'd1;
+            stage_q <= stage_q + 1'b1;
             phase_q <= '0;
-            if (stage_q == 3'(FftStages - 2)) begin
+            if (stage_q == StageWidth'(FftStages - 2)) begin
               state_q <= FFT_LAST;
             end
           end
@@ -165,16 +168,16 @@ module tdpd_stat_fft
         FFT_LAST: begin
           phase_q <= (phase_q == 2'(LastStagePeriod - 1)) ? '0 : phase_q + 2'd1;
           if (phase_q == 2'(LastStagePeriod - 1)) begin
-            step_q <= step_q + 9'd1;
-            if (step_q == 9'(FftHalf - 1)) begin
+            step_q <= step_q + 1'b1;
+            if (step_q == StepWidth'(FftHalf - 1)) begin
               state_q <= FFT_DRAIN;
               step_q  <= '0;
             end
           end
         end
         FFT_DRAIN: begin
-          step_q <= step_q + 9'd1;
-          if (step_q == 9'(LastDrain - 1)) begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(LastDrain - 1)) begin
             state_q <= FFT_IDLE;
           end
         end
@@ -202,7 +205,7 @@ module tdpd_stat_fft
       snap_ce   = 1'b1;
       snap_we   = 1'b1;
       snap_addr = SnapAddrWidth'(offset - 1'b1);
-    end else if (state_q == FFT_STAGE0 && step_q < 9'(FftHalf) && !step0[1]) begin
+    end else if (state_q == FFT_STAGE0 && step_q < StepWidth'(FftHalf) && !step0[1]) begin
       snap_ce   = 1'b1;
       snap_addr = {step0[0], step0[6:2]};
     end
@@ -254,7 +257,7 @@ module tdpd_stat_fft
     low_mask = span - 1'b1;
     read_index = ((FftBits'(issue_n) & ~low_mask) << 1) | (FftBits'(issue_n) & low_mask);
     read_twiddle = (FftBits - 1)'((FftBits'(issue_n) & low_mask) << stage_q);
-    read_issue   = (state_q == FFT_STAGES && step_q < 9'(FftHalf)) ||
+    read_issue   = (state_q == FFT_STAGES && step_q < StepWidth'(FftHalf)) ||
         (state_q == FFT_LAST && phase_q == '0);
   end
 
@@ -265,31 +268,32 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Butterfly input
   // ---------------------------------------------------------------------------
-  logic                   read_valid_q;
-  logic    [ FftBits-1:0] read_index_q;
-  logic    [ FftBits-2:0] read_twiddle_q;
-  logic    [         2:0] read_stage_q;
-  logic                   read_source_q;
+  logic                     read_valid_q;
+  logic    [   FftBits-1:0] read_index_q;
+  logic    [   FftBits-2:0] read_twiddle_q;
+  logic    [StageWidth-1:0] read_stage_q;
+  logic                     read_source_q;
 
-  logic                   bf_valid_q;
-  logic                   bf_window_q;
-  fft_t                   bf_a_q;
-  fft_t                   bf_b_q;
-  logic    [        15:0] bf_window_a_q;
-  logic    [        15:0] bf_window_b_q;
-  logic    [ FftBits-2:0] bf_twiddle_q;
-  logic    [TagWidth-1:0] bf_tag_q;
+  logic                     bf_valid_q;
+  logic                     bf_window_q;
+  fft_t                     bf_a_q;
+  fft_t                     bf_b_q;
+  logic    [          15:0] bf_window_a_q;
+  logic    [          15:0] bf_window_b_q;
+  logic    [   FftBits-2:0] bf_twiddle_q;
+  logic    [  TagWidth-1:0] bf_tag_q;
 
-  fft_t                   bank_rdata     [2][2];
-  logic                   stage0_feed;
-  logic    [ FftBits-1:0] stage0_index;
-  sample_t                feed_low;
-  sample_t                feed_high;
+  fft_t                     bank_rdata     [2][2];
+  logic                     stage0_feed;
+  logic    [   FftBits-1:0] stage0_index;
+  sample_t                  feed_low;
+  sample_t                  feed_high;
 
-  assign stage0_feed  = (state_q == FFT_STAGE0) && (step_q >= 9'd3) && (step_q < 9'(FftHalf + 3));
-  assign stage0_index = FftBits'(step_q - 9'd3);
-  assign feed_low     = group_low_q[stage0_index[1:0]];
-  assign feed_high    = group_high_q[stage0_index[1:0]];
+  assign stage0_feed  = (state_q == FFT_STAGE0) && (step_q >= StepWidth'(FeedDelay)) &&
+      (step_q < StepWidth'(FftHalf + FeedDelay));
+  assign stage0_index = FftBits'(step_q - StepWidth'(FeedDelay));
+  assign feed_low = group_low_q[stage0_index[1:0]];
+  assign feed_high = group_high_q[stage0_index[1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -316,7 +320,7 @@ module tdpd_stat_fft
       bf_window_a_q <= tdpd_stat_tables::fft_window(stage0_index);
       bf_window_b_q <= tdpd_stat_tables::fft_window(8'(FftHalf) - stage0_index);
       bf_twiddle_q  <= stage0_index[FftBits-2:0];
-      bf_tag_q      <= {3'd0, stage0_index};
+      bf_tag_q      <= {StageWidth'(0), stage0_index};
     end else begin
       bf_window_q <= 1'b0;
       bf_a_q <= parity(read_index_q) ? bank_rdata[read_source_q][1] : bank_rdata[read_source_q][0];
@@ -331,13 +335,13 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Butterfly
   // ---------------------------------------------------------------------------
-  logic                out_valid;
-  fft_t                out_a;
-  fft_t                out_b;
-  logic [TagWidth-1:0] out_tag;
-  logic [         2:0] out_stage;
-  logic [ FftBits-1:0] out_index;
-  logic [ FftBits-2:0] out_partner;
+  logic                  out_valid;
+  fft_t                  out_a;
+  fft_t                  out_b;
+  logic [  TagWidth-1:0] out_tag;
+  logic [StageWidth-1:0] out_stage;
+  logic [   FftBits-1:0] out_index;
+  logic [   FftBits-2:0] out_partner;
 
   tdpd_stat_bfly #(
       .TagWidth(TagWidth)
@@ -358,7 +362,7 @@ module tdpd_stat_fft
       .out_tag    (out_tag)
   );
 
-  assign out_stage   = out_tag[TagWidth-1-:3];
+  assign out_stage   = out_tag[TagWidth-1-:StageWidth];
   assign out_index   = out_tag[FftBits-1:0];
   assign out_partner = (FftBits - 1)'((out_index + (FftBits'(FftHalf) >> out_stage)) >> 1);
 
