@@ -7,11 +7,9 @@ Design review findings
 Findings
 ========
 
-The plan was reviewed before design work by readers who had only the
-requirements and the plan. Each row below gives the failing case that was
-shown, its severity, the change made, and the test or run that covers it.
-"Not covered yet" means that the unit concerned is not built or that no test
-exists for the case at this time.
+The architecture was reviewed before design work by readers who had only the
+requirements and the architecture. Each row below gives the failing case that
+was shown, its severity, the change made, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -101,9 +99,9 @@ exists for the case at this time.
 Second reading
 ==============
 
-A second reading of the plan and the requirements found the cases below. The
-table gives the case, the rule that the specification now states, and what
-covers it.
+A second reading of the architecture and the requirements found the cases
+below. The table gives the case, the rule that the specification now states,
+and what covers it.
 
 .. list-table::
    :header-rows: 1
