@@ -2,49 +2,41 @@
 // tdpd_sup_chk.sv : supervisor bank, safe point and recovery checks
 // =============================================================================
 
-module tdpd_sup_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 4:0] state,
-    input logic [ 4:0] state_next,
-    input logic [32:0] timer,
-    input logic        expired,
-    input logic        units_idle,
-    input logic        stop_req,
-    input logic        trip_req,
-    input logic        finish_stopped,
-    input logic        copy,
-    input logic        swap,
-    input logic        commit,
-    input logic        rollback,
-    input logic        confirm,
-    input logic        baseline,
-    input logic        busy,
-    input logic        verified,
-    input logic        safe,
-    input logic        apply_pending,
-    input logic        arm,
-    input logic        align_start,
-    input logic        pachar_start,
-    input logic        learn_start,
-    input logic        timeout_bank,
-    input logic        accept,
-    input logic        reject,
-    input logic        hold,
-    input logic        recheck
+module tdpd_sup_chk
+  import tdpd_sup_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input state_e state,
+    input state_e state_next,
+    input timer_t timer,
+    input logic   expired,
+    input logic   units_idle,
+    input logic   stop_req,
+    input logic   trip_req,
+    input logic   finish_stopped,
+    input logic   copy,
+    input logic   swap,
+    input logic   commit,
+    input logic   rollback,
+    input logic   confirm,
+    input logic   baseline,
+    input logic   busy,
+    input logic   verified,
+    input logic   safe,
+    input logic   apply_pending,
+    input logic   arm,
+    input logic   align_start,
+    input logic   pachar_start,
+    input logic   learn_start,
+    input logic   timeout_bank,
+    input logic   accept,
+    input logic   reject,
+    input logic   hold,
+    input logic   recheck
 );
 
-  // state codes of tdpd_sup
-  localparam logic [4:0] StStopped = 5'd0;
-  localparam logic [4:0] StIdle = 5'd1;
-  localparam logic [4:0] StRollback = 5'd16;
-  localparam logic [4:0] StBankWait = 5'd17;
-  localparam logic [4:0] StHalt = 5'd18;
-  localparam logic [4:0] StHaltWait = 5'd19;
-
   // halt, its wait, a rollback and a bank wait, plus the entry cycles
-  localparam int unsigned HaltBound = 256;
-  localparam int unsigned BankBound = 1024;
   localparam int unsigned FaultBound = HaltBound + 2 * (BankBound + 1) + 8;
 
   default clocking cb @(posedge clk);
@@ -71,7 +63,7 @@ module tdpd_sup_chk (
 
   // safe point
   a_safe_is_idle :
-  assert property (safe |-> (state == StStopped) || (state == StIdle));
+  assert property (safe |-> (state == ST_STOPPED) || (state == ST_IDLE));
 
   a_safe_is_verified :
   assert property (safe |-> verified && !busy);
@@ -93,7 +85,7 @@ module tdpd_sup_chk (
   assert property (hold |-> !verified && !apply_pending);
 
   a_hold_ends_cycle :
-  assert property (hold |-> state_next == StIdle && !any_bank);
+  assert property (hold |-> state_next == ST_IDLE && !any_bank);
 
   a_recheck_from_hold :
   assert property ($rose(recheck) |-> $past(hold));
@@ -112,10 +104,10 @@ module tdpd_sup_chk (
     if (!rst_n) begin
       in_fault_q     <= 1'b0;
       fault_cycles_q <= '0;
-    end else if (state == StHalt) begin
+    end else if (state == ST_HALT) begin
       in_fault_q     <= 1'b1;
       fault_cycles_q <= 16'd1;
-    end else if (state == StIdle || state == StStopped) begin
+    end else if (state == ST_IDLE || state == ST_STOPPED) begin
       in_fault_q     <= 1'b0;
       fault_cycles_q <= '0;
     end else if (in_fault_q) begin
@@ -127,54 +119,55 @@ module tdpd_sup_chk (
   assert property (fault_cycles_q <= 16'(FaultBound));
 
   a_fault_path_states :
-  assert property (in_fault_q |-> state inside {StHalt, StHaltWait, StRollback, StBankWait,
-      StIdle, StStopped});
+  assert property (in_fault_q |-> state inside {ST_HALT, ST_HALT_WAIT, ST_ROLLBACK, ST_BANK_WAIT,
+      ST_IDLE, ST_STOPPED});
 
   a_fault_ends_safe :
-  assert property (in_fault_q && (state == StIdle || state == StStopped) && !timeout_bank |->
+  assert property (in_fault_q && (state == ST_IDLE || state == ST_STOPPED) && !timeout_bank |->
       verified);
 
   a_fault_ends_no_bank_op :
-  assert property (in_fault_q && (state == StIdle || state == StStopped) && !timeout_bank |->
+  assert property (in_fault_q && (state == ST_IDLE || state == ST_STOPPED) && !timeout_bank |->
       !busy);
 
   a_fault_ends_units_idle :
-  assert property (in_fault_q && (state == StIdle || state == StStopped) |-> units_idle);
+  assert property (in_fault_q && (state == ST_IDLE || state == ST_STOPPED) |-> units_idle);
 
   // recovery path: halt, unit wait, rollback, bank wait
   logic in_path;
 
-  assign in_path = state inside {StRollback, StBankWait, StHalt, StHaltWait};
+  assign in_path = state inside {ST_ROLLBACK, ST_BANK_WAIT, ST_HALT, ST_HALT_WAIT};
 
   a_halt_wait_timer :
-  assert property (state == StHaltWait |-> timer <= 33'(HaltBound));
+  assert property (state == ST_HALT_WAIT |-> timer <= TimerWidth'(HaltBound));
 
   a_bank_wait_timer :
-  assert property (state inside {StRollback, StBankWait} |-> timer <= 33'(BankBound));
+  assert property (state inside {ST_ROLLBACK, ST_BANK_WAIT} |-> timer <= TimerWidth'(BankBound));
 
   a_wait_ends_on_expiry :
   assert property (in_path && expired |-> state_next != state);
 
   a_halt_next :
-  assert property (state == StHalt |-> state_next == StHaltWait);
+  assert property (state == ST_HALT |-> state_next == ST_HALT_WAIT);
 
   a_halt_wait_next :
-  assert property (state == StHaltWait |-> state_next inside {StHaltWait, StRollback, StBankWait});
+  assert property (state == ST_HALT_WAIT |->
+      state_next inside {ST_HALT_WAIT, ST_ROLLBACK, ST_BANK_WAIT});
 
   a_halt_wait_units :
-  assert property (state == StHaltWait && state_next != StHaltWait |-> units_idle || expired);
+  assert property (state == ST_HALT_WAIT && state_next != ST_HALT_WAIT |-> units_idle || expired);
 
   a_halt_wait_bank_free :
-  assert property (state == StHaltWait && state_next == StBankWait |-> verified && !busy);
+  assert property (state == ST_HALT_WAIT && state_next == ST_BANK_WAIT |-> verified && !busy);
 
   a_rollback_next :
-  assert property (state == StRollback |->
-      state_next inside {StRollback, StBankWait, StIdle, StStopped, StHalt});
+  assert property (state == ST_ROLLBACK |->
+      state_next inside {ST_ROLLBACK, ST_BANK_WAIT, ST_IDLE, ST_STOPPED, ST_HALT});
 
   a_bank_wait_next :
-  assert property (state == StBankWait |->
-      state_next inside {StBankWait, StIdle, StStopped} ||
-      (state_next == StHalt && trip_req) || (state_next == StRollback && stop_req));
+  assert property (state == ST_BANK_WAIT |->
+      state_next inside {ST_BANK_WAIT, ST_IDLE, ST_STOPPED} ||
+      (state_next == ST_HALT && trip_req) || (state_next == ST_ROLLBACK && stop_req));
 
   a_path_no_bank_change :
   assert property (in_path |-> !(copy || commit));
@@ -184,8 +177,8 @@ module tdpd_sup_chk (
 
   // a trip on the way to the idle state is never held back by a bank wait
   a_bank_wait_trip :
-  assert property (state inside {StRollback, StBankWait} && trip_req && !stop_req &&
-      !finish_stopped |-> state_next == StHalt);
+  assert property (state inside {ST_ROLLBACK, ST_BANK_WAIT} && trip_req && !stop_req &&
+      !finish_stopped |-> state_next == ST_HALT);
 
 endmodule
 
