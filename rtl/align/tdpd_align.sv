@@ -15,15 +15,15 @@ module tdpd_align
 );
 
   localparam int unsigned Passes = 17;
-  localparam int unsigned CorrWidth = 24;
-  localparam int unsigned PowerWidth = 48;
-  localparam int unsigned EnergyWidth = 44;
-  localparam int unsigned SumWidth = 48;
-  localparam int unsigned LagWidth = 10;
+  localparam int unsigned CorrWidth = AlignCorrWidth;
+  localparam int unsigned PowerWidth = AlignPowerWidth;
+  localparam int unsigned EnergyWidth = AlignEnergyWidth;
+  localparam int unsigned SumWidth = AlignSumWidth;
+  localparam int unsigned LagWidth = AlignLagWidth;
   localparam int unsigned DelayWidth = LagWidth + FracBits;
-  localparam int unsigned Neighbours = 11;
-  localparam int unsigned Taps = 8;
-  localparam int unsigned TapWidth = 18;
+  localparam int unsigned Neighbours = AlignNeighbours;
+  localparam int unsigned Taps = AlignTaps;
+  localparam int unsigned TapWidth = AlignTapWidth;
   localparam int unsigned StepWidth = 13;
   localparam int unsigned LengthWidth = CapAddrWidth + 1;
   localparam int unsigned BlockTrim = 2 * CapLeadIn + 8;

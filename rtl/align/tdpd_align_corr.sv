@@ -9,9 +9,9 @@ module tdpd_align_corr
     localparam int unsigned ProductWidth = 2 * SampleWidth,
     localparam int unsigned TermWidth = ProductWidth + 1,
     localparam int unsigned AccWidth = 45,
-    localparam int unsigned CorrWidth = 24,
+    localparam int unsigned CorrWidth = AlignCorrWidth,
     localparam int unsigned CorrShift = 18,
-    localparam int unsigned EnergyWidth = 44,
+    localparam int unsigned EnergyWidth = AlignEnergyWidth,
     localparam int unsigned StepWidth = 13
 ) (
     input logic                 clk,

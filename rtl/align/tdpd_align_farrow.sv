@@ -6,8 +6,8 @@ module tdpd_align_farrow
   import tdpd_pkg::*;
 #(
     parameter int unsigned SideWidth = 1,
-    localparam int unsigned Taps = 8,
-    localparam int unsigned TapWidth = 18,
+    localparam int unsigned Taps = AlignTaps,
+    localparam int unsigned TapWidth = AlignTapWidth,
     localparam int unsigned OutWidth = 18
 ) (
     input  logic                                      clk,

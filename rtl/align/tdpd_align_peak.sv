@@ -6,11 +6,11 @@ module tdpd_align_peak
   import tdpd_pkg::*;
 #(
     localparam int unsigned Lanes32 = AlignLagLanes,
-    localparam int unsigned CorrWidth = 24,
-    localparam int unsigned PowerWidth = 48,
-    localparam int unsigned EnergyWidth = 44,
-    localparam int unsigned LagWidth = 10,
-    localparam int unsigned Neighbours = 11
+    localparam int unsigned CorrWidth = AlignCorrWidth,
+    localparam int unsigned PowerWidth = AlignPowerWidth,
+    localparam int unsigned EnergyWidth = AlignEnergyWidth,
+    localparam int unsigned LagWidth = AlignLagWidth,
+    localparam int unsigned Neighbours = AlignNeighbours
 ) (
     input logic clk,
     input logic rst_n,

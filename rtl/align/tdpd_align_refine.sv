@@ -5,10 +5,10 @@
 module tdpd_align_refine
   import tdpd_pkg::*;
 #(
-    localparam int unsigned CorrWidth = 24,
-    localparam int unsigned Neighbours = 11,
-    localparam int unsigned Taps = 8,
-    localparam int unsigned TapWidth = 18
+    localparam int unsigned CorrWidth = AlignCorrWidth,
+    localparam int unsigned Neighbours = AlignNeighbours,
+    localparam int unsigned Taps = AlignTaps,
+    localparam int unsigned TapWidth = AlignTapWidth
 ) (
     input logic clk,
     input logic rst_n,

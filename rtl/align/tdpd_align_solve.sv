@@ -5,16 +5,16 @@
 module tdpd_align_solve
   import tdpd_pkg::*;
 #(
-    localparam int unsigned CorrWidth = 24,
-    localparam int unsigned PowerWidth = 48,
+    localparam int unsigned CorrWidth = AlignCorrWidth,
+    localparam int unsigned PowerWidth = AlignPowerWidth,
     localparam int unsigned ScaledWidth = 26,
-    localparam int unsigned SumWidth = 48,
-    localparam int unsigned LagWidth = 10,
+    localparam int unsigned SumWidth = AlignSumWidth,
+    localparam int unsigned LagWidth = AlignLagWidth,
     localparam int unsigned DelayWidth = LagWidth + FracBits,
-    localparam int unsigned Neighbours = 11,
-    localparam int unsigned Taps = 8,
-    localparam int unsigned TapWidth = 18,
-    localparam int unsigned AngleWidth = 20,
+    localparam int unsigned Neighbours = AlignNeighbours,
+    localparam int unsigned Taps = AlignTaps,
+    localparam int unsigned TapWidth = AlignTapWidth,
+    localparam int unsigned AngleWidth = AlignAngleWidth,
     localparam int unsigned GainWidth = 16
 ) (
     input logic clk,

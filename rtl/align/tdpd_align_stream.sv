@@ -5,9 +5,9 @@
 module tdpd_align_stream
   import tdpd_pkg::*;
 #(
-    localparam int unsigned Taps = 8,
-    localparam int unsigned TapWidth = 18,
-    localparam int unsigned SumWidth = 48,
+    localparam int unsigned Taps = AlignTaps,
+    localparam int unsigned TapWidth = AlignTapWidth,
+    localparam int unsigned SumWidth = AlignSumWidth,
     localparam int unsigned QueueDepth = 16
 ) (
     input logic                                       clk,

@@ -5,7 +5,7 @@
 module tdpd_align_sums
   import tdpd_pkg::*;
 #(
-    localparam int unsigned SumWidth = 48
+    localparam int unsigned SumWidth = AlignSumWidth
 ) (
     input  logic                       clk,
     input  logic                       rst_n,

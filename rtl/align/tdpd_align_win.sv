@@ -5,9 +5,9 @@
 module tdpd_align_win
   import tdpd_pkg::*;
 #(
-    parameter int unsigned PowerWidth  = 48,
-    parameter int unsigned SumWidth    = 48,
-    parameter int unsigned LagWidth    = 10,
+    parameter int unsigned PowerWidth  = AlignPowerWidth,
+    parameter int unsigned SumWidth    = AlignSumWidth,
+    parameter int unsigned LagWidth    = AlignLagWidth,
     parameter int unsigned DelayWidth  = LagWidth + FracBits,
     parameter int unsigned LengthWidth = CapAddrWidth + 1
 ) (

@@ -130,9 +130,18 @@ package tdpd_pkg;
   // ---------------------------------------------------------------------------
   // Alignment
   // ---------------------------------------------------------------------------
-  localparam int unsigned AlignMaxLag   = 256;
-  localparam int unsigned AlignLagLanes = 32;
-  localparam int unsigned FracBits      = 6;
+  localparam int unsigned AlignMaxLag      = 256;
+  localparam int unsigned AlignLagLanes    = 32;
+  localparam int unsigned FracBits         = 6;
+  localparam int unsigned AlignLagWidth    = 10;
+  localparam int unsigned AlignNeighbours  = 11;
+  localparam int unsigned AlignCorrWidth   = 24;
+  localparam int unsigned AlignPowerWidth  = 48;
+  localparam int unsigned AlignEnergyWidth = 44;
+  localparam int unsigned AlignSumWidth    = 48;
+  localparam int unsigned AlignTaps        = 8;
+  localparam int unsigned AlignTapWidth    = 18;
+  localparam int unsigned AlignAngleWidth  = 20;
 
   typedef enum logic [2:0] {
     ALIGN_OK        = 3'd0,

@@ -169,7 +169,6 @@ module tdpd_align_chk
 
   // array reads in range
   localparam int ReaderBuffers = 3;
-  localparam int RefineNeighbours = 11;
   localparam int CordicIterations = 18;
 
   logic [4:0] late_index_q;
@@ -189,8 +188,8 @@ module tdpd_align_chk
   // select is the registered read of the dot step, so the index is a cycle old
   a_refine_neighbour :
   assert property (@(posedge clk) disable iff (!rst_n)
-    refine_select |-> (int'(late_index_q) < RefineNeighbours)
-      && (int'(early_index_q) < RefineNeighbours));
+    refine_select |-> (int'(late_index_q) < AlignNeighbours)
+      && (int'(early_index_q) < AlignNeighbours));
 
   a_cordic_index :
   assert property (@(posedge clk) disable iff (!rst_n) int'(cordic_index) < CordicIterations);
