@@ -23,7 +23,6 @@ module tdpd_cap
   localparam int unsigned Buffers = 3;
   localparam int unsigned BufferCodes = 1 << $bits(cap_buf_e);
   localparam int unsigned MinWindowLog2 = 2;
-  localparam int unsigned MaxLengthK = CapDepth / 1024;
   localparam int unsigned ReadLatency = 2;
 
   // ---------------------------------------------------------------------------
@@ -91,7 +90,7 @@ module tdpd_cap
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      length_k_q    <= 5'(MaxLengthK);
+      length_k_q    <= 5'(CapMaxLengthK);
       window_log2_q <= 4'(MinWindowLog2);
       power_low_q   <= '0;
       power_high_q  <= '0;
@@ -101,8 +100,8 @@ module tdpd_cap
     end else if (start) begin
       if (cfg.cfg.cap.length_k == '0) begin
         length_k_q <= 5'd1;
-      end else if (cfg.cfg.cap.length_k > 5'(MaxLengthK)) begin
-        length_k_q <= 5'(MaxLengthK);
+      end else if (cfg.cfg.cap.length_k > 5'(CapMaxLengthK)) begin
+        length_k_q <= 5'(CapMaxLengthK);
       end else begin
         length_k_q <= cfg.cfg.cap.length_k;
       end

@@ -107,11 +107,12 @@ package tdpd_pkg;
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  localparam int unsigned CapDepth     = 16384;
-  localparam int unsigned CapWords     = CapDepth / Lanes;
-  localparam int unsigned CapAddrWidth = $clog2(CapDepth);
-  localparam int unsigned CapWordWidth = $clog2(CapWords);
-  localparam int unsigned CapLeadIn    = 260;
+  localparam int unsigned CapDepth      = 16384;
+  localparam int unsigned CapWords      = CapDepth / Lanes;
+  localparam int unsigned CapAddrWidth  = $clog2(CapDepth);
+  localparam int unsigned CapWordWidth  = $clog2(CapWords);
+  localparam int unsigned CapLeadIn     = 260;
+  localparam int unsigned CapMaxLengthK = CapDepth / 1024;
 
   typedef enum logic [1:0] {
     BUF_U   = 2'd0,

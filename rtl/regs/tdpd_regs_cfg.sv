@@ -104,7 +104,7 @@ module tdpd_regs_cfg
     end
     c.cfr.clip_enable        = 1'b0;
     c.cfr.clip_level         = 16'h7FFF;
-    c.cap.length_k           = 5'd16;
+    c.cap.length_k           = 5'(CapMaxLengthK);
     c.cap.power_window_log2  = 4'd10;
     c.cap.power_low          = 32'h0000_0000;
     c.cap.power_high         = 32'hFFFF_FFFF;
@@ -219,7 +219,7 @@ module tdpd_regs_cfg
       REG_ACT_CROSS_ORDER:  return w[2:0] >= 3'd1;
       REG_CFR_A_GENERATORS: return w[3:0] >= 4'd1 && w[3:0] <= 4'd8;
       REG_CFR_B_GENERATORS: return w[3:0] >= 4'd1 && w[3:0] <= 4'd8;
-      REG_CAP_LENGTH_K:     return w[4:0] >= 5'd1 && w[4:0] <= 5'd16;
+      REG_CAP_LENGTH_K:     return w[4:0] >= 5'd1 && w[4:0] <= 5'(CapMaxLengthK);
       REG_ENG_PA_ORDER:     return w[3:0] >= 4'd1 && w[3:0] <= 4'(MaxOrder);
       REG_SUP_MODE:         return w[1:0] <= 2'(MODE_LEARN);
       REG_STAT_CARRIERS:    return w[2:0] <= 3'd4;
