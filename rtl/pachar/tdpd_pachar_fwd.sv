@@ -2,7 +2,6 @@
 // tdpd_pachar_fwd.sv : model output lanes and error
 // =============================================================================
 
-// e leaves nine cycles after the issue of the last group of a sample.
 module tdpd_pachar_fwd
   import tdpd_pkg::*;
   import tdpd_pachar_pkg::*;
@@ -250,6 +249,7 @@ module tdpd_pachar_fwd
   // ---------------------------------------------------------------------------
   // Error
   // ---------------------------------------------------------------------------
+  // e leaves nine cycles after the issue of the last group of a sample.
   logic  diff_valid;
   diff_t diff_re;
   diff_t diff_im;
