@@ -55,7 +55,6 @@ module tdpd_sup
   adapt_mode_e                  mode_q;
 
   // pass results
-  logic                         cap_ok_q;
   logic        [CapAddrWidth:0] cap_length_q;
   logic        [          47:0] obs_energy_q;
   logic        [CapAddrWidth:0] block_q;
@@ -439,7 +438,6 @@ module tdpd_sup
       .cold_taken    (cold_taken),
       .trip_new      (trip_new),
       .trip_clear    (trip_clear),
-      .cap_ok_q      (cap_ok_q),
       .cap_length_q  (cap_length_q),
       .pass_q        (pass_q),
       .align_done_q  (align_done_q),
@@ -514,9 +512,7 @@ module tdpd_sup
     capctl.reason,
     alignctl.reason,
     learn_ctl.err_energy,
-    learn_ctl.ref_energy,
-    cap_ok_q,
-    mode_q
+    learn_ctl.ref_energy
   };
 
 endmodule

@@ -29,7 +29,6 @@ module tdpd_sup_pass
     input  logic                                 trip_new,
     input  logic                                 trip_clear,
     // pass results
-    output logic                                 cap_ok_q,
     output logic                [CapAddrWidth:0] cap_length_q,
     output pass_e                                pass_q,
     output logic                                 align_done_q,
@@ -52,7 +51,6 @@ module tdpd_sup_pass
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cap_ok_q      <= 1'b0;
       cap_length_q  <= '0;
       align_done_q  <= 1'b0;
       align_fail_q  <= 1'b0;
@@ -66,10 +64,7 @@ module tdpd_sup_pass
       pass_q        <= PASS_EVALUATE;
     end else begin
       if (capturing && capctl.done) begin
-        cap_ok_q     <= 1'b1;
         cap_length_q <= capctl.length;
-      end else if (arm) begin
-        cap_ok_q <= 1'b0;
       end
 
       if (pass_start) begin
