@@ -4,6 +4,7 @@
 
 module tdpd_sup_prop
   import tdpd_pkg::*;
+  import tdpd_sup_pkg::*;
 (
     input logic                             clk,
     input logic                             rst_n,
@@ -69,15 +70,6 @@ module tdpd_sup_prop
   localparam int unsigned StopBound = 256;
   localparam int unsigned FaultBound = 2314;
   localparam int unsigned CountWidth = 16;
-
-  // state codes of the supervisor
-  localparam logic [4:0] StStopped = 5'd0;
-  localparam logic [4:0] StIdle = 5'd1;
-  localparam logic [4:0] StRollback = 5'd16;
-  localparam logic [4:0] StBankWait = 5'd17;
-  localparam logic [4:0] StHalt = 5'd18;
-  localparam logic [4:0] StHaltWait = 5'd19;
-  localparam logic [2:0] TimeoutBank = 3'd5;
 
   // ---------------------------------------------------------------------------
   // Supervisor and bank unit
@@ -266,17 +258,17 @@ module tdpd_sup_prop
   // ---------------------------------------------------------------------------
   // Recovery tracking
   // ---------------------------------------------------------------------------
-  logic [4:0] state;
-  logic [4:0] state_next;
-  logic       in_recovery;
-  logic       next_recovery;
-  logic       restart;
-  logic       units_idle;
+  state_e state;
+  state_e state_next;
+  logic   in_recovery;
+  logic   next_recovery;
+  logic   restart;
+  logic   units_idle;
 
   assign state         = u_sup.state_q;
   assign state_next    = u_sup.state_d;
-  assign in_recovery   = state inside {StRollback, StBankWait, StHalt, StHaltWait};
-  assign next_recovery = state_next inside {StRollback, StBankWait, StHalt, StHaltWait};
+  assign in_recovery   = state inside {ST_ROLLBACK, ST_BANK_WAIT, ST_HALT, ST_HALT_WAIT};
+  assign next_recovery = state_next inside {ST_ROLLBACK, ST_BANK_WAIT, ST_HALT, ST_HALT_WAIT};
   assign units_idle    = (unit_busy == '0);
 
   // a trip or a stop during recovery is a new fault and restarts the count
@@ -293,7 +285,7 @@ module tdpd_sup_prop
     if (!rst_n || !next_recovery) begin
       fault_q <= 1'b0;
       count_q <= '0;
-    end else if (state_next inside {StHalt, StRollback} && (!fault_q || restart)) begin
+    end else if (state_next inside {ST_HALT, ST_ROLLBACK} && (!fault_q || restart)) begin
       fault_q <= 1'b1;
       count_q <= CountWidth'(1);
     end else if (fault_q && restart) begin
@@ -311,13 +303,10 @@ module tdpd_sup_prop
   // ---------------------------------------------------------------------------
   // Supervisor recovery
   // ---------------------------------------------------------------------------
-  localparam int unsigned HaltBound = 256;
-  localparam int unsigned BankBound = 1024;
-
-  logic [32:0] timer;
-  logic        expired;
-  logic        stop_req;
-  logic        trip_req;
+  timer_t timer;
+  logic   expired;
+  logic   stop_req;
+  logic   trip_req;
 
   assign timer    = u_sup.timer_q;
   assign expired  = u_sup.expired;
@@ -326,12 +315,14 @@ module tdpd_sup_prop
 
   // every wait of the path is bounded by its own timer
   always_comb begin
-    a_halt_wait_timer : assert (!rst_n || (state != StHaltWait) || (timer <= 33'(HaltBound)));
+    a_halt_wait_timer :
+    assert (!rst_n || (state != ST_HALT_WAIT) || (timer <= TimerWidth'(HaltBound)));
   end
 
   always_comb begin
     a_bank_wait_timer :
-    assert (!rst_n || !(state inside {StRollback, StBankWait}) || (timer <= 33'(BankBound)));
+    assert (!rst_n || !(state inside {ST_ROLLBACK, ST_BANK_WAIT}) ||
+            (timer <= TimerWidth'(BankBound)));
   end
 
   always_comb begin
@@ -340,42 +331,43 @@ module tdpd_sup_prop
 
   // the path runs halt, unit wait, rollback, bank wait and leaves
   always_comb begin
-    a_halt_next : assert (!rst_n || (state != StHalt) || (state_next == StHaltWait));
+    a_halt_next : assert (!rst_n || (state != ST_HALT) || (state_next == ST_HALT_WAIT));
   end
 
   always_comb begin
     a_halt_wait_next :
-    assert (!rst_n || (state != StHaltWait) ||
-            (state_next inside {StHaltWait, StRollback, StBankWait}));
+    assert (!rst_n || (state != ST_HALT_WAIT) ||
+            (state_next inside {ST_HALT_WAIT, ST_ROLLBACK, ST_BANK_WAIT}));
   end
 
   always_comb begin
     a_halt_wait_units :
-    assert (!rst_n || (state != StHaltWait) || (state_next == StHaltWait) || units_idle || expired);
+    assert (!rst_n || (state != ST_HALT_WAIT) || (state_next == ST_HALT_WAIT) || units_idle ||
+            expired);
   end
 
   always_comb begin
     a_rollback_next :
-    assert (!rst_n || (state != StRollback) ||
-            (state_next inside {StRollback, StBankWait, StIdle, StStopped, StHalt}));
+    assert (!rst_n || (state != ST_ROLLBACK) ||
+            (state_next inside {ST_ROLLBACK, ST_BANK_WAIT, ST_IDLE, ST_STOPPED, ST_HALT}));
   end
 
   always_comb begin
     a_bank_wait_next :
-    assert (!rst_n || (state != StBankWait) ||
-            (state_next inside {StBankWait, StIdle, StStopped}) ||
-            ((state_next == StHalt) && trip_req) ||
-            ((state_next == StRollback) && stop_req));
+    assert (!rst_n || (state != ST_BANK_WAIT) ||
+            (state_next inside {ST_BANK_WAIT, ST_IDLE, ST_STOPPED}) ||
+            ((state_next == ST_HALT) && trip_req) ||
+            ((state_next == ST_ROLLBACK) && stop_req));
   end
 
   always_comb begin
-    a_recovery_exit_idle : assert (!left_recovery || (state == StIdle) || (state == StStopped));
+    a_recovery_exit_idle : assert (!left_recovery || (state == ST_IDLE) || (state == ST_STOPPED));
   end
 
   always_comb begin
     a_recovery_exit_safe :
     assert (!left_recovery || (bankctl.verified && !bankctl.busy) ||
-            (u_sup.timeout_q == TimeoutBank));
+            (u_sup.timeout_q == TIMEOUT_BANK));
   end
 
   always_comb begin
@@ -387,11 +379,6 @@ module tdpd_sup_prop
   // ---------------------------------------------------------------------------
   // Strengthening invariants for induction
   // ---------------------------------------------------------------------------
-  localparam logic [4:0] StCapture = 5'd3;
-  localparam logic [4:0] StAlign = 5'd5;
-  localparam logic [4:0] StChar = 5'd9;
-  localparam logic [4:0] StLearn = 5'd13;
-
   localparam int unsigned UnitCapture = 0;
   localparam int unsigned UnitAlign = 1;
   localparam int unsigned UnitPachar = 2;
@@ -401,15 +388,16 @@ module tdpd_sup_prop
   logic [Units-1:0] unit_done_seen;
 
   // states in which each unit may run or just have been started
-  assign unit_allowed[UnitCapture] = state inside {StCapture, StHalt, StHaltWait};
-  assign unit_allowed[UnitAlign] = state inside {StAlign, StChar, StLearn, StHalt, StHaltWait};
-  assign unit_allowed[UnitPachar] = state inside {StChar, StLearn, StHalt, StHaltWait};
-  assign unit_allowed[UnitLearn] = state inside {StLearn, StHalt, StHaltWait};
+  assign unit_allowed[UnitCapture] = state inside {ST_CAPTURE, ST_HALT, ST_HALT_WAIT};
+  assign unit_allowed[UnitAlign] =
+      state inside {ST_ALIGN, ST_CHAR, ST_LEARN, ST_HALT, ST_HALT_WAIT};
+  assign unit_allowed[UnitPachar] = state inside {ST_CHAR, ST_LEARN, ST_HALT, ST_HALT_WAIT};
+  assign unit_allowed[UnitLearn] = state inside {ST_LEARN, ST_HALT, ST_HALT_WAIT};
 
   assign unit_done_seen[UnitCapture] = 1'b0;
-  assign unit_done_seen[UnitAlign] = (state inside {StChar, StLearn}) && u_sup.align_done_q;
-  assign unit_done_seen[UnitPachar] = (state inside {StChar, StLearn}) && u_sup.pachar_done_q;
-  assign unit_done_seen[UnitLearn] = (state == StLearn) && u_sup.learn_done_q;
+  assign unit_done_seen[UnitAlign] = (state inside {ST_CHAR, ST_LEARN}) && u_sup.align_done_q;
+  assign unit_done_seen[UnitPachar] = (state inside {ST_CHAR, ST_LEARN}) && u_sup.pachar_done_q;
+  assign unit_done_seen[UnitLearn] = (state == ST_LEARN) && u_sup.learn_done_q;
 
   always_comb begin
     a_inv_held_valid : assert (!rst_n || (u_coef.held_q inside {3'd0, 3'd1, 3'd2, 3'd3, 3'd4}));
@@ -423,16 +411,16 @@ module tdpd_sup_prop
 
   always_comb begin
     a_inv_fault_bank_wait :
-    assert (!rst_n || !fault_q || (state != StBankWait) || bankctl.verified);
+    assert (!rst_n || !fault_q || (state != ST_BANK_WAIT) || bankctl.verified);
   end
 
   always_comb begin
     a_inv_swap_pending :
-    assert (!rst_n || !u_sup.swap_pending_q || (state inside {StStopped, StIdle}));
+    assert (!rst_n || !u_sup.swap_pending_q || (state inside {ST_STOPPED, ST_IDLE}));
   end
 
   always_comb begin
-    a_inv_halt_no_start : assert (!rst_n || (state != StHalt) || (unit_start == '0));
+    a_inv_halt_no_start : assert (!rst_n || (state != ST_HALT) || (unit_start == '0));
   end
 
   // counted length of the path in each state
@@ -449,30 +437,30 @@ module tdpd_sup_prop
 
   always_comb begin
     a_inv_count_halt :
-    assert (!rst_n || !fault_q || (state != StHalt) || (count_q <= CountWidth'(HaltLimit)));
+    assert (!rst_n || !fault_q || (state != ST_HALT) || (count_q <= CountWidth'(HaltLimit)));
   end
 
   always_comb begin
     a_inv_count_halt_wait :
-    assert (!rst_n || !fault_q || (state != StHaltWait) ||
-            (33'(count_q) + timer <= 33'(HaltLimit + HaltBound + 1)));
+    assert (!rst_n || !fault_q || (state != ST_HALT_WAIT) ||
+            (TimerWidth'(count_q) + timer <= TimerWidth'(HaltLimit + HaltBound + 1)));
   end
 
   always_comb begin
     a_inv_count_bank :
-    assert (!rst_n || !fault_q || !(state inside {StRollback, StBankWait}) ||
+    assert (!rst_n || !fault_q || !(state inside {ST_ROLLBACK, ST_BANK_WAIT}) ||
             (count_q <= CountWidth'(HaltLimit + HaltBound + 3)));
   end
 
   always_comb begin
     a_inv_count_trip_wait :
-    assert (!rst_n || !fault_q || !trip_req || (state != StHaltWait) ||
-            (33'(count_q) + timer <= 33'(TripLimit)));
+    assert (!rst_n || !fault_q || !trip_req || (state != ST_HALT_WAIT) ||
+            (TimerWidth'(count_q) + timer <= TimerWidth'(TripLimit)));
   end
 
   always_comb begin
     a_inv_count_trip_bank :
-    assert (!rst_n || !fault_q || !trip_req || !(state inside {StRollback, StBankWait}) ||
+    assert (!rst_n || !fault_q || !trip_req || !(state inside {ST_ROLLBACK, ST_BANK_WAIT}) ||
             (count_q <= CountWidth'(TripLimit + 3)));
   end
 
@@ -488,22 +476,16 @@ module tdpd_sup_prop
     // a unit still busy in the unit wait was stopped no later than the wait began
     always_comb begin
       a_inv_unit_stop_age :
-      assert (!rst_n || (state != StHaltWait) || !unit_busy[u] ||
-              (unit_stop[u] && (timer == 33'(HaltBound))) ||
-              ((stop_age_q[u] != '0) && (33'(stop_age_q[u]) + timer >= 33'(StopBound))));
+      assert (!rst_n || (state != ST_HALT_WAIT) || !unit_busy[u] ||
+              (unit_stop[u] && (timer == TimerWidth'(HaltBound))) ||
+              ((stop_age_q[u] != '0) &&
+               (TimerWidth'(stop_age_q[u]) + timer >= TimerWidth'(StopBound))));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Recheck of a doubtful set
   // ---------------------------------------------------------------------------
-  localparam logic [4:0] StCharStart = 5'd8;
-  localparam logic [4:0] StCopy = 5'd10;
-  localparam logic [4:0] StCopyWait = 5'd11;
-  localparam logic [4:0] StLearnStart = 5'd12;
-  localparam logic [4:0] StPaEvaluate = 5'd14;
-  localparam logic [4:0] StCommit = 5'd15;
-
   always_comb begin
     a_recheck_hold_once : assert (!rst_n || !(u_sup.verdict_hold && u_sup.recheck_q));
   end
@@ -522,13 +504,14 @@ module tdpd_sup_prop
   // before the supervisor stops.
   always_comb begin
     a_inv_recheck_states :
-    assert (!rst_n || !u_sup.recheck_q || !(state inside {StStopped, StCharStart, StChar, StCopy,
-            StCopyWait, StLearnStart, StLearn, StPaEvaluate, StCommit}));
+    assert (!rst_n || !u_sup.recheck_q ||
+            !(state inside {ST_STOPPED, ST_CHAR_START, ST_CHAR, ST_COPY, ST_COPY_WAIT,
+                            ST_LEARN_START, ST_LEARN, ST_PA_EVALUATE, ST_COMMIT}));
   end
 
   // reachability of both ends of the path
   always_comb begin
-    c_left_after_halt : cover (left_recovery && (state == StIdle) && u_sup.frozen_q);
+    c_left_after_halt : cover (left_recovery && (state == ST_IDLE) && u_sup.frozen_q);
   end
 
   always_comb begin
@@ -540,7 +523,7 @@ module tdpd_sup_prop
   end
 
   always_comb begin
-    c_idle_unverified : cover (rst_n && (state == StIdle) && !bankctl.verified);
+    c_idle_unverified : cover (rst_n && (state == ST_IDLE) && !bankctl.verified);
   end
 
   always_comb begin
@@ -548,12 +531,12 @@ module tdpd_sup_prop
   end
 
   always_comb begin
-    c_rollback_on_fault : cover (rst_n && fault_q && bankctl.rollback && (state == StRollback));
+    c_rollback_on_fault : cover (rst_n && fault_q && bankctl.rollback && (state == ST_ROLLBACK));
   end
 
   always_comb begin
     c_stopped_after_rollback :
-    cover (left_recovery && (state == StStopped) && (u_sup.consecutive_q != '0));
+    cover (left_recovery && (state == ST_STOPPED) && (u_sup.consecutive_q != '0));
   end
 
   always_comb begin
