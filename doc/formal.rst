@@ -16,22 +16,23 @@ through hierarchical references into the unit.
 Running the proofs
 ==================
 
-The proofs run from the repository root with the command
-``sby -f -d build/formal/RUN formal/FILE TASK``, one run folder for each
-task, as the table below lists. A run passes only when SymbiYosys ends with
-``PASS``. A run that is undecided, that times out or that cannot start is a
-failure. Run times were measured on the 8-core build machine.
+``make formal`` runs the proofs from the repository root, each task with
+the command ``sby -f -d build/formal/RUN formal/FILE TASK`` in a run folder
+of its own, as the table below lists. A run passes only when SymbiYosys ends
+with ``PASS``. A run that is undecided, that times out or that cannot start
+is a failure. The run times are those of ``make formal`` on the shared 8-core
+build machine.
 
-=====================  =============================  =====  ================  =====
-Proof                  FILE                           TASK   RUN               Time
-=====================  =============================  =====  ================  =====
-Bank exclusivity       ``tdpd_coef_exclusivity.sby``  prove  coef_exclusivity  50 s
-Swap atomicity         ``tdpd_coef_swap.sby``         prove  coef_swap         47 s
-Bank reachability      ``tdpd_coef_swap.sby``         cover  coef_cover        25 s
-Supervisor recovery    ``tdpd_sup_recovery.sby``      prove  sup_recovery      4 s
-Supervisor bounded     ``tdpd_sup_recovery.sby``      bmc    sup_bmc           28 s
-Recovery reachability  ``tdpd_sup_recovery.sby``      cover  sup_cover         482 s
-=====================  =============================  =====  ================  =====
+=====================  =============================  =====  ===============================  =====
+Proof                  FILE                           TASK   RUN                              Time
+=====================  =============================  =====  ===============================  =====
+Bank exclusivity       ``tdpd_coef_exclusivity.sby``  prove  ``tdpd_coef_exclusivity_prove``  55 s
+Swap atomicity         ``tdpd_coef_swap.sby``         prove  ``tdpd_coef_swap_prove``         56 s
+Bank reachability      ``tdpd_coef_swap.sby``         cover  ``tdpd_coef_swap_cover``         36 s
+Supervisor recovery    ``tdpd_sup_recovery.sby``      prove  ``tdpd_sup_recovery_prove``      3 s
+Supervisor bounded     ``tdpd_sup_recovery.sby``      bmc    ``tdpd_sup_recovery_bmc``        24 s
+Recovery reachability  ``tdpd_sup_recovery.sby``      cover  ``tdpd_sup_recovery_cover``      381 s
+=====================  =============================  =====  ===============================  =====
 
 The ``prove`` tasks are unbounded proofs by k-induction with smtbmc and
 yices. The ``cover`` tasks show that the assumptions leave the interesting

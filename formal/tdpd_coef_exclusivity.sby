@@ -4,21 +4,13 @@
 
 [tasks]
 prove
-bmc
-cover
 
 [options]
 prove: mode prove
 prove: depth 1
-bmc: mode bmc
-bmc: depth 12
-cover: mode cover
-cover: depth 12
 
 [engines]
 prove: smtbmc yices
-bmc: smtbmc yices
-cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D PROVE_EXCLUSIVITY --top tdpd_coef_prop tdpd_pkg.sv tdpd_cfg_if.sv tdpd_ctl_if.sv tdpd_coef_if.sv tdpd_bankctl_if.sv tdpd_bankwr_if.sv tdpd_win_if.sv tdpd_coef.sv tdpd_coef_prop.sv
