@@ -22,9 +22,6 @@ module tdpd_coef
   // ---------------------------------------------------------------------------
   // Window map
   // ---------------------------------------------------------------------------
-  localparam logic [WinAddrWidth-1:0] AddrControl = 16'h8000;
-  localparam logic [WinAddrWidth-1:0] AddrStatus = 16'h8004;
-  localparam logic [WinAddrWidth-1:0] AddrFlags = 16'h8008;
   localparam int unsigned SlotAddrLsb = 3;
   localparam int unsigned BankAddrBit = 12;
   localparam int unsigned PartAddrBit = 2;
@@ -269,7 +266,7 @@ module tdpd_coef
         end else begin
           apb_write = 1'b1;
         end
-      end else if (win_addr_q == AddrControl) begin
+      end else if (win_addr_q == BankControlAddr) begin
         if (win_write_q && win_wdata_q[0]) begin
           if (apb_blocked) begin
             apb_refuse.running = 1'b1;
@@ -279,13 +276,13 @@ module tdpd_coef
             apb_copy = 1'b1;
           end
         end
-      end else if (win_addr_q == AddrStatus) begin
+      end else if (win_addr_q == BankStatusAddr) begin
         if (win_write_q) begin
           win_err_d = 1'b1;
         end else begin
           win_rdata_d = 32'(status);
         end
-      end else if (win_addr_q == AddrFlags) begin
+      end else if (win_addr_q == BankFlagsAddr) begin
         if (win_write_q) begin
           flags_clear = 1'b1;
         end else begin

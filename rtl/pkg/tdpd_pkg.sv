@@ -265,21 +265,26 @@ package tdpd_pkg;
   localparam int unsigned WinAddrWidth = 16;
   localparam int unsigned WinEvents    = 8;
 
+  // coefficient bank window registers
+  localparam logic [WinAddrWidth-1:0] BankControlAddr = 16'h8000;
+  localparam logic [WinAddrWidth-1:0] BankStatusAddr  = 16'h8004;
+  localparam logic [WinAddrWidth-1:0] BankFlagsAddr   = 16'h8008;
+
   typedef enum logic [3:0] {
-    WIN_REGS   = 4'd0,
-    WIN_ACT    = 4'd1,
-    WIN_CFR    = 4'd2,
-    WIN_COEF   = 4'd3,
-    WIN_PACHAR = 4'd4,
-    WIN_LEARN  = 4'd5,
-    WIN_ALIGN  = 4'd6,
-    WIN_SUP    = 4'd7,
-    WIN_STAT   = 4'd8,
-    WIN_CAP_U  = 4'd9,
-    WIN_CAP_Y  = 4'd10,
+    WIN_REGS    = 4'd0,
+    WIN_ACT     = 4'd1,
+    WIN_CFR     = 4'd2,
+    WIN_COEF    = 4'd3,
+    WIN_PACHAR  = 4'd4,
+    WIN_LEARN   = 4'd5,
+    WIN_ALIGN   = 4'd6,
+    WIN_SUP     = 4'd7,
+    WIN_STAT    = 4'd8,
+    WIN_CAP_U   = 4'd9,
+    WIN_CAP_Y   = 4'd10,
     WIN_CAP_OBS = 4'd11,
-    WIN_CAP    = 4'd12,
-    WIN_NONE   = 4'd15
+    WIN_CAP     = 4'd12,
+    WIN_NONE    = 4'd15
   } win_e;
 
   // each window is 64 KiB at base (index << 16); capture buffers take 16K words

@@ -57,7 +57,6 @@ module tdpd_regs
   localparam logic [WinAddrWidth-1:0] IrqBlockMask = 16'hFFF0;
 
   // bank state lives in the coefficient window
-  localparam logic [WinAddrWidth-1:0] CoefStatusAddr = 16'h8004;
   localparam int unsigned BankStatusBits = 6;
 
   localparam int unsigned EvApplyDone = 0;
@@ -451,7 +450,7 @@ module tdpd_regs
         wait_q        <= 1'b1;
         status_read_q <= status_forward;
         req_write_q   <= status_forward ? 1'b0 : pwrite;
-        req_addr_q    <= status_forward ? CoefStatusAddr : offset;
+        req_addr_q    <= status_forward ? BankStatusAddr : offset;
         req_wdata_q   <= pwdata;
         req_wstrb_q   <= pstrb;
         if (status_forward) begin
