@@ -147,7 +147,7 @@ module tdpd_stat_fft
           end
         end
         FFT_STAGE0: begin
-          step_q <= step_q + 1'b1;
+          step_q <= step_q + 9'd1;
           if (step_q == StepWidth'(Stage0Steps - 1)) begin
             state_q <= FFT_STAGES;
             stage_q <= StageWidth'(1);
@@ -155,7 +155,7 @@ module tdpd_stat_fft
           end
         end
         FFT_STAGES: begin
-          step_q <= step_q + 1'b1;
+          step_q <= step_q + 9'd1;
           if (step_q == StepWidth'(StageSteps - 1)) begin
             step_q  <= '0;
             stage_q <= stage_q + 1'b1;
@@ -168,7 +168,7 @@ module tdpd_stat_fft
         FFT_LAST: begin
           phase_q <= (phase_q == 2'(LastStagePeriod - 1)) ? '0 : phase_q + 2'd1;
           if (phase_q == 2'(LastStagePeriod - 1)) begin
-            step_q <= step_q + 1'b1;
+            step_q <= step_q + 9'd1;
             if (step_q == StepWidth'(FftHalf - 1)) begin
               state_q <= FFT_DRAIN;
               step_q  <= '0;
@@ -176,7 +176,7 @@ module tdpd_stat_fft
           end
         end
         FFT_DRAIN: begin
-          step_q <= step_q + 1'b1;
+          step_q <= step_q + 9'd1;
           if (step_q == StepWidth'(LastDrain - 1)) begin
             state_q <= FFT_IDLE;
           end
