@@ -1188,9 +1188,15 @@ CFR                                                                         1 wi
 The verdict's margin is too    Chain twin (``--aligned-path``) with the     CFR: 5 rollbacks, -55.66 dB
 small for the scatter of one   verdict of the level alone                   fitted, against 1 rollback and
 capture                        (``--recheck 0``), then with the recheck     1 recheck, -55.59 dB. Clip: 7
-                               and an acceptance level of -48 dB            rollbacks, -52.36 dB, against
-                                                                            none and 1 recheck, -55.70 dB.
-                                                                            The cause of the rollbacks
+                               and an acceptance level of -48 dB. With      rollbacks, -52.36 dB, against
+                               CFR also observation seeds 17 and 18, with   none and 1 recheck, -55.70 dB.
+                               the recheck alone and with the level         Seeds 16 to 18 with CFR: 4, 3
+                                                                            and 5 rollbacks (-56.39,
+                                                                            -55.33, -55.97 dB) with the
+                                                                            recheck alone, 1, 1 and 0
+                                                                            (-55.59, -56.24, -57.42 dB)
+                                                                            with the level as well. The
+                                                                            cause of the rollbacks
 =============================  ===========================================  ==============================
 
 Peak cancellation does not make the loop worse. Through the measurement
@@ -1210,10 +1216,11 @@ closed-loop learn cases set the level to -48 dB, which 5 of the 80 chain
 captures of a converged set read worse than (at most -46.87 dB), and leave
 the recheck margin at 6 dB. A PA step or a diverged set reads far
 above both and is rolled back at its first verifying capture
-(``loop_diverge``). With the new verdict the chain twin with CFR ends at
--55.59 dB, 1.24 dB below the twin with exact alignment (-56.83 dB), so the
-alignment chain itself, not the verdict, sets the remaining gap to the
-twin.
+(``loop_diverge``). The new verdict also changes the twin of the case,
+which now ends at -57.80 dB with CFR (1 rollback) and at -57.25 dB with the
+clip only (none), against -56.83 and -56.75 dB before. The chain twin with
+CFR ends 0.38 to 2.21 dB below it on the three seeds, so the measurement
+chain of the alignment, not the verdict, sets the gap that remains.
 
 Learning through mode changes
 -----------------------------
