@@ -71,7 +71,9 @@ def main():
                            fraction=PATH_LAG % 1, snr=SNR_DB, signal_dbfs=RMS_DBFS)
     expected = int(round(PATH_LAG * align.FRAC_ONE))
 
-    # captures through the path and the alignment unit
+    # captures through the path and one alignment unit, whose phase hold
+    # keeps the phase of the first capture as in the block
+    unit = align.AlignUnit()
     figures = []
     offsets = []
     powers = []
@@ -82,7 +84,7 @@ def main():
         u_int = np.round(u * ofdm.FULL_SCALE)
         y_int = np.round(y * ofdm.FULL_SCALE)
         o = obs.observe(y_int, path, rng_seed=1000 + index)
-        result = align.AlignUnit().evaluate(u_int, y_int, o, CAPTURE, cfg)
+        result = unit.evaluate(u_int, y_int, o, CAPTURE, cfg)
         if result.fail:
             print("capture %d: alignment failed, reason %d" % (index, result.reason))
             continue
