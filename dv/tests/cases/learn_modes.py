@@ -314,6 +314,8 @@ def build_arctan(name, seed):
     case.read(SUP_COMMITS, commits)
     case.read(SUP_TIMEOUTS, 0)
     case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
+    for counter in (SUP_BASE + 0x08, SUP_BASE + 0x0C, SUP_BASE + 0x14, SUP_BASE + 0x30):
+        case.log(counter)
     measure = SETTLE_LINES + int(1.3 * estimate) + 2 * verify
     case.at(measure)
     case.lines = measure + MEASURE_LINES + 1000
