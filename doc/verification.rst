@@ -1014,8 +1014,13 @@ Case                     Figure
 ``loop_learn_cfr``       Fails. 33 commits in the budget and 8 rollbacks. -42.65 dB
                          against G u, -55.01 dB with the delay fitted, 1.82 dB short
                          of the twin (-56.83 dB). The ACPR improves by 16.20 dB
-``loop_pa_step``         Passes. -13.86 dB before learning, -30.53 dB after the step
-                         and the resumed learning
+``loop_pa_step``         Passes. -13.86 dB before learning, -33.11 dB after the step
+                         and the resumed learning (19 minutes)
+``loop_diverge``         Passes. The set committed across the step is rolled back by
+                         its first verifying capture, with no recheck. 8 capture
+                         cycles, 3 sets accepted, 1 rollback (11 minutes). A copy of
+                         the case without the PA step fails at the read of the
+                         rollback event, because the set is accepted
 =======================  ===============================================================
 
 The figures above are from the make target
@@ -1319,8 +1324,10 @@ Case                    Lines         Run time     Result
                                                    group
 ``learn_zero_tone``     2,547,457     4.3 min      Passes
 ``learn_obs_faults``    1,927,159     3.9 min      Passes
-``learn_arctan``        5,869,238     4.6 min      Passes. -35.11 dB against G u, float twin
-                                                   -34.78 dB after 79,280 updates
+``learn_arctan``        5,869,238     5.6 min      Passes. -34.64 dB against G u, float twin
+                                                   -34.97 dB after 79,280 updates. No
+                                                   rollback and one recheck in the block
+                                                   and in the twin
 ``learn_set_change``    610,086       1.5 min      Passes. Switches at lines 429,457 (identity
                                                    to the first set), 538,994 (to the second)
                                                    and 544,025 (back to the first), every lane
