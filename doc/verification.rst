@@ -1003,17 +1003,20 @@ Case                     Figure
 ``loop_char_arctan``     Passes. Float LMS PA NMSE per block -20.8, -34.3 and -37.9 dB
 ``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
 ``loop_unusable``        Passes, in 1.47 million cycles
-``loop_learn_wh``        Passes. All 34 commits fit the budget, with fewer than 8
-                         rollbacks. The window after the stop is at -40.59 dB
-                         against G u with the phase fitted and at -56.48 dB with
-                         the delay fitted as well (-0.076 sample). The float twin
-                         gives -56.75 dB after 539,104 updates, 0.27 dB better. The
-                         ACPR improves from -33.21 to -48.57 dBc (15.36 dB), and the
-                         out-of-band estimate of the observation tap falls by
-                         23.43 dB
-``loop_learn_cfr``       Fails. 33 commits in the budget and 8 rollbacks. -42.65 dB
-                         against G u, -55.01 dB with the delay fitted, 1.82 dB short
-                         of the twin (-56.83 dB). The ACPR improves by 16.20 dB
+``loop_learn_wh``        Passes. All 34 commits fit the budget, in 39 capture cycles
+                         with 1 rollback and no recheck. The window after the stop
+                         is at -44.90 dB against G u with the phase fitted and at
+                         -57.27 dB with the delay fitted as well (-0.046 sample).
+                         The float twin gives -57.25 dB after 539,104 updates with
+                         no rollback. The ACPR improves from -33.21 to -48.58 dBc
+                         (15.37 dB), and the out-of-band estimate of the
+                         observation tap falls by 23.94 dB
+``loop_learn_cfr``       Passes. All 34 commits fit the budget, in 41 capture cycles
+                         with 1 rollback and 2 rechecks. -44.88 dB against G u,
+                         -57.50 dB with the delay fitted (-0.046 sample), 0.30 dB
+                         from the twin (-57.80 dB, 1 rollback). The ACPR improves
+                         from -33.50 to -49.75 dBc (16.25 dB), and the out-of-band
+                         estimate falls by 23.27 dB
 ``loop_pa_step``         Passes. -13.86 dB before learning, -33.11 dB after the step
                          and the resumed learning (19 minutes)
 ``loop_diverge``         Passes. The set committed across the step is rolled back by
@@ -1023,14 +1026,18 @@ Case                     Figure
                          rollback event, because the set is accepted
 =======================  ===============================================================
 
-The figures above are from the make target
-``$(BUILD)/test/loop_learn_wh/result`` in a run of ``.ci/run``. Its
-simulation of 21.7 million cycles passed every read of the case, and the
-whole target took about 18.5 minutes beside the other cases of ``make
-test`` on eight cores. Earlier runs, before the verdict against a level
-and before the NMSE was taken with the delay fitted, gave -36.49 to
--53.74 dB against G u without the delay fit, and their outcome followed the
-alignment errors of a few captures.
+The figures of the learn cases are from the make targets
+``$(BUILD)/test/NAME/result``, run five at a time on the shared machine.
+The simulations of ``loop_learn_wh`` and ``loop_learn_cfr`` (21.7 million
+cycles each) passed every read of their cases in about 29 minutes. Their
+post-checks first failed because SciPy was not installed, and passed when
+``dv/model/check_case.py`` was run again on the same folders with SciPy.
+The capture cycles, acceptances, rollbacks and rechecks are read from the
+counters that the cases log after the stop. With the earlier verdict, a
+level and the best accepted NMSE alone, ``loop_learn_wh`` ended at
+-56.48 dB with fewer than 8 rollbacks and ``loop_learn_cfr`` failed with
+33 commits in the budget, 8 rollbacks and -55.01 dB, 1.82 dB short of its
+twin (-56.83 dB).
 
 Convergence of ``loop_learn_wh``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1148,8 +1155,8 @@ from the twin, and the case now uses that window.
 The peak-cancellation run ``loop_learn_cfr`` (shift 0) ended at -37.92 dB
 against G u and -54.05 dB with the delay fitted, 2.78 dB short of its twin
 (-56.83 dB), with 33 commits in the budget and 10 rollbacks, at the window
-of 2048 samples. At 4096 samples it ends at -55.01 dB with the delay fitted,
-1.82 dB short, with 33 commits and 8 rollbacks. Its adjacent channel
+of 2048 samples. At 4096 samples it ended at -55.01 dB with the delay
+fitted, 1.82 dB short, with 33 commits and 8 rollbacks. Its adjacent channel
 improves by 17.05 and 16.20 dB in the two runs.
 
 Rollbacks with peak cancellation
@@ -1226,6 +1233,20 @@ which now ends at -57.80 dB with CFR (1 rollback) and at -57.25 dB with the
 clip only (none), against -56.83 and -56.75 dB before. The chain twin with
 CFR ends 0.38 to 2.21 dB below it on the three seeds, so the measurement
 chain of the alignment, not the verdict, sets the gap that remains.
+
+The block's cases with the new verdict gave the rollbacks and rechecks
+below, against those of the twin of each case's check.
+
+======================  ============================  ============================
+Case                    Block                         Twin
+======================  ============================  ============================
+``loop_learn_wh``       1 rollback, no recheck        No rollback, no recheck
+``loop_learn_cfr``      1 rollback, 2 rechecks        1 rollback
+``learn_arctan``        No rollback, 1 recheck        No rollback, 1 recheck
+======================  ============================  ============================
+
+Both closed-loop cases now end within 0.30 dB of their twins, so on these
+runs the chain's gap stayed well inside the 1.5 dB allowed.
 
 Learning through mode changes
 -----------------------------
