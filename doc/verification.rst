@@ -1241,7 +1241,7 @@ below, against those of the twin of each case's check.
 Case                    Block                         Twin
 ======================  ============================  ============================
 ``loop_learn_wh``       1 rollback, no recheck        No rollback, no recheck
-``loop_learn_cfr``      1 rollback, 2 rechecks        1 rollback
+``loop_learn_cfr``      1 rollback, 2 rechecks        1 rollback, no recheck
 ``learn_arctan``        No rollback, 1 recheck        No rollback, 1 recheck
 ======================  ============================  ============================
 
