@@ -1213,26 +1213,26 @@ capture                        (``--recheck 0``), then with the recheck     1 re
 
 Peak cancellation does not make the loop worse. Through the measurement
 chain the system NMSE of a fixed converged set scatters by about 2.1 dB
-(standard deviation) with or without it, three times the scatter of the
-twin's exact alignment, and with a 1 dB divergence margin the chain twin
-rolled back 5 to 7 of its 34 sets. The Supervisor section asks for a margin of at least
-three times that scatter. A one-step fraction error costs 2.5 to 3.1 dB and
-gives about 45 % of the variance, and the captures at the right step
-scatter by 1.6 dB on their own. The two cases differ by chance, as the
-chain twin gave 5 rollbacks with CFR and 7 with the clip only.
+(standard deviation) with or without it, three times the 0.71 dB of the
+twin's exact alignment with CFR, and with a 1 dB divergence margin the chain
+twin rolled back 5 to 7 of its 34 sets. The Supervisor section asks for a
+margin of at least three times that scatter. A one-step fraction error costs
+2.5 to 3.1 dB and gives about 45 % of the variance, and the captures at the
+right step scatter by 1.6 dB on their own. The two cases differ by chance,
+as the chain twin gave 5 rollbacks with CFR and 7 with the clip only.
 
 The supervisor therefore keeps a set that reads at or below an acceptance
 level and judges a set that fails by less than a recheck margin again on a
 second capture (Supervisor section, "Verification and baseline"). The
 closed-loop learn cases set the level to -48 dB, which 5 of the 80 chain
 captures of a converged set read worse than (at most -46.87 dB), and leave
-the recheck margin at 6 dB. A PA step or a diverged set reads far
-above both and is rolled back at its first verifying capture
-(``loop_diverge``). The new verdict also changes the twin of the case,
-which now ends at -57.80 dB with CFR (1 rollback) and at -57.25 dB with the
-clip only (none), against -56.83 and -56.75 dB before. The chain twin with
-CFR ends 0.38 to 2.21 dB below it on the three seeds, so the measurement
-chain of the alignment, not the verdict, sets the gap that remains.
+the recheck margin at 6 dB. A PA step or a diverged set reads far above both
+and is rolled back at its first verifying capture (``loop_diverge``). The
+new verdict also changes the twin of the case, which now ends at -57.80 dB
+with CFR (1 rollback) and at -57.25 dB with the clip only (none), against
+-56.83 and -56.75 dB before. The chain twin with CFR ends 0.38 to 2.21 dB
+below it on the three seeds, so the measurement chain of the alignment, not
+the verdict, sets the gap that remains.
 
 The block's cases with the new verdict gave the rollbacks and rechecks
 below, against those of the twin of each case's check.
