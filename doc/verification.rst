@@ -1029,9 +1029,10 @@ Case                     Figure
 The figures of the learn cases are from the make targets
 ``$(BUILD)/test/NAME/result``, run five at a time on the shared machine.
 The simulations of ``loop_learn_wh`` and ``loop_learn_cfr`` (21.7 million
-cycles each) passed every read of their cases in about 29 minutes. Their
-post-checks first failed because SciPy was not installed, and passed when
-``dv/model/check_case.py`` was run again on the same folders with SciPy.
+cycles each) passed every read of their cases in about 29 minutes, but
+their post-checks stopped because SciPy was not installed. With SciPy
+installed, a second run of both targets passed in full with the same
+figures, in 24 and 26 minutes with four other cases running.
 The capture cycles, acceptances, rollbacks and rechecks are read from the
 counters that the cases log after the stop. With the earlier verdict, a
 level and the best accepted NMSE alone, ``loop_learn_wh`` ended at
