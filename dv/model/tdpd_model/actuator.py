@@ -62,6 +62,28 @@ class ActConfig:
         assert 1 <= self.cross_order <= MAX_CROSS_ORDER
         return self
 
+    def check_fields(self):
+        """Any value the unit's structure fields can carry (4, 3, 3, 3 and 3 bits)."""
+        assert 0 <= self.order < 16
+        assert 0 <= self.memory <= MAX_MEMORY
+        assert 0 <= self.lag < 8 and 0 <= self.lead < 8
+        assert 0 <= self.cross_order < 8
+        return self
+
+    # The register file refuses values outside the ranges, but the unit takes
+    # every field value by the slot rule: k < P, q <= M, m <= L and k <= K_x.
+    @property
+    def order_used(self):
+        return min(self.order, MAX_ORDER)
+
+    @property
+    def lag_used(self):
+        return min(self.lag, MAX_CROSS)
+
+    @property
+    def lead_used(self):
+        return min(self.lead, MAX_CROSS)
+
     @property
     def cross_enabled(self):
         return self.order > 1
@@ -69,15 +91,15 @@ class ActConfig:
     @property
     def cross_used(self):
         """Cross order in force; a programmed value above P - 1 acts as P - 1."""
-        return min(self.cross_order, self.order - 1)
+        return max(0, min(self.cross_order, self.order - 1, MAX_CROSS_ORDER))
 
     def enabled_slots(self):
         """Slots that contribute under this configuration."""
-        slots = [main_slot(k, q) for q in range(self.memory + 1) for k in range(self.order)]
+        slots = [main_slot(k, q) for q in range(self.memory + 1) for k in range(self.order_used)]
         if self.cross_enabled:
-            slots += [lag_slot(k, m) for m in range(1, self.lag + 1)
+            slots += [lag_slot(k, m) for m in range(1, self.lag_used + 1)
                       for k in range(1, self.cross_used + 1)]
-            slots += [lead_slot(k, m) for m in range(1, self.lead + 1)
+            slots += [lead_slot(k, m) for m in range(1, self.lead_used + 1)
                       for k in range(1, self.cross_used + 1)]
         return sorted(slots)
 
@@ -141,6 +163,90 @@ class ActResult:
     gains_saturated: np.ndarray
 
 
+def exact_gains(x_re, x_im, coef, cfg):
+    """G_0 + C and G_1 to G_M of every sample, exact integers of weight 2^-36.
+
+    x_re, x_im are int arrays of the actuator input u with zeros already in
+    gaps. Samples before the first and after the last are taken as zero.
+    Returns a list of (re, im) arrays, one per tap q, over the padded axis.
+    """
+    cfg.check_fields()
+    coef = np.asarray(coef, dtype=np.int64)
+    xr, xi = _padded(x_re, x_im)
+    rows = powtab.pow_rows(xr * xr + xi * xi, powtab.ACTUATOR_POW_BITS)
+
+    # coefficient times 2^s_k
+    scale = np.array([1 << order_shift(k) for k in range(MAX_ORDER)], dtype=np.int64)
+
+    def gain_sum(slot_of, orders, offset):
+        orders = list(orders)
+        if not orders:
+            return np.zeros(xr.size, np.int64), np.zeros(xr.size, np.int64)
+        slots = np.array([slot_of(k) for k in orders], dtype=np.int64)
+        weight = scale[orders]
+        c_re = coef[slots, 0] * weight
+        c_im = coef[slots, 1] * weight
+        basis = _shifted(rows[orders], offset)
+        return c_re @ basis, c_im @ basis
+
+    gains = []
+    for q in range(cfg.memory + 1):
+        gains.append(gain_sum(lambda k, q=q: main_slot(k, q), range(cfg.order_used), -q))
+
+    if cfg.cross_enabled:
+        cross_orders = range(1, cfg.cross_used + 1)
+        g_re, g_im = gains[0]
+        for m in range(1, cfg.lag_used + 1):
+            c_re, c_im = gain_sum(lambda k, m=m: lag_slot(k, m), cross_orders, -m)
+            g_re = g_re + c_re
+            g_im = g_im + c_im
+        for m in range(1, cfg.lead_used + 1):
+            c_re, c_im = gain_sum(lambda k, m=m: lead_slot(k, m), cross_orders, m)
+            g_re = g_re + c_re
+            g_im = g_im + c_im
+        gains[0] = (g_re, g_im)
+    return gains
+
+
+def _padded(x_re, x_im):
+    x_re = np.asarray(x_re, dtype=np.int64)
+    x_im = np.asarray(x_im, dtype=np.int64)
+    xr = np.concatenate([np.zeros(HISTORY, np.int64), x_re, np.zeros(LOOKAHEAD, np.int64)])
+    xi = np.concatenate([np.zeros(HISTORY, np.int64), x_im, np.zeros(LOOKAHEAD, np.int64)])
+    return xr, xi
+
+
+def round_gain(g):
+    """Half up to weight 2^-20 and saturated to 24 bits, with the saturation flag."""
+    return _saturate(_round_shift(np.asarray(g, dtype=np.int64), GAIN_SHIFT), GAIN_BITS)
+
+
+def round_output(y):
+    """Half up to weight 2^-15 and saturated to 16 bits, with the saturation flag."""
+    return _saturate(_round_shift(np.asarray(y, dtype=np.int64), OUTPUT_SHIFT), 16)
+
+
+def exact_output(x_re, x_im, coef, cfg):
+    """Y of every sample before its output rounding, exact (weight 2^-35).
+
+    Returns y_re, y_im and the flag of a saturated gain, over the samples of x.
+    """
+    xr, xi = _padded(x_re, x_im)
+    gains_saturated = np.zeros(xr.size, bool)
+    y_re = np.zeros(xr.size, np.int64)
+    y_im = np.zeros(xr.size, np.int64)
+    for q, (g_re, g_im) in enumerate(exact_gains(x_re, x_im, coef, cfg)):
+        r_re, s_re = round_gain(g_re)
+        r_im, s_im = round_gain(g_im)
+        gains_saturated |= s_re | s_im
+        u_re = _shifted(xr, -q)
+        u_im = _shifted(xi, -q)
+        y_re += u_re * r_re - u_im * r_im
+        y_im += u_re * r_im + u_im * r_re
+    body = slice(HISTORY, HISTORY + np.size(x_re))
+    return y_re[body], y_im[body], gains_saturated[body]
+
+
 def actuate(x_re, x_im, coef, cfg):
     """Fixed-point actuator over a flat sample stream.
 
@@ -148,73 +254,13 @@ def actuate(x_re, x_im, coef, cfg):
     gaps. Samples before the first and after the last are taken as zero.
     Returns the saturated 16-bit output Y before the output gain.
     """
-    cfg.check()
-    coef = np.asarray(coef, dtype=np.int64)
-    x_re = np.asarray(x_re, dtype=np.int64)
-    x_im = np.asarray(x_im, dtype=np.int64)
-    count = x_re.size
-    pad_front = HISTORY
-    pad_back = LOOKAHEAD
-    xr = np.concatenate([np.zeros(pad_front, np.int64), x_re, np.zeros(pad_back, np.int64)])
-    xi = np.concatenate([np.zeros(pad_front, np.int64), x_im, np.zeros(pad_back, np.int64)])
-    rows = powtab.pow_rows(xr * xr + xi * xi, powtab.ACTUATOR_POW_BITS)
-
-    # coefficient times 2^s_k, as exact integers of weight 2^-36
-    scale = np.array([1 << order_shift(k) for k in range(MAX_ORDER)], dtype=np.int64)
-
-    def gain_sum(slot_of, orders, offset):
-        slots = np.array([slot_of(k) for k in orders], dtype=np.int64)
-        weight = scale[list(orders)]
-        c_re = coef[slots, 0] * weight
-        c_im = coef[slots, 1] * weight
-        basis = _shifted(rows[list(orders)], offset)
-        return c_re @ basis, c_im @ basis
-
-    main = []
-    for q in range(cfg.memory + 1):
-        main.append(gain_sum(lambda k, q=q: main_slot(k, q), range(cfg.order), -q))
-
-    cross_re = np.zeros(xr.size, np.int64)
-    cross_im = np.zeros(xr.size, np.int64)
-    if cfg.cross_enabled:
-        cross_orders = range(1, cfg.cross_used + 1)
-        for m in range(1, cfg.lag + 1):
-            g_re, g_im = gain_sum(lambda k, m=m: lag_slot(k, m), cross_orders, -m)
-            cross_re += g_re
-            cross_im += g_im
-        for m in range(1, cfg.lead + 1):
-            g_re, g_im = gain_sum(lambda k, m=m: lead_slot(k, m), cross_orders, m)
-            cross_re += g_re
-            cross_im += g_im
-
-    # rounded gains of weight 2^-20
-    gains = []
-    gain_sat = np.zeros(xr.size, bool)
-    for q, (g_re, g_im) in enumerate(main):
-        if q == 0:
-            g_re = g_re + cross_re
-            g_im = g_im + cross_im
-        r_re, s_re = _saturate(_round_shift(g_re, GAIN_SHIFT), GAIN_BITS)
-        r_im, s_im = _saturate(_round_shift(g_im, GAIN_SHIFT), GAIN_BITS)
-        gain_sat |= s_re | s_im
-        gains.append((r_re, r_im))
-
-    # output of weight 2^-35
-    y_re = np.zeros(xr.size, np.int64)
-    y_im = np.zeros(xr.size, np.int64)
-    for q, (g_re, g_im) in enumerate(gains):
-        u_re = _shifted(xr, -q)
-        u_im = _shifted(xi, -q)
-        y_re += u_re * g_re - u_im * g_im
-        y_im += u_re * g_im + u_im * g_re
-
-    out_re, sat_re = _saturate(_round_shift(y_re, OUTPUT_SHIFT), 16)
-    out_im, sat_im = _saturate(_round_shift(y_im, OUTPUT_SHIFT), 16)
-    body = slice(pad_front, pad_front + count)
-    samples = out_re[body] + 1j * out_im[body]
+    y_re, y_im, gains_saturated = exact_output(x_re, x_im, coef, cfg)
+    out_re, sat_re = round_output(y_re)
+    out_im, sat_im = round_output(y_im)
+    samples = out_re + 1j * out_im
     return ActResult(samples=samples.astype(np.complex128),
-                     saturated=(sat_re | sat_im)[body],
-                     gains_saturated=gain_sat[body])
+                     saturated=sat_re | sat_im,
+                     gains_saturated=gains_saturated)
 
 
 def apply_gain(y, gain):
@@ -311,3 +357,120 @@ def actuate_reference(x, coef, cfg):
         out.append(complex(o_re, o_im))
         flags.append(s_re or s_im)
     return np.array(out), np.array(flags)
+
+
+# -----------------------------------------------------------------------------
+# Unit timing
+# -----------------------------------------------------------------------------
+# Edges counted after the edge at which a group is sampled at the unit input.
+LANES = 4
+LATENCY = 22
+STRUCTURE_EDGE = 7
+SET_EDGE = 8
+COUNT_EDGE = 19
+GAIN_EDGE = 19
+OUT_TAG_AGE = LATENCY - SET_EDGE
+
+STRUCTURE_FIELDS = ("order", "memory", "lag", "lead", "cross_order")
+
+# exact Y values this close to a rounding tie (weight 2^-35) count as near ties
+TIE_REACH = 8
+
+
+def tie_distance(y):
+    """Signed distance of an exact Y from the nearest rounding tie, weight 2^-35."""
+    return (np.asarray(y, dtype=np.int64) % (1 << OUTPUT_SHIFT)) - (1 << (OUTPUT_SHIFT - 1))
+
+
+def near_tie(y):
+    return np.abs(tie_distance(y)) <= TIE_REACH
+
+
+def gain_step(gain, target, step):
+    """The gain one edge later, moved toward target by step or the rest."""
+    if gain > target:
+        return max(gain - step, target)
+    if gain < target:
+        return min(gain + step, target)
+    return gain
+
+
+class UnitStimulus:
+    """Inputs of the unit at every rising edge.
+
+    cfg holds one dict per edge with the structure fields, gain_floor and
+    gain_step, bank the index of the set presented by the bank unit.
+    """
+
+    def __init__(self, cycles):
+        self.valid = np.zeros(cycles, dtype=bool)
+        self.data = np.zeros((cycles, LANES, 2), dtype=np.int64)
+        self.bank = np.zeros(cycles, dtype=np.int64)
+        self.tag = np.zeros(cycles, dtype=np.int64)
+        self.cfg = [None] * cycles
+        self.ramp_down = np.zeros(cycles, dtype=bool)
+        self.ramp_up = np.zeros(cycles, dtype=bool)
+
+
+def unit_gain(stim):
+    """Gain g and ramp direction present at every edge, one entry more than edges."""
+    cycles = stim.valid.size
+    gain = np.zeros(cycles + 1, dtype=np.int64)
+    falling = np.zeros(cycles + 1, dtype=bool)
+    gain[0] = UNITY_GAIN
+    for c in range(cycles):
+        falling[c + 1] = falling[c]
+        if stim.ramp_down[c]:
+            falling[c + 1] = True
+        elif stim.ramp_up[c]:
+            falling[c + 1] = False
+        floor = min(stim.cfg[c]["gain_floor"], UNITY_GAIN)
+        target = floor if falling[c + 1] else UNITY_GAIN
+        gain[c + 1] = gain_step(int(gain[c]), target, stim.cfg[c]["gain_step"])
+    return gain, falling
+
+
+def unit_run(stim, sets):
+    """The unit from reset through stim, with sets the coefficient sets by index.
+
+    Returns a dict indexed by rising edge: out_valid, out_data and out_tag at
+    the output, gain and falling (unit_gain), saturated (saturated samples of
+    the group sampled at each edge) and ties (samples of valid groups with a
+    part within TIE_REACH of a rounding tie).
+    """
+    cycles = stim.valid.size
+    flat = np.where(stim.valid[:, None, None], stim.data, 0).reshape(-1, 2)
+    gain, falling = unit_gain(stim)
+
+    # the groups of each set and structure, formed over the whole stream
+    groups = {}
+    for t in range(cycles - GAIN_EDGE):
+        if stim.valid[t]:
+            cfg = stim.cfg[t + STRUCTURE_EDGE]
+            key = (int(stim.bank[t + SET_EDGE]), tuple(int(cfg[f]) for f in STRUCTURE_FIELDS))
+            groups.setdefault(key, []).append(t)
+
+    out_valid = np.zeros(cycles, dtype=bool)
+    out_data = np.zeros((cycles, LANES, 2), dtype=np.int64)
+    out_tag = np.zeros(cycles, dtype=np.int64)
+    out_tag[OUT_TAG_AGE:] = stim.tag[:cycles - OUT_TAG_AGE]
+    saturated = np.zeros(cycles, dtype=np.int64)
+    ties = 0
+    for (bank, structure), starts in groups.items():
+        y_re, y_im, _ = exact_output(flat[:, 0], flat[:, 1], sets[bank], ActConfig(*structure))
+        index = (LANES * np.array(starts)[:, None] + np.arange(LANES)).ravel()
+        r_re, s_re = round_output(y_re[index])
+        r_im, s_im = round_output(y_im[index])
+        ties += int(np.sum(near_tie(y_re[index]) | near_tie(y_im[index])))
+        flags = (s_re | s_im).reshape(-1, LANES)
+        for row, t in enumerate(starts):
+            saturated[t] = int(flags[row].sum())
+            if t + LATENCY < cycles:
+                g = int(gain[t + GAIN_EDGE])
+                lanes = slice(LANES * row, LANES * row + LANES)
+                out = apply_gain(r_re[lanes] + 1j * r_im[lanes], g)
+                out_valid[t + LATENCY] = True
+                out_data[t + LATENCY, :, 0] = out.real.astype(np.int64)
+                out_data[t + LATENCY, :, 1] = out.imag.astype(np.int64)
+    return {"out_valid": out_valid, "out_data": out_data, "out_tag": out_tag,
+            "gain": gain, "falling": falling, "saturated": saturated, "ties": ties}

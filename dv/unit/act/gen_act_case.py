@@ -14,10 +14,13 @@ events (8), then the four output samples. Every value is the one present at that
 
 import argparse
 import pathlib
+import sys
 
 import numpy as np
 
-import act_model as model
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+from tdpd_model import actuator  # noqa: E402
 
 CASES = ("identity", "random", "realistic", "reset", "fullscale", "ties")
 
@@ -59,38 +62,38 @@ TIE_MINIMUM = {"random": 24, "reset": 24, "ties": 24}
 
 
 def random_set(rng, magnitude_bits):
-    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
-    for slot in range(model.SLOTS):
+    coef = np.zeros((actuator.SLOTS, 2), dtype=np.int64)
+    for slot in range(actuator.SLOTS):
         bits = rng.integers(1, magnitude_bits + 1)
         coef[slot] = rng.integers(-(1 << (bits - 1)), 1 << (bits - 1), 2)
-    coef[model.main_slot(0, 0)] = (rng.integers(16384, 40000), rng.integers(-4000, 4000))
+    coef[actuator.main_slot(0, 0)] = (rng.integers(16384, 40000), rng.integers(-4000, 4000))
     return np.clip(coef, -(1 << 17), (1 << 17) - 1)
 
 
 def identity_set():
-    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
-    coef[model.main_slot(0, 0)] = (32768, 0)
+    coef = np.zeros((actuator.SLOTS, 2), dtype=np.int64)
+    coef[actuator.main_slot(0, 0)] = (32768, 0)
     return coef
 
 
 def realistic_set(rng):
     """A smooth compressive inverse: gains that rise with |x| and rotate."""
-    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    coef = np.zeros((actuator.SLOTS, 2), dtype=np.int64)
     base = [(29000, 0), (3000, 1200), (4200, -900), (-1500, 700), (2600, 300)]
     for k, (re, im) in enumerate(base):
-        coef[model.main_slot(k, 0)] = (re >> model.order_shift(k), im >> model.order_shift(k))
+        coef[actuator.main_slot(k, 0)] = (re >> actuator.order_shift(k), im >> actuator.order_shift(k))
     for q in range(1, 4):
         for k in range(3):
-            coef[model.main_slot(k, q)] = rng.integers(-900, 900, 2) >> q
+            coef[actuator.main_slot(k, q)] = rng.integers(-900, 900, 2) >> q
     for m in range(1, 3):
         for k in range(1, 3):
-            coef[model.lag_slot(k, m)] = rng.integers(-400, 400, 2)
-            coef[model.lead_slot(k, m)] = rng.integers(-400, 400, 2)
+            coef[actuator.lag_slot(k, m)] = rng.integers(-400, 400, 2)
+            coef[actuator.lead_slot(k, m)] = rng.integers(-400, 400, 2)
     return coef
 
 
 def tie_set():
-    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    coef = np.zeros((actuator.SLOTS, 2), dtype=np.int64)
     for slot, value in TIE_SLOTS.items():
         coef[slot] = value
     return coef
@@ -99,44 +102,41 @@ def tie_set():
 def search_ties(rng, cfg, coef, wanted):
     """Windows whose centre sample has an exact Y near a rounding tie.
 
-    The neighbours of each attempt are fixed and only sample n varies, so
-    only G_0 has to be formed for every candidate.
+    The neighbours of each attempt are fixed and only sample n varies. With
+    sample n zero the model gives the taps q >= 1 of Y(n) and G_0 + C less
+    the a_00 term, and each candidate adds its own G_0 at memory 0.
     """
-    coef = coef.copy()
-    coef[~model.slot_mask(cfg)] = 0
+    structure = actuator.ActConfig(*(cfg[name] for name in STRUCTURE))
+    alone = actuator.ActConfig(structure.order, 0, 0, 0, structure.cross_order)
+    base = (0, 0)
+    if structure.order_used > 0:
+        base = int(coef[actuator.main_slot(0, 0), 0]), int(coef[actuator.main_slot(0, 0), 1])
+    row_one = 1 << actuator.powtab.ACTUATOR_POW_BITS
     found = []
     for _ in range(TIE_ATTEMPTS):
         scale = rng.uniform(300, 9000)
         window = np.clip(np.round(rng.normal(0, scale, (TIE_SPAN, 2))), -32768, 32767)
         window = window.astype(np.int64)
-        rows = model.pow_rows(window[:, 0], window[:, 1])
         n = TIE_CENTER
-
-        rest_re = 0
-        rest_im = 0
-        for q in range(1, model.MEMORY):
-            g_re, g_im = (model.quantize_gain(g) for g in model.tap_gain(rows, n, q, coef))
-            x_re, x_im = int(window[n - q, 0]), int(window[n - q, 1])
-            rest_re += x_re * g_re - x_im * g_im
-            rest_im += x_re * g_im + x_im * g_re
-        c_re, c_im = model.cross_gain(rows, n, coef)
+        empty = window.copy()
+        empty[n] = 0
+        rest_re, rest_im, _ = actuator.exact_output(empty[:, 0], empty[:, 1], coef, structure)
+        g0 = actuator.exact_gains(empty[:, 0], empty[:, 1], coef, structure)[0]
+        offset = actuator.HISTORY + n
+        c_re = int(g0[0][offset]) - base[0] * row_one
+        c_im = int(g0[1][offset]) - base[1] * row_one
 
         cand = np.clip(np.round(rng.normal(0, scale, (TIE_CANDIDATES, 2))), -32768, 32767)
         cand = cand.astype(np.int64)
-        cand_rows = model.pow_rows(cand[:, 0], cand[:, 1])
-        g0_re = np.full(TIE_CANDIDATES, c_re, dtype=np.int64)
-        g0_im = np.full(TIE_CANDIDATES, c_im, dtype=np.int64)
-        for k in range(model.ORDERS):
-            t = cand_rows[:, k] << model.order_shift(k)
-            g0_re += coef[model.main_slot(k, 0), 0] * t
-            g0_im += coef[model.main_slot(k, 0), 1] * t
-        g0_re = model.saturate(model.round_shift(g0_re, model.GAIN_SHIFT), 24)
-        g0_im = model.saturate(model.round_shift(g0_im, model.GAIN_SHIFT), 24)
-        y_re = cand[:, 0] * g0_re - cand[:, 1] * g0_im + rest_re
-        y_im = cand[:, 0] * g0_im + cand[:, 1] * g0_re + rest_im
+        own = actuator.exact_gains(cand[:, 0], cand[:, 1], coef, alone)[0]
+        body = slice(actuator.HISTORY, actuator.HISTORY + TIE_CANDIDATES)
+        g0_re, _ = actuator.round_gain(own[0][body] + c_re)
+        g0_im, _ = actuator.round_gain(own[1][body] + c_im)
+        y_re = cand[:, 0] * g0_re - cand[:, 1] * g0_im + int(rest_re[n])
+        y_im = cand[:, 0] * g0_im + cand[:, 1] * g0_re + int(rest_im[n])
 
-        limit = 32767 << model.OUT_SHIFT
-        near = model.near_tie(y_re) | model.near_tie(y_im)
+        limit = 32767 << actuator.OUTPUT_SHIFT
+        near = actuator.near_tie(y_re) | actuator.near_tie(y_im)
         near &= (np.abs(y_re) < limit) & (np.abs(y_im) < limit)
         for index in np.flatnonzero(near):
             hit = window.copy()
@@ -164,7 +164,7 @@ def place_ties(stim, sets, blocks, floor, step):
     zeros around it. Each block starts with a new tag and runs on for a
     guard of gap groups, so every group of a window uses its block's set.
     """
-    guard = model.COEF_SAMPLE + 2
+    guard = actuator.SET_EDGE + 2
     row = 0
     tag = 0
     for cfg, coef, windows in blocks:
@@ -175,10 +175,10 @@ def place_ties(stim, sets, blocks, floor, step):
         tag ^= 1
         start = row
         for number, window in enumerate(windows):
-            flat = np.zeros((4 * model.LANES, 2), dtype=np.int64)
-            first = number % model.LANES
+            flat = np.zeros((4 * actuator.LANES, 2), dtype=np.int64)
+            first = number % actuator.LANES
             flat[first:first + TIE_SPAN] = window
-            stim.data[row:row + 4] = flat.reshape(4, model.LANES, 2)
+            stim.data[row:row + 4] = flat.reshape(4, actuator.LANES, 2)
             stim.valid[row:row + 4] = True
             row += 4
         row += guard
@@ -235,7 +235,7 @@ def samples(rng, count, kind):
 
 def build(case, seed, cycles):
     rng = np.random.default_rng(seed)
-    stim = model.Stimulus(cycles)
+    stim = actuator.UnitStimulus(cycles)
     rst_n = np.ones(cycles, dtype=bool)
     sets = [identity_set()]
     unity_cfg = {"order": 1, "memory": 0, "lag": 0, "lead": 0, "cross_order": 0,
@@ -336,7 +336,7 @@ def window_ops(rng, cycles, rst_n):
 
 
 def segment(stim, lo, hi):
-    part = model.Stimulus(hi - lo)
+    part = actuator.UnitStimulus(hi - lo)
     part.valid[:] = stim.valid[lo:hi]
     part.data[:] = stim.data[lo:hi]
     part.bank[:] = stim.bank[lo:hi]
@@ -368,7 +368,7 @@ def expect(stim, rst_n, sets, ops):
         while stop < cycles and rst_n[stop]:
             stop += 1
         part = segment(stim, start, stop)
-        run = model.run(part, sets)
+        run = actuator.unit_run(part, sets)
         ties += run["ties"]
         length = stop - start
         exp["check"][start:stop] = True
@@ -378,8 +378,8 @@ def expect(stim, rst_n, sets, ops):
         count = np.zeros(length + 1, dtype=np.int64)
         for i in range(length):
             edge = start + i
-            floor = min(part.cfg[i]["gain_floor"], model.UNITY)
-            at_unity = gain[i] == model.UNITY
+            floor = min(part.cfg[i]["gain_floor"], actuator.UNITY_GAIN)
+            at_unity = gain[i] == actuator.UNITY_GAIN
             at_floor = gain[i] == floor
             exp["at_unity"][edge] = at_unity
             exp["at_floor"][edge] = at_floor
@@ -391,21 +391,21 @@ def expect(stim, rst_n, sets, ops):
                 if i > 0:
                     floor_last = exp["at_floor"][edge - 1]
                     unity_last = exp["at_unity"][edge - 1]
-                group_now = i - (model.SAT_COUNT - 1)
+                group_now = i - actuator.COUNT_EDGE
                 saturating = group_now >= 0 and run["saturated"][group_now] > 0
                 exp["events"][edge + 1] = int(saturating) \
                     | int(at_floor and not floor_last and run["falling"][i]) << 1 \
                     | int(at_unity and not unity_last) << 2
 
             # the tag register before the segment holds the tag of the last reset edge
-            tag_edge = edge - model.TAG_DELAY
+            tag_edge = edge - actuator.OUT_TAG_AGE
             tag = 0
-            if i >= model.TAG_DELAY:
+            if i >= actuator.OUT_TAG_AGE:
                 tag = int(run["out_tag"][i])
             elif tag_edge == start - 1:
                 tag = int(stim.tag[max(tag_edge, 0)])
 
-            group = i - (model.SAT_COUNT - 1)
+            group = i - actuator.COUNT_EDGE
             increment = int(run["saturated"][group]) if group >= 0 else 0
             op = ops.get(edge)
             clear = (op is not None and op["write"] and op["addr"] >> 2 == 3
@@ -457,7 +457,7 @@ def write(out, stim, rst_n, sets, ops, exp):
     with open(out / "sets.hex", "w") as f:
         for coef in sets + [identity_set()] * (16 - len(sets)):
             word = 0
-            for slot in range(model.SLOTS - 1, -1, -1):
+            for slot in range(actuator.SLOTS - 1, -1, -1):
                 word = (word << 18) | (int(coef[slot, 1]) & 0x3FFFF)
                 word = (word << 18) | (int(coef[slot, 0]) & 0x3FFFF)
             f.write(f"{word:01440x}\n")

@@ -19,13 +19,12 @@ import sys
 
 import numpy as np
 
-import act_model as model
 import gen_act_case as cases
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from tdpd_model import cfr, stimulus  # noqa: E402
+from tdpd_model import actuator, cfr, stimulus  # noqa: E402
 
 SETS = ROOT / "dv" / "tests" / "cases" / "act_sets"
 
@@ -47,7 +46,7 @@ CASES = ("twin_m3", "twin_m7", "high_order")
 
 
 def read_set(path):
-    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
+    coef = np.zeros((actuator.SLOTS, 2), dtype=np.int64)
     for line in path.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
@@ -65,15 +64,15 @@ def high_order_set():
     stays in range at full-scale input. Taps 1 to 3 carry a rotated copy.
     """
     top = (1 << 17) - 1
-    unit = [2.0 ** (model.order_shift(k) - 15) for k in range(model.ORDERS)]
+    unit = [2.0 ** (actuator.order_shift(k) - 15) for k in range(actuator.MAX_ORDER)]
     scale = min(top * unit[k] / abs(w) for k, w in zip(HIGH_ORDERS, HIGH_WEIGHTS))
-    coef = np.zeros((model.SLOTS, 2), dtype=np.int64)
-    coef[model.main_slot(0, 0)] = (HIGH_LINEAR, 0)
+    coef = np.zeros((actuator.SLOTS, 2), dtype=np.int64)
+    coef[actuator.main_slot(0, 0)] = (HIGH_LINEAR, 0)
     for q in range(HIGH_TAPS):
         rotation = np.exp(1j * np.pi * q / 4)
         for k, w in zip(HIGH_ORDERS, HIGH_WEIGHTS):
             value = w * scale / unit[k] * rotation
-            coef[model.main_slot(k, q)] = (int(np.clip(round(value.real), -top - 1, top)),
+            coef[actuator.main_slot(k, q)] = (int(np.clip(round(value.real), -top - 1, top)),
                                            int(np.clip(round(value.imag), -top - 1, top)))
     return coef
 
@@ -91,13 +90,13 @@ def build(case, seed, lines):
         cfg = {"order": 13, "memory": memory, "lag": 0, "lead": 0, "cross_order": 1}
         flat, _ = cfr.hard_clip(stimulus.ofdm_lines(rng, lines, LOOP_RMS_DBFS).ravel(), LOOP_CLIP)
 
-    cfg = dict(cfg, gain_floor=model.UNITY, gain_step=0)
+    cfg = dict(cfg, gain_floor=actuator.UNITY_GAIN, gain_step=0)
     tail = 40
     cycles = lines + tail
-    stim = model.Stimulus(cycles)
+    stim = actuator.UnitStimulus(cycles)
     stim.valid[:lines] = True
-    stim.data[:lines, :, 0] = np.real(flat).astype(np.int64).reshape(lines, model.LANES)
-    stim.data[:lines, :, 1] = np.imag(flat).astype(np.int64).reshape(lines, model.LANES)
+    stim.data[:lines, :, 0] = np.real(flat).astype(np.int64).reshape(lines, actuator.LANES)
+    stim.data[:lines, :, 1] = np.imag(flat).astype(np.int64).reshape(lines, actuator.LANES)
     stim.bank[:] = 1
     stim.tag[:] = 1
     stim.cfg = [cfg] * cycles
