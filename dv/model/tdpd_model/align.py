@@ -102,6 +102,7 @@ class Correlation:
     parabola: int = 0
     fraction: int = 0
     lobes: int = 0
+    steps: int = 0
 
     @property
     def ok(self):
@@ -217,7 +218,8 @@ def correlate(u, obs, length, cfg):
         result.reason = ALIGN_CURVATURE
     else:
         result.reason = ALIGN_OK
-        result.fraction = refine(result) - FRAC_ONE * lag
+        refined, result.steps = refine_steps(result)
+        result.fraction = refined - FRAC_ONE * lag
     return result
 
 
@@ -246,20 +248,42 @@ def balance(corr, d):
 
 def refine(corr):
     """d_r from the parabola start d_0 by the balance steps."""
+    return refine_steps(corr)[0]
+
+
+def refine_steps(corr):
+    """d_r and the number of balance steps evaluated."""
     start = FRAC_ONE * corr.lag + corr.parabola
     if abs(corr.lag) > REFINE_LAG:
-        return start
+        return start, 0
     previous = balance(corr, start)
     direction = sign(previous)
     if direction == 0:
-        return start
+        return start, 0
     for n in range(1, REFINE_STEPS + 1):
         d = start + n * direction
         current = balance(corr, d)
         if direction * current <= 0:
-            return d if direction * (previous + current) > 0 else d - direction
+            return (d if direction * (previous + current) > 0 else d - direction), n
         previous = current
-    return start + REFINE_STEPS * direction
+    return start + REFINE_STEPS * direction, REFINE_STEPS
+
+
+def neighbour_correlation(values, start):
+    """A Correlation that holds only the lags of values around lag 0.
+
+    values are (re, im) pairs of lags -h to h, start the parabola start d_0
+    in 1/64 sample, so refine_steps() and interpolated_corr() run on them.
+    """
+    half = len(values) // 2
+    corr = Correlation(length=0, reason=ALIGN_OK)
+    corr.corr_re = np.zeros(2 * MAX_LAG + 1, dtype=np.int64)
+    corr.corr_im = np.zeros(2 * MAX_LAG + 1, dtype=np.int64)
+    for index, (re, im) in enumerate(values):
+        corr.corr_re[MAX_LAG - half + index] = re
+        corr.corr_im[MAX_LAG - half + index] = im
+    corr.parabola = start
+    return corr
 
 
 # -----------------------------------------------------------------------------
@@ -450,10 +474,17 @@ class AlignUnit:
         self.delay = clamp_delay(delay)
         return jump
 
-    def evaluate(self, u, y, obs, length, cfg, apply_during=False):
+    def evaluate(self, u, y, obs, length, cfg, apply_during=False, apply_at=None):
+        """One evaluate pass on the unit.
+
+        apply_at places a configuration apply in the correlation: 'early'
+        before either hold is read, 'middle' after the delay hold is read and
+        before the phase hold is, 'late' after both reads up to the cycle of
+        the update. apply_during leaves the placement open instead.
+        """
         corr = correlate(u, obs, length, cfg)
         if not apply_during:
-            return self.update(corr, u, obs, cfg)
+            return self.update(corr, u, obs, cfg, apply_at)
 
         # An apply inside the pass may come before or after the pass reads the
         # holds, so both updates are formed and the result is marked undecided
@@ -467,7 +498,9 @@ class AlignUnit:
         self.release()
         return result
 
-    def update(self, corr, u, obs, cfg):
+    def update(self, corr, u, obs, cfg, apply_at=None):
+        if apply_at == "early":
+            self.release()
         result = EvaluateResult(correlation=corr, reason=corr.reason)
         if not corr.ok:
             self.release()
@@ -478,12 +511,16 @@ class AlignUnit:
         # delay first, because a jump releases the phase hold of this pass
         result.jump = self.update_delay(corr.refined, cfg.delay_shift)
         result.delay = self.delay
+        if apply_at == "middle":
+            self.release()
         phi = measured_phase(corr, cfg)
         if not self.hold:
             self.norm = applied_norm(cfg, phi)
             self.hold = True
         result.phase = phi
         result.norm_re, result.norm_im = self.norm
+        if apply_at is not None:
+            self.release()
 
         sums = stream_sums(u, obs, corr.block, self.delay, self.norm)
         result.err_energy = sums.err_energy
@@ -493,6 +530,22 @@ class AlignUnit:
         result.gain_im = sums.gain_im
         result.z = sums.z
         return result
+
+
+def register_figures(result):
+    """LAG, FRACTION, QUALITY, CURVATURE, PHASE and PARABOLA after the checks.
+
+    After failed checks the figures that were not formed read zero: kappa
+    after a quality, edge or uniqueness failure, f, r and phi after every one.
+    """
+    corr = result.correlation
+    figures = {"lag": corr.lag, "quality": corr.quality, "curvature": corr.curvature,
+               "fraction": corr.fraction, "parabola": corr.parabola, "phase": result.phase}
+    if not corr.ok:
+        figures.update(fraction=0, parabola=0, phase=0)
+        if corr.reason != ALIGN_CURVATURE:
+            figures["curvature"] = 0
+    return figures
 
 
 def residual_gain(s, ref):

@@ -7,8 +7,10 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from align_model import AlignModel, LEAD_IN, STOPPED  # noqa: E402
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, 'dv', 'model'))
+from tdpd_model import align  # noqa: E402
+from tdpd_model.align import LEAD_IN  # noqa: E402
 
 SAMPLE_RATE_MHZ = 1474.56
 CFG = {'window': 1024, 'quality': 16384, 'unique_ratio': 32, 'min_curvature': 16}
@@ -199,7 +201,7 @@ def hold_plan(g1, g2, norm1, norm2):
 
 
 def run(out, rng, plan, accuracy):
-    model = AlignModel()
+    model = align.AlignUnit()
     lines = []
     # registers of the last pass that reached its checks, which a stopped pass keeps
     last = {'lag': 0, 'fraction': 0, 'quality': 0, 'curvature': 0, 'phase': 0, 'parabola': 0}
@@ -217,10 +219,10 @@ def run(out, rng, plan, accuracy):
             model.apply()
         if stop in (1, 2):
             model.stop()
-            res = dict(last, fail=1, reason=STOPPED)
+            res = dict(last, fail=1, reason=align.ALIGN_STOPPED)
         else:
             apply_at = {3: 'late', 4: 'early', 5: 'middle', 6: 'late'}.get(stop)
-            res = model.evaluate(u, y, o, length, cfg, apply_at)
+            res = evaluate(model, u, y, o, length, cfg, apply_at)
             last = {key: res[key] for key in last}
         base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
@@ -256,6 +258,25 @@ def run(out, rng, plan, accuracy):
     with open(os.path.join(out, 'cases.txt'), 'w') as handle:
         handle.write(f'{len(lines)}\n')
         handle.write('\n'.join(lines) + '\n')
+
+
+def evaluate(model, u, y, o, length, cfg, apply_at):
+    """One pass of the model as the fields of a case line."""
+    settings = align.AlignConfig(window=cfg['window'], quality=cfg['quality'],
+                                 unique_ratio=cfg['unique_ratio'],
+                                 min_curvature=cfg['min_curvature'], norm_re=cfg['norm'][0],
+                                 norm_im=cfg['norm'][1], delay_shift=cfg['delay_shift'])
+    result = model.evaluate(u, y, o, length, settings, apply_at=apply_at)
+    res = dict(align.register_figures(result), fail=int(result.fail), reason=result.reason)
+    if result.fail:
+        return res
+    corr = result.correlation
+    res.update(factor=(result.norm_re, result.norm_im), block=corr.block,
+               err=result.err_energy, ref=result.ref_energy, obs=result.obs_energy,
+               gain=(result.gain_re, result.gain_im), steps=corr.steps,
+               z_re=result.z.real.astype(np.int64), z_im=result.z.imag.astype(np.int64),
+               tap_lag=result.delay // align.FRAC_ONE, jump=result.jump)
+    return res
 
 
 if __name__ == '__main__':

@@ -7,8 +7,9 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from align_model import farrow_taps, interpolate, refine  # noqa: E402
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, 'dv', 'model'))
+from tdpd_model import align  # noqa: E402
 
 NEIGHBOURS = 11
 CORR_LIMIT = (1 << 23) - 1
@@ -62,19 +63,17 @@ def main():
         start = int(np.clip(np.round(64 * centre + rng.normal(scale=8)), -32, 32))
         hold = int(rng.random() < 0.05)
 
-        def corr_at(lag, values=values):
-            return values[lag + 5]
-
+        lobe = align.neighbour_correlation(values, start)
         if hold:
             delay, steps = start, 0
         else:
-            delay, steps = refine(corr_at, start)
+            delay, steps = align.refine_steps(lobe)
         limits += steps == 16 and abs(delay - start) == 16
-        taps = farrow_taps(delay % 64)
-        corr = interpolate(corr_at, delay)
+        taps = align.farrow_taps(delay % 64)
+        corr = align.interpolated_corr(lobe, delay)
         other = int(rng.integers(0, 64))
         fields = [hold, start] + [v for pair in values for v in pair] + [delay] + taps + list(corr)
-        fields += [other] + farrow_taps(other)
+        fields += [other] + align.farrow_taps(other)
         lines.append(' '.join(str(v) for v in fields))
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, 'w') as handle:
