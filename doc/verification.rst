@@ -558,12 +558,13 @@ without those offered in reset or in the first cycle after it, and the CFR
 tap comes from the transmit model. The observation tap holds the beats that
 the testbench recorded with ``obsrecord``, in the same way, so the noise of
 the observation path needs no model. A run or a histogram that reads the
-observation tap at an edge that was not recorded fails the check. An apply logged under traffic takes
-effect within 64 cycles of its command, a run whose snapshots start in that
-interval is open, and every other run uses the configuration at its
-snapshots. The meters, the trip and the histogram are replayed with each
-such apply at every edge of that interval at which their outcome could
-change, and a read on which the replays disagree is open. A window mean of
+observation tap at an edge that was not recorded fails the check. An apply
+logged under traffic is replayed at the apply edge that the Registers
+section gives. With the supervisor stopped and both CFR stages disabled,
+the applied values are first used three edges after the edge that completes
+the apply command, and every run uses the configuration at its snapshots. A
+case that logs an apply with the supervisor running or a CFR stage enabled
+fails the check, because a drain or a supervisor cycle moves that edge. A window mean of
 2^32 or more, which a lowered meter window can close, is replayed as
 2^32 - 1 for both the trip and ``STAT_POWER``. A read is compared only when the
 specification fixes its value. Some values depend on a latency that the
@@ -654,7 +655,16 @@ Case                       Checks                                               
                            times 2^9 samples long and its mean about 2.8 times 2^32: the trip
                            sets for a level of 2^32 - 2 (ramp and ``irq``), never for the
                            reset level, and ``STAT_POWER`` reads 2^32 - 1 in both
+``stat_apply_edge``        The first edge of use of an apply: the histogram tap moved next to  31 s
+                           a transmit gap edge, where the input and the CFR output differ in
+                           validity, and read back as ``STAT_HIST_TOTAL``, the meter window
+                           raised from 2^2 to 2^10 and read as ``STAT_POWER``, and the trip
+                           level lowered under windows of one group, whose trip edge the
+                           ramp check holds to the gain in the dump
 =========================  ==================================================================  ==========
+
+The time of ``stat_apply_edge`` was measured on a development machine with
+other simulations running, not in a CI run.
 
 The learning-pass trip is placed in time by the stream. A first run
 characterizes the PA and is stopped while its next capture waits in a
@@ -663,16 +673,19 @@ line, and the power step falls in the middle of the learning pass that
 follows. The case polls the supervisor state before the step reaches the
 output, so a pass that has not started fails the case.
 
-The applies of the last four cases are timed from a closing edge of the
-meters or from a publish. The case restarts the histogram and polls for the
-counting state, which begins at a closing edge of the histogram meter, the
-same edge as the output meter's, or polls ``STAT_SPECTRUM_COUNT``, and then
-waits a fixed number of cycles. Each apply that the case needs decided lands
-clear of every closing edge, trip edge and snapshot start within its 64
-cycles. A histogram tap changes only inside a transmit gap that empties the
-old and the new tap, so the counts do not depend on the apply edge. The
-change while the histogram waits takes the histogram meter as reading the
-tap of each edge, which the Statistics section does not state.
+The applies of ``stat_apply_window``, ``stat_apply_trip``,
+``stat_apply_taps`` and ``stat_apply_saturate`` are timed from a closing
+edge of the meters or from a publish. The case restarts the histogram and
+polls for the counting state, which begins at a closing edge of the
+histogram meter, the same edge as the output meter's, or polls
+``STAT_SPECTRUM_COUNT``, and then waits a fixed number of cycles. Their
+applies land clear of every closing edge, trip edge and snapshot start
+within 64 cycles of the command, and their histogram tap changes fall inside
+transmit gaps that empty the old and the new tap, so their reads do not
+depend on the apply edge. ``stat_apply_edge`` places its applies where the
+reads do depend on it. An apply edge one edge early or late changes its
+histogram total by four, the sum of its first long window by one group, or
+its trip edge and with it the start of the gain ramp.
 
 The limits at 2^32 - 1 are reached through the presets of the counters and
 of the histogram counts, which the Statistics section provides for this.

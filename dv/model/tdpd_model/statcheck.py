@@ -22,9 +22,10 @@ SAT_EDGES = (19, 21)
 CLIP_EDGE = 70
 # the trip flag clears at the edge after the clear command completes
 CLEAR_TRIP_EDGES = (1, 1)
-# Cycles after a logged apply command completes within which the apply takes
-# effect, an allowance for the drain handshake with the supervisor stopped.
-APPLY_SPREAD = 64
+# With the supervisor stopped and no CFR stage allocating peaks, the apply
+# edge D follows the edge X that completes the apply command by two edges,
+# and the applied values are first used at edge D + 1.
+APPLY_FIRST_USE = 3
 # Reads of the supervisor counters taken within this many cycles of a
 # statistics counter read are compared with it.
 PAIR_CYCLES = 64
@@ -197,7 +198,14 @@ class Segment:
     def __init__(self, taps, release, cfg, transfers, horizon, supervised=False, applies=()):
         self.supervised = supervised
         commands = [t for t in transfers if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_APPLY]
-        self.changes = [(t.done - release, t.done - release + APPLY_SPREAD, change)
+        if applies and (supervised or taps.stages_enabled):
+            # a drain or a supervisor away from the safe point delays the apply edge
+            raise ValueError("logged applies need the supervisor stopped and both CFR stages "
+                             "disabled to place their apply edge")
+        if applies and len(commands) != len(applies):
+            raise ValueError("%d logged apply commands for %d statistics applies"
+                             % (len(commands), len(applies)))
+        self.changes = [(t.done - release + APPLY_FIRST_USE, t.done - release + APPLY_FIRST_USE, change)
                         for t, change in zip(commands, applies)]
         self.taps = taps
         self.release = release
@@ -211,36 +219,8 @@ class Segment:
         self.timeline = self.timelines[0]
 
     def _apply_edges(self):
-        """Apply edges to replay: every logged apply at its earliest edge, and each one moved
-        to every later edge of its spread at which the meters, the trip or the histogram
-        could come out otherwise.
-        """
-        base = [low for low, _, _ in self.changes]
-        variants = [base]
-        previous = self.cfg
-        sizes = sorted({max(2, c.window_log2) for c in [self.cfg] + [c for _, _, c in self.changes]})
-        for index, (low, high, change) in enumerate(self.changes):
-            flips = set()
-            for edge in range(low, min(high, self.horizon)):
-                if change.log2_window != previous.log2_window:
-                    if any(edge % (1 << (k - 2)) == (1 << (k - 2)) - 1
-                           for k in (previous.log2_window, change.log2_window)):
-                        flips.add(edge)
-                if change.trip_level != previous.trip_level:
-                    if any((edge - stat.TRIP_DELAY) % (1 << (k - 2)) == (1 << (k - 2)) - 1 for k in sizes):
-                        flips.add(edge)
-                old_tap, new_tap = stat.tap_code(previous.hist_tap), stat.tap_code(change.hist_tap)
-                if old_tap != new_tap:
-                    at = self.release + edge
-                    if (self.taps.valid[old_tap][at] or self.taps.valid[new_tap][at]
-                            or self.power[old_tap][edge] != self.power[new_tap][edge]):
-                        flips.add(edge)
-            for edge in sorted(flips):
-                variant = list(base)
-                variant[index] = edge + 1
-                variants.append(variant)
-            previous = change
-        return variants
+        """First edge of use of every logged apply, one replay."""
+        return [[first for first, _, _ in self.changes]]
 
     def cfg_at(self, edge):
         """Configuration in force at edge, None while a logged apply may still be taking effect."""
@@ -810,8 +790,6 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
     floor, step, limit = plan["floor"], plan["step"], plan["limit"]
     segment, mine = built[0]
     sets, _ = segment.timeline.trip_variants[0]
-    if any(timeline.trip_variants[0][0] != sets for timeline in segment.timelines):
-        return False, "the trip edges depend on where an apply falls in its spread"
     clears = [t.done for t in mine if t.write and t.addr == regmap.COMMAND and t.data & regmap.COMMAND_CLEAR_TRIP]
     if not sets:
         return False, "the model saw no trip"

@@ -9,8 +9,8 @@ from tdpd_model.cfr import CfrConfig
 from tdpd_model.stat import StatConfig, carrier_field
 
 from .common import Entry
-from .stat_cases import (CONTROL, TRIP_FLOOR, TRIP_STEP, StatCase, blind, carrier_range, clear_trip,
-                         expect_recovered, expect_trip, stepped_ofdm)
+from .stat_cases import (CONTROL, RAMP_CYCLES, TRIP_FLOOR, TRIP_STEP, StatCase, blind, carrier_range,
+                         clear_trip, expect_recovered, expect_trip, stepped_ofdm)
 
 STATE = regmap.STAT_STATUS_HIST_STATE_MASK
 COUNTING = stat.COUNTING << 3
@@ -79,9 +79,8 @@ def apply_window(name, seed):
     of its closing edge. The histogram reference is the mean of the second
     meter, with the same k and closing edges ("Commands and reference").
     Each apply that must be seen falls clear of every closing edge of the old
-    and the new k within the post-check's apply spread, so its outcome does
-    not depend on the apply edge, which the specification fixes only through
-    the Registers section's apply steps.
+    and the new k within 64 cycles of its command, so its outcome does not
+    depend on the apply edge.
     """
     case = StatCase(name, seed, "meter window changed by applies in mid-window")
     rng = case.rng
@@ -287,7 +286,7 @@ SHORT_LOG2 = 9
 # stretched window holds STRETCH_SLOTS short windows of groups.
 STRETCH_SLOTS = 14
 # Wait from the end of a synchronizing poll to the apply command, which puts
-# the apply and its 64-cycle spread between two short closing edges.
+# the apply and the 64 cycles after it between two short closing edges.
 STRETCH_WAIT = (STRETCH_SLOTS - 1) * window_groups(SHORT_LOG2) + 24
 SATURATED = stat.COUNT_MAX
 TRIP_BELOW_MAX = SATURATED - 1
@@ -410,8 +409,8 @@ def apply_taps(name, seed):
     gap that empties the old and the new tap, so the counts do not depend on
     the apply edge. The change while the histogram waits takes the second
     meter as reading, at each edge, the tap of that edge ("A second meter of
-    the same design ... measures the histogram tap"), which the
-    specification leaves open.
+    the same design ... measures the histogram tap, taking each group from
+    the tap that STAT_HIST_TAP selects at the edge that samples it").
     """
     case = StatCase(name, seed, "histogram and spectrum taps and carrier ranges changed in mid-run")
     rng = case.rng
@@ -450,9 +449,8 @@ def apply_taps(name, seed):
 
     # The start falls in the gap, a few lines before the apply, so that the
     # reference window most likely holds groups of the old tap before the gap
-    # and of the new one after it. It assumes that the meter reads the tap of
-    # each edge (see the questions on this case), and the counts stay exact
-    # wherever the window falls.
+    # and of the new one after it. The counts stay exact wherever the window
+    # falls.
     case.comment("histogram tap changed while the histogram waits for its reference")
     cfg = StatConfig(**dict(vars(cfg), window_log2=WAIT_LOG2))
     stage(case, cfg)
@@ -529,9 +527,117 @@ def spectrum_after(case, runs, cycles, results=True):
         case.read_results()
 
 
+# -----------------------------------------------------------------------------
+# First edge of use of an applied value
+# -----------------------------------------------------------------------------
+EDGE_LINES = 12000
+EDGE_DBFS = -18.0
+# transmit gaps: the histogram tap moves to the input as the first ends and
+# to the CFR output as the second begins
+EDGE_GAPS = ((3000, 400), (5000, 400))
+# lines from a gap edge to the apply command, well inside the 72 edges in
+# which only one of the two taps holds groups
+EDGE_LEAD = 20
+
+
+def apply_edge(name, seed):
+    """Statistics fields whose reads change with the edge at which an apply takes effect.
+
+    Relies on the Registers section, "Configuration apply": with the
+    supervisor stopped and no CFR peak to drain, the apply edge is D = X + 2
+    for a command that completes at edge X, and the applied values are used
+    from edge D + 1. The Statistics section, "Configuration", gives the
+    first use of each field. The histogram counts its tap of every edge, so
+    a tap change next to a gap edge, where the input and the CFR output
+    differ in validity, moves the total by four for every edge that the
+    apply edge moves. A meter window raised from k = 2 closes a window that
+    holds exactly the groups after edge D, and a trip level lowered under a
+    meter of one group per window sets the flag at edge D + 1, which the
+    ramp check holds to the gain in the dump.
+    """
+    case = StatCase(name, seed, "first edge at which applied statistics fields are used")
+    rng = case.rng
+    data = stepped_ofdm(rng, EDGE_LINES, [(0, EDGE_DBFS)])
+    valid = np.ones(EDGE_LINES, bool)
+    for line, length in EDGE_GAPS:
+        valid[line:line + length] = False
+    data = stimulus.with_garbage(rng, valid, data)
+
+    cfg = StatConfig(window_log2=10, hist_tap=stat.TAP_CFR)
+    case.set_stat(cfg)
+    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
+    case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
+    case.apply()
+    for word in (regmap.IRQ_STATUS0, regmap.IRQ_STATUS1, regmap.IRQ_STATUS2):
+        case.write(word, 0xFFFFFFFF)
+    case.write(regmap.IRQ_ENABLE2, regmap.IRQ_STAT_TRIP)
+    case.checks.append("stat_trip")
+    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": 16, "trips": 1}
+    case.start_stream(valid, data)
+
+    case.comment("histogram tap to the input as the input resumes, the CFR output still empty")
+    case.at(1000)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_START)
+    sync_close(case, cfg.window_log2, restart=False)
+    case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_HIST_COUNTING)
+    first, second = EDGE_GAPS
+    cfg = StatConfig(**dict(vars(cfg), hist_tap=stat.TAP_INPUT))
+    case.at(first[0] + first[1] - 200)
+    stage(case, cfg)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.at(first[0] + first[1] + EDGE_LEAD)
+    fire(case, cfg)
+
+    case.comment("histogram tap to the CFR output as the input stops, the CFR output still full")
+    cfg = StatConfig(**dict(vars(cfg), hist_tap=stat.TAP_CFR))
+    case.at(second[0] - 200)
+    stage(case, cfg)
+    case.at(second[0] + EDGE_LEAD)
+    fire(case, cfg)
+    case.at(second[0] + second[1] + 200)
+    case.logw(CONTROL, regmap.STAT_CONTROL_HIST_STOP)
+    case.log(regmap.STAT_HIST_TOTAL)
+    case.log(regmap.STAT_HIST_REFERENCE)
+
+    case.comment("meter window from k = 2 to k = 10: the first long window starts after edge D")
+    single = StatConfig(**dict(vars(cfg), window_log2=2))
+    case.at(6200)
+    stage(case, single)
+    fire(case, single)
+    case.wait(100)
+    long = StatConfig(**dict(vars(cfg), window_log2=10))
+    stage(case, long)
+    fire(case, long)
+    power_reads(case, 5, 90)
+
+    case.comment("trip level lowered under one-group windows: the flag sets at edge D + 1")
+    case.at(7500)
+    stage(case, single)
+    fire(case, single)
+    below = StatConfig(**dict(vars(single), trip_level=0))
+    stage(case, below)
+    blind(case, 7650, 7650 + RAMP_CYCLES + 600, TRIP_FLOOR, "trip at the lowered level")
+    case.at(7800)
+    fire(case, below)
+    expect_trip(case)
+
+    case.comment("level raised while tripped, then cleared")
+    case.at(9500)
+    stage(case, single)
+    fire(case, single)
+    blind(case, 9850, 9850 + RAMP_CYCLES + 600, actuator.UNITY_GAIN, "clear")
+    case.at(10000)
+    clear_trip(case)
+    expect_recovered(case)
+    case.end_stream()
+    case.read_counters()
+    return case
+
+
 CASES = {
     "stat_apply_window": Entry(apply_window, 8121, "meter window changed by applies in mid-window"),
     "stat_apply_trip": Entry(apply_trip, 8122, "trip level raised and lowered by applies"),
     "stat_apply_taps": Entry(apply_taps, 8123, "histogram and spectrum taps and carriers changed in mid-run"),
     "stat_apply_saturate": Entry(apply_saturate, 8124, "stretched meter window saturates its mean"),
+    "stat_apply_edge": Entry(apply_edge, 8125, "first edge at which applied statistics fields are used"),
 }
