@@ -32,6 +32,12 @@ PULSE_TAPS = 256
 PULSE_CENTRE = 128
 ZERO_PULSE = (0,) * PULSE_TAPS
 
+# Every cycle enters the stages, valid or not, so the stream is run on over
+# this many zero lines that are not valid and then cut back. That carries the
+# tails of stage A pulses after the last line into stage B and into the
+# neighbours of the last beat (16 lines of tail and one of neighbour).
+TAIL_LINES = 64
+
 
 @dataclass(frozen=True)
 class CfrConfig:
@@ -328,7 +334,9 @@ def cfr_front(x, valid, cfg, lanes=4):
     """
     schedule = cfg if isinstance(cfg, Schedule) else fixed(cfg)
     x = np.asarray(x, dtype=np.complex128)
-    valid = np.asarray(valid, bool)
+    stream_lines = np.asarray(valid).size
+    valid = np.concatenate([np.asarray(valid, bool), np.zeros(TAIL_LINES, bool)])
+    x = np.concatenate([x, np.zeros(TAIL_LINES * lanes, np.complex128)])
     lines = valid.size
     re = np.real(x).astype(np.int64)
     im = np.imag(x).astype(np.int64)
@@ -353,8 +361,9 @@ def cfr_front(x, valid, cfg, lanes=4):
             product = (part[clipped] * lvl) << e
             out[clipped] = np.clip((product * w + (np.int64(1) << 31)) >> 32, -32768, 32767)
     keep = np.repeat(valid, lanes)
-    u = np.where(keep, out_re + 1j * out_im, 0)
-    clipped = clipped.reshape(-1, lanes) & valid[:, None]
+    u = np.where(keep, out_re + 1j * out_im, 0)[:stream_lines * lanes]
+    clipped = (clipped.reshape(-1, lanes) & valid[:, None])[:stream_lines]
+    stages = [cut_stage(result, stream_lines, lanes) for result in stages]
     allocations = sorted(stages[0].allocations + stages[1].allocations, key=lambda a: (a.edge, a.stage))
     return CfrResult(u=u, clipped=clipped,
                      over=tuple(r.over for r in stages),
@@ -363,6 +372,15 @@ def cfr_front(x, valid, cfg, lanes=4):
                      dropped=tuple(r.dropped for r in stages),
                      allocations=allocations,
                      stages=tuple(stages))
+
+
+def cut_stage(result, lines, lanes):
+    """A stage result cut back to the first lines of its stream."""
+    samples = lines * lanes
+    return StageResult(y_re=result.y_re[:samples], y_im=result.y_im[:samples],
+                       over=result.over[:lines], peaks=result.peaks[:lines],
+                       cancelled=result.cancelled[:lines], dropped=result.dropped[:lines],
+                       allocations=[a for a in result.allocations if a.line < lines])
 
 
 def apply_edge(allocations, drain):
