@@ -12,13 +12,15 @@ model saw the condition that the scenario is written for.
 import argparse
 import math
 import random
+import sys
 from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
 
-from cfr_model import (GENERATORS, LANES, PULSE_BASE, PULSE_TAPS, ZERO_GROUP, CfrModel,
-                       Inputs)
+sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "dv" / "model"))
+from tdpd_model.cfrunit import (GENERATORS, LANES, PULSE_BASE, PULSE_TAPS, ZERO_GROUP,  # noqa: E402
+                                CfrModel, Inputs)
 
 UNMAPPED = (0x0024, 0x0028, 0x0FFC, 0x1400, 0x1FFC, 0x2400, 0x3000, 0x8000, 0xFFFC)
 COUNTERS = tuple(range(0x0000, 0x0024, 4))

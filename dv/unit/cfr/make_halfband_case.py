@@ -7,11 +7,15 @@ interpolated samples of group k - 1 once group k is known, I and Q as 17-bit
 hexadecimal, phase 0 first)."""
 
 import argparse
+import sys
 from pathlib import Path
 
 import numpy as np
 
-from cfr_model import LANES, halfband_odd
+sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "dv" / "model"))
+from tdpd_model import cfr  # noqa: E402
+
+LANES = 4
 
 
 def main():
@@ -35,7 +39,8 @@ def main():
 
     out = Path(args.outdir)
     out.mkdir(parents=True, exist_ok=True)
-    stream = [(0, 0)] * LANES + [s for g in groups for s in g]
+    samples = np.array([complex(i, q) for g in groups for i, q in g])
+    z_re, z_im = cfr.interpolate(samples)
     with open(out / "hb_stim.txt", "w") as stim, open(out / "hb_exp.txt", "w") as exp:
         for g, group in enumerate(groups):
             word = 0
@@ -45,13 +50,9 @@ def main():
         # group g (stream offset LANES) needs group g + 1, so the last is not checked
         for g in range(len(groups) - 1):
             fields = []
-            for lane in range(LANES):
-                n = LANES * (g + 1) + lane
-                even = stream[n]
-                odd = tuple(halfband_odd([stream[m][c] for m in range(n - 3, n + 5)])
-                            for c in range(2))
-                for z in (even, odd):
-                    fields.append(f"{z[0] & 0x1FFFF:05x} {z[1] & 0x1FFFF:05x}")
+            for position in range(2 * LANES * g, 2 * LANES * (g + 1)):
+                re, im = int(z_re[position]), int(z_im[position])
+                fields.append(f"{re & 0x1FFFF:05x} {im & 0x1FFFF:05x}")
             exp.write(" ".join(fields) + "\n")
 
 
