@@ -76,7 +76,7 @@ exists for the case at this time.
      - One shared pulse table could not serve eight generators.
      - high
      - Each generator has its own 64-word copy behind the RAM wrapper with a carry register for the lane offset.
-     - ``unit_cfr_close``, ``unit_cfr_overload``, ``unit_cfr`` and ``unit_cfr_random`` (bit-exact against the unit model), and at the top level ``cfr_table_access``, ``cfr_drain``, ``cfr_generators``, ``cfr_papr_100m`` and ``cfr_papr_400m`` (tables written and read over APB, all eight generators playing them, output equal to the model)
+     - ``unit_cfr_close``, ``unit_cfr_overload``, ``unit_cfr`` and ``unit_cfr_random`` (bit-exact against the reference model), and at the top level ``cfr_table_access``, ``cfr_drain``, ``cfr_generators``, ``cfr_papr_100m`` and ``cfr_papr_400m`` (tables written and read over APB, all eight generators playing them, output equal to the model)
    * - DR-12
      - Pulse tables and FFT arrays exceed 4,096 bits.
      - low

@@ -735,6 +735,24 @@ transmit path. It takes the transmit beats of a case, enters every beat
 without ``tvalid`` as four zero samples, and forms the output beat that is
 sampled 94 cycles after each input beat.
 
+The unit testbenches of the actuator, the CFR, the alignment unit and the
+statistics unit take their expected values from the same package, so each
+datapath is modelled once. The unit-level entry points are listed in the
+table below. They add the units' own edge offsets, ports and windows to the
+package's arithmetic.
+
+=======================  =====================================================
+Unit                     Entry point
+=======================  =====================================================
+Actuator                 ``actuator.unit_run``, the gain ramp and the edges at
+                         which a group takes its set, structure and gain
+CFR                      ``cfrunit.CfrModel``, one call per edge
+Alignment                ``align.AlignUnit`` with an apply placed in the
+                         correlation, ``align.register_figures`` and
+                         ``align.refine_steps``
+Statistics               ``statunit.run_model`` over timed window accesses
+=======================  =====================================================
+
 Coverage
 --------
 
