@@ -735,9 +735,9 @@ transmit path. It takes the transmit beats of a case, enters every beat
 without ``tvalid`` as four zero samples, and forms the output beat that is
 sampled 94 cycles after each input beat.
 
-The unit testbenches of the actuator, the CFR, the alignment unit and the
-statistics unit take their expected values from the same package, so each
-datapath is modelled once. The unit-level entry points are listed in the
+The unit testbenches of the actuator, the CFR, the alignment unit, the
+statistics unit and the supervisor take their expected values from the same
+package, so each datapath is modelled once. The unit-level entry points are listed in the
 table below. They add the units' own edge offsets, ports and windows to the
 package's arithmetic.
 
@@ -751,6 +751,8 @@ Alignment                ``align.AlignUnit`` with an apply placed in the
                          correlation, ``align.register_figures`` and
                          ``align.refine_steps``
 Statistics               ``statunit.run_model`` over timed window accesses
+Supervisor               ``supervisor.nmse_word`` and ``supervisor.References``,
+                         which replay the verdict trace of the testbench
 =======================  =====================================================
 
 Coverage

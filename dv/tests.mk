@@ -82,11 +82,11 @@ unit_halfband_ARGS  := +stim=$(TEST_DIR)/unit_halfband/case/hb_stim.txt +exp=$(T
 unit_sup_FILES   := dv/unit/sup/tdpd_sup_tb.f
 unit_sup_TOP     := tdpd_sup_tb
 unit_sup_ARGS    := +trace=$(TEST_DIR)/unit_sup/verdicts.txt
-unit_sup_POST    := $(PYTHON) dv/unit/sup/sup_model.py --check $(TEST_DIR)/unit_sup/verdicts.txt
+unit_sup_POST    := $(PYTHON) dv/unit/sup/check_verdicts.py $(TEST_DIR)/unit_sup/verdicts.txt
 
 unit_sup_nmse_FILES := dv/unit/sup/tdpd_sup_nmse_tb.f
 unit_sup_nmse_TOP   := tdpd_sup_nmse_tb
-unit_sup_nmse_PREP  := $(PYTHON) dv/unit/sup/sup_model.py --out $(TEST_DIR)/unit_sup_nmse/vectors.txt
+unit_sup_nmse_PREP  := $(PYTHON) dv/unit/sup/gen_nmse_vectors.py --out $(TEST_DIR)/unit_sup_nmse/vectors.txt
 unit_sup_nmse_ARGS  := +vectors=$(TEST_DIR)/unit_sup_nmse/vectors.txt
 
 UNIT_TESTS += unit_sup unit_sup_nmse
