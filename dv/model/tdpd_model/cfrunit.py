@@ -1,21 +1,22 @@
 # =============================================================================
-# cfr_model.py : cycle model of the CFR unit from its specification
+# cfrunit.py : cycle model of the CFR unit and its window
 # =============================================================================
 
-import math
 from dataclasses import dataclass, field
 
-LANES = 4
-STAGE_CYCLES = 33
-CLIP_CYCLES = 5
-COUNT_MAX = (1 << 32) - 1
-HALFBAND = (19989, -4676, 1294, -223)
+import numpy as np
 
-RSQRT_A = 9
-RSQRT_R = 8
-RSQRT_F = 16
-RSQRT_V = {j: int(math.floor(2.0 ** RSQRT_F * math.sqrt(2.0 ** RSQRT_A / j) + 0.5))
-           for j in range(2 ** (RSQRT_A - 2), 2 ** RSQRT_A + 1)}
+from . import cfr
+
+LANES = 4
+STAGE_CYCLES = cfr.STAGE_LOAD[1] - cfr.STAGE_LOAD[0]
+CLIP_CYCLES = 5
+COUNT_MAX = cfr.COUNTER_MAX
+PULSE_TAPS = cfr.PULSE_TAPS
+PULSE_CENTRE = cfr.PULSE_CENTRE
+GENERATORS = cfr.GENERATORS
+BUSY_EDGES = cfr.BUSY_EDGES
+DRAIN_EDGES = cfr.DRAIN_EDGES
 
 COUNTER_WORDS = {0x0000: "clip", 0x0004: "over_a", 0x0008: "over_b",
                  0x000C: "peak_a", 0x0010: "cancel_a", 0x0014: "drop_a",
@@ -23,52 +24,28 @@ COUNTER_WORDS = {0x0000: "clip", 0x0004: "over_a", 0x0008: "over_b",
 EVENT_BITS = {"clip": 0, "over_a": 1, "over_b": 2, "drop_a": 3, "drop_b": 4}
 STAGE_NAMES = ("a", "b")
 PULSE_BASE = (0x1000, 0x2000)
-PULSE_TAPS = 256
-PULSE_CENTRE = 128
-GENERATORS = 8
 
 # edges after the load edge of beat e
 FOUND_AT = 6
-ALLOCATE_AT = 11
-BUSY_EDGES = 32
-DRAIN_EDGES = 31
+ALLOCATE_AT = cfr.ALLOCATION_DELAY
 
 
-def rsqrt(s, width):
-    b = s.bit_length() - 1
-    e = (width - 1 - b) >> 1
-    n = s << (2 * e)
-    j = n >> (width - RSQRT_A)
-    r = (n >> (width - RSQRT_A - RSQRT_R)) % (1 << RSQRT_R)
-    w = RSQRT_V[j] + ((RSQRT_V[j + 1] - RSQRT_V[j]) * r) // (1 << RSQRT_R)
-    return w, e
+def clip_sample(i, q, enable, level):
+    """One sample through the hard clip, and whether it was clipped."""
+    if not enable:
+        return (i, q), False
+    out, clipped = cfr.hard_clip(np.array([complex(i, q)]), level)
+    return (int(out[0].real), int(out[0].imag)), bool(clipped[0])
+
+
+def cancel_weight(z, threshold):
+    """Complex weight alpha = z (1 - T / |z|) of a peak, exact integers."""
+    alpha_re, alpha_im = cfr.weight(np.array([z[0]]), np.array([z[1]]), np.array([threshold]))
+    return int(alpha_re[0]), int(alpha_im[0])
 
 
 def saturate16(v):
     return max(-32768, min(32767, v))
-
-
-def clip_sample(i, q, enable, level):
-    limit = min(level, 32767)
-    s = i * i + q * q
-    if not (enable and s > limit * limit):
-        return (i, q), False
-    w, e = rsqrt(s, 32)
-
-    def scale(c):
-        p = (c * limit) << e
-        return saturate16((p * w + (1 << 31)) >> 32)
-
-    return (scale(i), scale(q)), True
-
-
-def cancel_weight(z, s, threshold):
-    """Complex weight alpha = z (1 - T / |z|) of a peak, exact integers."""
-    w, e = rsqrt(s, 34)
-    k = threshold * w
-    r = ((k << e) + (1 << 15)) >> 16
-    c = max(0, (1 << 17) - r)
-    return tuple((v * c + (1 << 16)) >> 17 for v in z)
 
 
 def tap_of(word):
@@ -77,25 +54,10 @@ def tap_of(word):
     return (i - (1 << 16) if i & 0x8000 else i, q - (1 << 16) if q & 0x8000 else q)
 
 
-def halfband_odd(window):
-    """window holds x(n-3) .. x(n+4) of one component."""
-    acc = sum(h * (window[3 - k] + window[4 + k]) for k, h in enumerate(HALFBAND))
-    return (acc + (1 << 14)) >> 15
-
-
 def over_count(previous, current, following, threshold):
     """Interpolated samples of `current` whose squared magnitude exceeds T^2."""
-    stream = list(previous) + list(current) + list(following)
-    count = 0
-    for lane in range(LANES):
-        n = LANES + lane
-        even = stream[n]
-        odd = tuple(halfband_odd([stream[m][c] for m in range(n - 3, n + 5)])
-                    for c in range(2))
-        for z in (even, odd):
-            if z[0] * z[0] + z[1] * z[1] > threshold * threshold:
-                count += 1
-    return count
+    return sum(1 for z in interpolate(previous, current, following)
+               if magnitude(z) > threshold * threshold)
 
 
 ZERO_GROUP = ((0, 0),) * LANES
@@ -142,14 +104,10 @@ class Outputs:
 
 def interpolate(previous, current, following):
     """The eight interpolated samples of `current`, positions 0 to 7."""
-    stream = list(previous) + list(current) + list(following)
-    out = []
-    for lane in range(LANES):
-        n = LANES + lane
-        out.append(stream[n])
-        out.append(tuple(halfband_odd([stream[m][c] for m in range(n - 3, n + 5)])
-                         for c in range(2)))
-    return out
+    stream = np.array(list(previous) + list(current) + list(following), dtype=np.int64)
+    z_re, z_im = cfr._interpolate_parts(stream[:, 0], stream[:, 1])
+    first = 2 * LANES
+    return [(int(z_re[n]), int(z_im[n])) for n in range(first, first + 2 * LANES)]
 
 
 def magnitude(z):
@@ -312,7 +270,7 @@ class CfrModel:
             self.stats["cancelled"][s] += 1
             self.stats["dropped"][s] += found - 1
             st.allocated[chosen] = k
-            alpha = cancel_weight(z, mag, threshold)
+            alpha = cancel_weight(z, threshold)
             m = 8 * e + d
             for t in range(m % 2, PULSE_TAPS, 2):
                 hi, hq = tap_of(self.tables[s][t])
