@@ -55,6 +55,44 @@ module tdpd_learn_grad
     return value;
   endfunction
 
+  // Each product is formed at the width of its operands and then extended.
+  // Products of whole 64-bit words were the latest paths of the engine,
+  // although the operands are saturated far narrower.
+  typedef logic signed [SampleWidth+GainWidth-1:0] gain_product_t;
+  typedef logic signed [CoefWidth+RowWidth-1:0] row_product_t;
+  typedef logic signed [RowWidth+WideGainWidth-1:0] sum_product_t;
+  typedef logic signed [ErrorWidth+WideGainWidth-1:0] error_product_t;
+  typedef logic signed [EpsWidth+SampleWidth-1:0] mix_product_t;
+  typedef logic signed [GainWidth-1:0] gain_t;
+  typedef logic signed [WideGainWidth-1:0] wide_gain_t;
+  typedef logic signed [EpsWidth-1:0] eps_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic wide_t gain_product(input logic signed [SampleWidth-1:0] sample,
+                                         input wide_t gain);
+    return wide_t'(gain_product_t'(sample) * gain_product_t'(gain_t'(gain)));
+  endfunction
+
+  function automatic wide_t row_product(input logic signed [CoefWidth-1:0] coefficient,
+                                        input logic signed [RowWidth-1:0] row);
+    return wide_t'(row_product_t'(coefficient) * row_product_t'(row));
+  endfunction
+
+  function automatic wide_t sum_product(input logic signed [RowWidth-1:0] row, input wide_t sum);
+    return wide_t'(sum_product_t'(row) * sum_product_t'(wide_gain_t'(sum)));
+  endfunction
+
+  function automatic wide_t error_product(input logic signed [ErrorWidth-1:0] error_part,
+                                          input wide_t gradient);
+    return wide_t'(error_product_t'(error_part) * error_product_t'(wide_gain_t'(gradient)));
+  endfunction
+
+  function automatic wide_t mix_product(input wide_t eps,
+                                        input logic signed [SampleWidth-1:0] sample);
+    return wide_t'(mix_product_t'(eps_t'(eps)) * mix_product_t'(sample));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Corrected error
   // ---------------------------------------------------------------------------
@@ -91,14 +129,14 @@ module tdpd_learn_grad
       captured_gain_im[m] <= saturate(round_wide(diff_captured[m].im, 12), GainWidth);
       output_held[m] <= output_samples[m];
       captured_held[m] <= captured_samples[m];
-      part_re[m][0] <= wide_t'(output_held[m].i) * output_gain_re[m];
-      part_re[m][1] <= wide_t'(output_held[m].q) * output_gain_im[m];
-      part_re[m][2] <= wide_t'(captured_held[m].i) * captured_gain_re[m];
-      part_re[m][3] <= wide_t'(captured_held[m].q) * captured_gain_im[m];
-      part_im[m][0] <= wide_t'(output_held[m].i) * output_gain_im[m];
-      part_im[m][1] <= wide_t'(output_held[m].q) * output_gain_re[m];
-      part_im[m][2] <= wide_t'(captured_held[m].i) * captured_gain_im[m];
-      part_im[m][3] <= wide_t'(captured_held[m].q) * captured_gain_re[m];
+      part_re[m][0] <= gain_product(output_held[m].i, output_gain_re[m]);
+      part_re[m][1] <= gain_product(output_held[m].q, output_gain_im[m]);
+      part_re[m][2] <= gain_product(captured_held[m].i, captured_gain_re[m]);
+      part_re[m][3] <= gain_product(captured_held[m].q, captured_gain_im[m]);
+      part_im[m][0] <= gain_product(output_held[m].i, output_gain_im[m]);
+      part_im[m][1] <= gain_product(output_held[m].q, output_gain_re[m]);
+      part_im[m][2] <= gain_product(captured_held[m].i, captured_gain_im[m]);
+      part_im[m][3] <= gain_product(captured_held[m].q, captured_gain_re[m]);
       term_re[m] <= DiffWidth'(part_re[m][0] - part_re[m][1] - part_re[m][2] + part_re[m][3]);
       term_im[m] <= DiffWidth'(part_im[m][0] + part_im[m][1] - part_im[m][2] - part_im[m][3]);
     end
@@ -194,14 +232,14 @@ module tdpd_learn_grad
       square_held[r] <= squares[r];
       product_held[r] <= products[r];
       linear_held[r] <= linear[r];
-      a_part_re[r][0] <= wide_t'(linear_held[r].re) * wide_t'(product_held[r].re);
-      a_part_re[r][1] <= wide_t'(linear_held[r].im) * wide_t'(product_held[r].im);
-      a_part_re[r][2] <= wide_t'(square_held[r].re) * s_re[r];
-      a_part_re[r][3] <= wide_t'(square_held[r].im) * s_im[r];
-      a_part_im[r][0] <= wide_t'(linear_held[r].re) * wide_t'(product_held[r].im);
-      a_part_im[r][1] <= wide_t'(linear_held[r].im) * wide_t'(product_held[r].re);
-      a_part_im[r][2] <= wide_t'(square_held[r].re) * s_im[r];
-      a_part_im[r][3] <= wide_t'(square_held[r].im) * s_re[r];
+      a_part_re[r][0] <= row_product(linear_held[r].re, product_held[r].re);
+      a_part_re[r][1] <= row_product(linear_held[r].im, product_held[r].im);
+      a_part_re[r][2] <= sum_product(square_held[r].re, s_re[r]);
+      a_part_re[r][3] <= sum_product(square_held[r].im, s_im[r]);
+      a_part_im[r][0] <= row_product(linear_held[r].re, product_held[r].im);
+      a_part_im[r][1] <= row_product(linear_held[r].im, product_held[r].re);
+      a_part_im[r][2] <= sum_product(square_held[r].re, s_im[r]);
+      a_part_im[r][3] <= sum_product(square_held[r].im, s_re[r]);
       a_re[r] <= ((a_part_re[r][0] - a_part_re[r][1]) <<< 5) + a_part_re[r][2] - a_part_re[r][3];
       a_im[r] <= ((a_part_im[r][0] + a_part_im[r][1]) <<< 5) + a_part_im[r][2] + a_part_im[r][3];
       b_held_re[r] <= {b_held_re[r][0], b_re[r]};
@@ -264,14 +302,14 @@ module tdpd_learn_grad
   always_ff @(posedge clk) begin
     if (beta_start) begin
       for (int r = 0; r < Taps; r++) begin
-        beta_part_re[r][0] <= wide_t'(error.re) * a_round_re[r];
-        beta_part_re[r][1] <= wide_t'(error.im) * a_round_im[r];
-        beta_part_re[r][2] <= wide_t'(error.re) * b_round_re[r];
-        beta_part_re[r][3] <= wide_t'(error.im) * b_round_im[r];
-        beta_part_im[r][0] <= wide_t'(error.re) * a_round_im[r];
-        beta_part_im[r][1] <= wide_t'(error.im) * a_round_re[r];
-        beta_part_im[r][2] <= wide_t'(error.re) * b_round_im[r];
-        beta_part_im[r][3] <= wide_t'(error.im) * b_round_re[r];
+        beta_part_re[r][0] <= error_product(error.re, a_round_re[r]);
+        beta_part_re[r][1] <= error_product(error.im, a_round_im[r]);
+        beta_part_re[r][2] <= error_product(error.re, b_round_re[r]);
+        beta_part_re[r][3] <= error_product(error.im, b_round_im[r]);
+        beta_part_im[r][0] <= error_product(error.re, a_round_im[r]);
+        beta_part_im[r][1] <= error_product(error.im, a_round_re[r]);
+        beta_part_im[r][2] <= error_product(error.re, b_round_im[r]);
+        beta_part_im[r][3] <= error_product(error.im, b_round_re[r]);
       end
       beta_index <= index_pipe[2];
     end
@@ -331,10 +369,10 @@ module tdpd_learn_grad
       term_held    <= term_samples;
     end
     for (int q = 0; q < Taps; q++) begin
-      mix_re[q][0] <= eps_round_re * wide_t'(term_held[q].i);
-      mix_re[q][1] <= eps_round_im * wide_t'(term_held[q].q);
-      mix_im[q][0] <= eps_round_im * wide_t'(term_held[q].i);
-      mix_im[q][1] <= eps_round_re * wide_t'(term_held[q].q);
+      mix_re[q][0] <= mix_product(eps_round_re, term_held[q].i);
+      mix_re[q][1] <= mix_product(eps_round_im, term_held[q].q);
+      mix_im[q][0] <= mix_product(eps_round_im, term_held[q].i);
+      mix_im[q][1] <= mix_product(eps_round_re, term_held[q].q);
       terms[q].re <= FactorWidth'(saturate(
           round_wide(mix_re[q][0] + mix_re[q][1], 15), FactorWidth
       ));
