@@ -242,9 +242,13 @@ module tdpd_learn_array
   // ---------------------------------------------------------------------------
   // Order scaling and update rounding
   // ---------------------------------------------------------------------------
+  // The bin of each lane is decoded here into one register per tap and per
+  // tree, because a shared three-bit code fanned out to every tap mask was the
+  // latest path into the first tree level.
   sum_t [LearnLanes-1:0] scaled0;
   sum_t [LearnLanes-1:0] scaled1;
-  logic [LearnLanes-1:0][2:0] scaled_bin;
+  logic [LearnLanes-1:0][Taps-1:0] scaled_taps0;
+  logic [LearnLanes-1:0][Taps-1:0] scaled_taps1;
   logic signed [LearnLanes-1:0][WideWidth-1:0] delta_re;
   logic signed [LearnLanes-1:0][WideWidth-1:0] delta_im;
   logic [LearnLanes-1:0] delta_write;
@@ -268,7 +272,10 @@ module tdpd_learn_array
       scaled0[lane].im <= SumWidth'(stage_products[lane].im0) <<< stage_products[lane].shift;
       scaled1[lane].re <= SumWidth'(stage_products[lane].re1) <<< stage_products[lane].shift;
       scaled1[lane].im <= SumWidth'(stage_products[lane].im1) <<< stage_products[lane].shift;
-      scaled_bin[lane] <= stage_products[lane].bin;
+      for (int b = 0; b < Taps; b++) begin
+        scaled_taps0[lane][b] <= (stage_products[lane].bin == 3'(b));
+        scaled_taps1[lane][b] <= (stage_products[lane].bin == 3'(b));
+      end
       delta_re[lane] <= WideWidth'(round_down(stage_products[lane].re1, stage_products[lane].down));
       delta_im[lane] <= WideWidth'(round_down(stage_products[lane].im1, stage_products[lane].down));
       delta_write[lane] <= stage_products[lane].write;
@@ -372,7 +379,8 @@ module tdpd_learn_array
       .in_pass  (stage3_pass),
       .in_sum0  (scaled0),
       .in_sum1  (scaled1),
-      .in_bin   (scaled_bin),
+      .in_taps0 (scaled_taps0),
+      .in_taps1 (scaled_taps1),
       .bins0    (bins0),
       .bins1    (bins1),
       .done     (bins_done),

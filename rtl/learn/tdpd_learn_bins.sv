@@ -6,20 +6,21 @@ module tdpd_learn_bins
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             flush,
-    input  logic                             in_valid,
-    input  logic                             in_first,
-    input  logic                             in_last,
-    input  lane_pass_e                       in_pass,
-    input  sum_t       [LearnLanes-1:0]      in_sum0,
-    input  sum_t       [LearnLanes-1:0]      in_sum1,
-    input  logic       [LearnLanes-1:0][2:0] in_bin,
-    output bins_t                            bins0,
-    output bins_t                            bins1,
-    output logic                             done,
-    output lane_pass_e                       done_pass
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  flush,
+    input  logic                                  in_valid,
+    input  logic                                  in_first,
+    input  logic                                  in_last,
+    input  lane_pass_e                            in_pass,
+    input  sum_t       [LearnLanes-1:0]           in_sum0,
+    input  sum_t       [LearnLanes-1:0]           in_sum1,
+    input  logic       [LearnLanes-1:0][Taps-1:0] in_taps0,
+    input  logic       [LearnLanes-1:0][Taps-1:0] in_taps1,
+    output bins_t                                 bins0,
+    output bins_t                                 bins1,
+    output logic                                  done,
+    output lane_pass_e                            done_pass
 );
 
   localparam int unsigned Levels = $clog2(LearnLanes);
@@ -37,8 +38,8 @@ module tdpd_learn_bins
   always_comb begin
     for (int b = 0; b < Taps; b++) begin
       for (int l = 0; l < LearnLanes; l++) begin
-        tree0[0][b][l] = (in_bin[l] == 3'(b)) ? in_sum0[l] : '0;
-        tree1[0][b][l] = (in_bin[l] == 3'(b)) ? in_sum1[l] : '0;
+        tree0[0][b][l] = in_taps0[l][b] ? in_sum0[l] : '0;
+        tree1[0][b][l] = in_taps1[l][b] ? in_sum1[l] : '0;
       end
     end
     valid_pipe[0] = in_valid;
