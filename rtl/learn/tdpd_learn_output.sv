@@ -144,13 +144,18 @@ module tdpd_learn_output
       .root (root)
   );
 
+  // The saturation is kept as a guard and left out of coverage, because no
+  // 16-bit sample reaches it. Q and R stay within 2^16 and rho within 2^16 plus
+  // the root's error, where the limit is 2^17 - 1.
   function automatic logic signed [RowWidth-1:0] round_narrow(
       input logic signed [ScaleWidth-1:0] value, input int unsigned bits);
     logic signed [ScaleWidth-1:0] rounded;
     rounded = (value + (ScaleWidth'(1) <<< (bits - 1))) >>> bits;
+    /* verilator coverage_off */
     if (rounded > ScaleWidth'((1 << (RowWidth - 1)) - 1))
       return RowWidth'((1 << (RowWidth - 1)) - 1);
     if (rounded < -ScaleWidth'(1 << (RowWidth - 1))) return RowWidth'(-(1 << (RowWidth - 1)));
+    /* verilator coverage_on */
     return RowWidth'(rounded);
   endfunction
 
