@@ -7,6 +7,10 @@
 // one group later, once the rows of the next group (the leading cross terms)
 // are ready too. Every tap of a group is gated with the valid bit of its own
 // group, so gap groups and groups from before a reset count as zeros.
+//
+// The rows, samples and coefficients go to the lanes one edge before a lane
+// uses them, because each lane registers its own copy to split the fan-out.
+// The windows below are therefore built from the stage ahead.
 module tdpd_act
   import tdpd_pkg::*;
 (
@@ -64,62 +68,62 @@ module tdpd_act
   // ---------------------------------------------------------------------------
   // Power rows
   // ---------------------------------------------------------------------------
+  row_t [Lanes-1:0] pow_row;
   row_t [Lanes-1:0] pow_new;
   row_t [Lanes-1:0] pow_previous;
-  row_t [Lanes-1:0] pow_second;
-  row_t [Lanes-1:1] pow_third;
+  row_t [Lanes-1:1] pow_second;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_pow
     tdpd_pow #(
-        .Orders(PowOrders),
-        .Width (RowWidth)
+        .Orders        (PowOrders),
+        .Width         (RowWidth),
+        .RegisterOutput(1'b0)
     ) u_pow (
         .clk   (clk),
         .enable(1'b1),
         .sample(in.data[lane]),
-        .pow   (pow_new[lane])
+        .pow   (pow_row[lane])
     );
   end
 
   always_ff @(posedge clk) begin
+    pow_new      <= pow_row;
     pow_previous <= pow_new;
-    pow_second   <= pow_previous;
-    pow_third    <= pow_second[Lanes-1:1];
+    pow_second   <= pow_previous[Lanes-1:1];
   end
 
-  // sample 4 (t - 2) + j of the window at flat index j, from 1 to 15
+  // sample 4 (t - 2) + j of the window at flat index j, from 1 to 15, one
+  // stage ahead
   row_t [RowGroups*Lanes-1:1] pow_flat;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_pow_flat
     if (lane > 0) begin : g_third
-      assign pow_flat[lane] = valid_pipe[PowStage+3] ? pow_third[lane] : '0;
+      assign pow_flat[lane] = valid_pipe[PowStage+2] ? pow_second[lane] : '0;
     end
-    assign pow_flat[Lanes+lane]   = valid_pipe[PowStage+2] ? pow_second[lane] : '0;
-    assign pow_flat[2*Lanes+lane] = valid_pipe[PowStage+1] ? pow_previous[lane] : '0;
-    assign pow_flat[3*Lanes+lane] = valid_pipe[PowStage] ? pow_new[lane] : '0;
+    assign pow_flat[Lanes+lane]   = valid_pipe[PowStage+1] ? pow_previous[lane] : '0;
+    assign pow_flat[2*Lanes+lane] = valid_pipe[PowStage] ? pow_new[lane] : '0;
+    assign pow_flat[3*Lanes+lane] = valid_pipe[PowStage-1] ? pow_row[lane] : '0;
   end
 
   // ---------------------------------------------------------------------------
   // Sample delay line
   // ---------------------------------------------------------------------------
-  group_t  [SampleStage+1:1] sample_pipe;
-  sample_t [      Lanes-1:1] sample_third;
+  group_t [SampleStage+1:1] sample_pipe;
 
   always_ff @(posedge clk) begin
-    sample_pipe  <= {sample_pipe[SampleStage:1], in.data};
-    sample_third <= sample_pipe[SampleStage+1][Lanes-1:1];
+    sample_pipe <= {sample_pipe[SampleStage:1], in.data};
   end
 
+  // one stage ahead, as the rows
   sample_t [SampleGroups*Lanes-1:1] sample_flat;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_sample_flat
     if (lane > 0) begin : g_third
-      assign sample_flat[lane] = valid_pipe[SampleStage+2] ? sample_third[lane] : '0;
+      assign sample_flat[lane] = valid_pipe[SampleStage+1] ? sample_pipe[SampleStage+1][lane] : '0;
     end
-    assign sample_flat[Lanes+lane] =
-        valid_pipe[SampleStage+1] ? sample_pipe[SampleStage+1][lane] : '0;
+    assign sample_flat[Lanes+lane] = valid_pipe[SampleStage] ? sample_pipe[SampleStage][lane] : '0;
     assign sample_flat[2*Lanes+lane] =
-        valid_pipe[SampleStage] ? sample_pipe[SampleStage][lane] : '0;
+        valid_pipe[SampleStage-1] ? sample_pipe[SampleStage-1][lane] : '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -3,10 +3,11 @@
 // =============================================================================
 
 // Slots outside the programmed structure are cleared here, so the datapath
-// behind this register always sums every slot. The structure is registered
-// once more than the set because the bank unit swaps in the identity set one
-// edge after the apply that changes the structure, and both must reach the
-// same group.
+// behind always sums every slot. The masked set leaves unregistered, because
+// each lane registers its own copy, and the tag leaves registered to stay with
+// those copies. The structure is registered once because the bank unit swaps
+// in the identity set one edge after the apply that changes the structure,
+// and both must reach the same group.
 module tdpd_act_coef
   import tdpd_pkg::*;
 (
@@ -54,10 +55,13 @@ module tdpd_act_coef
   // ---------------------------------------------------------------------------
   // Masked set and tag
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      coef_out[slot] <= enabled[slot] ? coef_in[slot] : '0;
+      coef_out[slot] = enabled[slot] ? coef_in[slot] : '0;
     end
+  end
+
+  always_ff @(posedge clk) begin
     tag_out <= tag_in;
   end
 

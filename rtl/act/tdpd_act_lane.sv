@@ -4,12 +4,14 @@
 
 // pow_window holds the power rows of samples n - 7 to n + 4 with sample n at
 // index Center, x_window holds samples n - 7 to n with sample n at index
-// Center. pow_window and coef are taken at stage 1, x_window at stage 7, and
-// the output leaves stage 10.
+// Center. pow_window and coef are registered here one edge before stage 1,
+// x_window one edge before stage 7, and the output leaves stage 10. The input
+// registers are the lane's own copies, so that no register outside drives the
+// multipliers of all four lanes.
 module tdpd_act_lane
   import tdpd_pkg::*;
 #(
-    parameter  int unsigned RowWidth = PowWidth,
+    parameter  int unsigned RowWidth = PowWidth + 4,
     localparam int unsigned Taps     = MaxMemory + 1,
     localparam int unsigned Center   = MaxMemory,
     localparam int unsigned Window   = Taps + MaxCross
@@ -53,6 +55,19 @@ module tdpd_act_lane
   typedef logic signed [GainWidth-1:0] gain_t;
 
   // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  coef_set_t                                         coef_q;
+  logic      [Window-1:0][PowOrders:1][RowWidth-1:0] pow_q;
+  sample_t   [  Taps-1:0]                            x_q;
+
+  always_ff @(posedge clk) begin
+    coef_q <= coef;
+    pow_q  <= pow_window;
+    x_q    <= x_window;
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 1 : coefficient times basis row
   // ---------------------------------------------------------------------------
   product_t [       Taps-1:0][   MaxOrder-1:0] main_re;
@@ -67,12 +82,12 @@ module tdpd_act_lane
       if (k == 0) begin : g_constant
         assign basis = PowOne;
       end else begin : g_row
-        assign basis = pow_window[Center-q][k];
+        assign basis = pow_q[Center-q][k];
       end
 
       always_ff @(posedge clk) begin
-        main_re[q][k] <= scale(coef[main_slot(k, q)].re, basis);
-        main_im[q][k] <= scale(coef[main_slot(k, q)].im, basis);
+        main_re[q][k] <= scale(coef_q[main_slot(k, q)].re, basis);
+        main_im[q][k] <= scale(coef_q[main_slot(k, q)].im, basis);
       end
     end
   end
@@ -83,8 +98,8 @@ module tdpd_act_lane
                                                           : Center + group - MaxCross + 1;
     for (genvar k = 1; k <= MaxCrossOrder; k++) begin : g_cross_order
       always_ff @(posedge clk) begin
-        cross_re[group][k] <= scale(coef[cross_slot(group, k)].re, pow_window[Position][k]);
-        cross_im[group][k] <= scale(coef[cross_slot(group, k)].im, pow_window[Position][k]);
+        cross_re[group][k] <= scale(coef_q[cross_slot(group, k)].re, pow_q[Position][k]);
+        cross_im[group][k] <= scale(coef_q[cross_slot(group, k)].im, pow_q[Position][k]);
       end
     end
   end
@@ -199,10 +214,10 @@ module tdpd_act_lane
 
   for (genvar q = 0; q < Taps; q++) begin : g_tap_product
     always_ff @(posedge clk) begin
-      product_rr[q] <= x_window[Center-q].i * gain_re[q];
-      product_ii[q] <= x_window[Center-q].q * gain_im[q];
-      product_ri[q] <= x_window[Center-q].i * gain_im[q];
-      product_ir[q] <= x_window[Center-q].q * gain_re[q];
+      product_rr[q] <= x_q[Center-q].i * gain_re[q];
+      product_ii[q] <= x_q[Center-q].q * gain_im[q];
+      product_ri[q] <= x_q[Center-q].i * gain_im[q];
+      product_ir[q] <= x_q[Center-q].q * gain_re[q];
     end
   end
 

@@ -4,12 +4,15 @@
 
 // The rows of a sample leave eight enabled cycles after it enters. enable
 // advances every stage at once, so a user with stalls keeps the pipeline full.
+// With RegisterOutput at 0 the rows leave the rounding logic of stage 8
+// unregistered, for a user that registers them once per reader.
 module tdpd_pow
   import tdpd_pkg::*;
   import tdpd_pow_table::*;
 #(
-    parameter int unsigned Orders = PowOrders,
-    parameter int unsigned Width  = PowWidth
+    parameter int unsigned Orders         = PowOrders,
+    parameter int unsigned Width          = PowWidth,
+    parameter bit          RegisterOutput = 1'b1
 ) (
     input  logic                          clk,
     input  logic                          enable,
@@ -148,8 +151,17 @@ module tdpd_pow
         interp_s6  <= interp_next;
         shift_s6   <= shift_s5;
         scaled_s7  <= ScaledWidth'(interp_s6 >> shift_s6);
-        pow_s8     <= round_row(scaled_s7, zero_pipe[3], full_pipe[3]);
       end
+    end
+
+    if (RegisterOutput) begin : g_register
+      always_ff @(posedge clk) begin
+        if (enable) begin
+          pow_s8 <= round_row(scaled_s7, zero_pipe[3], full_pipe[3]);
+        end
+      end
+    end else begin : g_direct
+      assign pow_s8 = round_row(scaled_s7, zero_pipe[3], full_pipe[3]);
     end
 
     // the interpolated value stays below the next table entry, so no carry

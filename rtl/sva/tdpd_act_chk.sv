@@ -155,7 +155,7 @@ bind tdpd_act tdpd_act_chk #(
     .bank_tag  (coef.tag),
     .act_cfg   (cfg.cfg.act),
     .coef_set  (coef_set),
-    .coef_tag  (coef_tag),
+    .coef_tag  (coef.tag),
     .out_tag   (tag_pipe[OutStage]),
     .gain      (gain_value),
     .at_unity  (gain.at_unity),
