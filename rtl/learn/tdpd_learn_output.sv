@@ -31,6 +31,7 @@ module tdpd_learn_output
   localparam int unsigned MixWidth = SampleWidth + RootWidth + 2;
 
   typedef logic signed [GainWidth-1:0] gain_t;
+  typedef logic signed [MulWidth-1:0] part_t;
   typedef logic signed [OutWidth-1:0] wide_t;
   typedef logic signed [SquareWidth-1:0] square_t;
   typedef logic signed [MixWidth-1:0] mix_t;
@@ -72,10 +73,10 @@ module tdpd_learn_output
       gain_re[q]    <= round_gain(gains[q].re);
       gain_im[q]    <= round_gain(gains[q].im);
       held[q]       <= samples[q];
-      part[q][0]    <= wide_t'(held[q].i) * wide_t'(gain_re[q]);
-      part[q][1]    <= wide_t'(held[q].q) * wide_t'(gain_im[q]);
-      part[q][2]    <= wide_t'(held[q].i) * wide_t'(gain_im[q]);
-      part[q][3]    <= wide_t'(held[q].q) * wide_t'(gain_re[q]);
+      part[q][0]    <= wide_t'(part_t'(held[q].i) * part_t'(gain_re[q]));
+      part[q][1]    <= wide_t'(part_t'(held[q].q) * part_t'(gain_im[q]));
+      part[q][2]    <= wide_t'(part_t'(held[q].i) * part_t'(gain_im[q]));
+      part[q][3]    <= wide_t'(part_t'(held[q].q) * part_t'(gain_re[q]));
       product_re[q] <= part[q][0] - part[q][1];
       product_im[q] <= part[q][2] + part[q][3];
     end
