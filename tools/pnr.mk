@@ -9,12 +9,16 @@ PNR_CORES   ?= 2
 PNR_WRAP    ?=
 PNR_TOOL    ?= /usr/local/bin/laypnr
 
+# NAME=VALUE overrides of the top's parameters, for a module laid out at the
+# parameters its parent gives it
+PNR_PARAMETERS ?=
+
 # $(call pnr_synth,TOP,OUT) writes OUT/synth/TOP.v with PNR_MARGIN ps of
 # setup uncertainty held back for layout
 pnr_synth = \
   rm -rf $(2) && mkdir -p $(2)/synth && \
   gatesyn tools/synth_pnr.tcl $(CURDIR) $(CURDIR)/$(2)/synth $(1) $(PNR_THREADS) $(PNR_EFFORT) \
-    $(PNR_MARGIN) > $(2)/synth/synth.log 2> $(2)/synth/synth.err \
+    $(PNR_MARGIN) $(PNR_PARAMETERS) > $(2)/synth/synth.log 2> $(2)/synth/synth.err \
     || { tail -20 $(2)/synth/synth.err; exit 1; }; \
   grep -E '\[FLOW-04[0-2]\]' $(2)/synth/synth.err >> $(2)/synth/synth.rpt
 

@@ -1,10 +1,12 @@
 # =============================================================================
 # synth_pnr.tcl : gatesyn netlist of one module for layout
 # =============================================================================
-# gatesyn tools/synth_pnr.tcl ROOT OUT TOP THREADS EFFORT MARGIN
+# gatesyn tools/synth_pnr.tcl ROOT OUT TOP THREADS EFFORT MARGIN [NAME=VALUE...]
 #   MARGIN   setup uncertainty in ps held back for placement and routing
+#   NAME=VALUE  parameters of TOP, for a module laid out as its parent sets it
 
 lassign $argv root out top threads effort margin
+set parameters [lrange $argv 6 end]
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -48,7 +50,12 @@ set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 set_tie_cells -per_port
-read_rtl -top $top -define TDPD_ASAP7_MACROS -ignore_assertions {*}[read_file_list $root rtl/tdpd.f]
+set parameter_options [list]
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_options -define TDPD_ASAP7_MACROS -ignore_assertions \
+    {*}[read_file_list $root rtl/tdpd.f]
 
 # tdpd.sdc takes the larger setup uncertainty from this variable
 set tdpd_setup_margin $margin
@@ -68,6 +75,9 @@ foreach cell [get_cells *] {
 }
 set report [open $out/synth.rpt w]
 puts $report "top $top, setup uncertainty $margin ps"
+if {[llength $parameters] > 0} {
+  puts $report "parameters [join $parameters {, }]"
+}
 puts $report [format "cells %d, area %.1f um2" $total_cells $total_area]
 close $report
 
