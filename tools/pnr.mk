@@ -13,6 +13,9 @@ PNR_TOOL    ?= /usr/local/bin/laypnr
 # parameters its parent gives it
 PNR_PARAMETERS ?=
 
+# constraints of the run
+PNR_SDC ?= syn/pnr/tdpd_pnr.sdc
+
 # $(call pnr_synth,TOP,OUT) writes OUT/synth/TOP.v with PNR_MARGIN ps of
 # setup uncertainty held back for layout
 pnr_synth = \
@@ -28,14 +31,14 @@ pnr_synth = \
 pnr_flow = \
   mkdir -p $(2)/results && \
   cp $(2)/synth/$(1).v $(2)/results/1_2_yosys.v && \
-  cp syn/pnr/tdpd_pnr.sdc $(2)/results/1_2_yosys.sdc && \
+  cp $(PNR_SDC) $(2)/results/1_2_yosys.sdc && \
   start=$$(date +%s); \
   $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) \
     PNR_DIR=$(CURDIR)/$(2) PNR_NETLIST=$(CURDIR)/$(2)/synth/$(1).v \
     LOG_DIR=$(CURDIR)/$(2)/logs OBJECTS_DIR=$(CURDIR)/$(2)/objects \
     REPORTS_DIR=$(CURDIR)/$(2)/reports RESULTS_DIR=$(CURDIR)/$(2)/results \
-    OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
+    SDC_FILE=$(CURDIR)/$(PNR_SDC) OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
     -o $(CURDIR)/$(2)/results/1_2_yosys.v -o $(CURDIR)/$(2)/results/1_2_yosys.sdc \
     finish > $(2)/flow.log 2>&1; status=$$?; \
   echo "wall seconds $$(( $$(date +%s) - start ))" > $(2)/run_time.rpt; \
