@@ -79,6 +79,20 @@ pnr: $(PNR_UNITS:%=pnr-%)
 	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_DIRS) > $(BUILD)/pnr/summary.rpt; \
 	  status=$$?; cat $(BUILD)/pnr/summary.rpt; exit $$status
 
+# The actuator and the learning engine are too large for one run each, so
+# they are laid out by sub-block (syn/README.rst, "Actuator and learning
+# engine"). tdpd_pow runs at the actuator's parameters.
+PNR_BLOCKS := tdpd_act_lane tdpd_act_coef tdpd_act_gain tdpd_act_win tdpd_pow \
+              tdpd_learn_array tdpd_learn_grad tdpd_learn_input tdpd_learn_output tdpd_learn_win
+
+pnr-tdpd_pow: PNR_PARAMETERS = Width=22 RegisterOutput=0
+pnr-tdpd_act_lane pnr-tdpd_learn_array: PNR_SDC = syn/pnr/tdpd_block.sdc
+
+.PHONY: pnr-blocks
+pnr-blocks: $(PNR_BLOCKS:%=pnr-%)
+	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(BUILD)/pnr/%) > $(BUILD)/pnr/blocks.rpt; \
+	  status=$$?; cat $(BUILD)/pnr/blocks.rpt; exit $$status
+
 pnr-%: FORCE
 	@$(call pnr_synth,$*,$(BUILD)/pnr/$*)
 	@$(call pnr_flow,$*,$(BUILD)/pnr/$*)

@@ -1,0 +1,37 @@
+# =============================================================================
+# tdpd_block.sdc : layout constraints of a sub-block inside its unit
+# =============================================================================
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+set clock_period 2713
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+# The unit drives and takes every port of a sub-block with registers on the
+# same clock tree. The budgets are therefore counted from the clock at one
+# register of the sub-block, not from the clock port, so that the tree's
+# latency does not appear as a hold violation at every input register.
+set port_max [expr {$clock_period / 5}]
+set port_min 20
+set reference [lindex [all_registers -clock_pins] 0]
+
+set data_inputs [list]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name ne "clk" && $name ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay  -max $port_max -clock clk -reference_pin $reference $data_inputs
+set_input_delay  -min $port_min -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $port_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $port_min -clock clk -reference_pin $reference [all_outputs]
+
+# rst_n gets its delays in the hook before the clock tree (reset_timing.tcl),
+# because it reaches every register unbuffered until placement builds its tree.
