@@ -54,6 +54,12 @@ ifeq ($(DESIGN_NAME),tdpd_coef)
 export CORE_UTILIZATION = 30
 endif
 
+# The actuator's coefficient mask has 11,539 ports and few cells, so its die
+# is sized by the edge that the ports need (1,108 um) rather than by its area.
+ifeq ($(DESIGN_NAME),tdpd_act_coef)
+export CORE_UTILIZATION = 0.6
+endif
+
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
