@@ -60,6 +60,14 @@ ifeq ($(DESIGN_NAME),tdpd_act_coef)
 export CORE_UTILIZATION = 0.6
 endif
 
+# The learning engine's array has 28,997 ports, twice what the edge of a die
+# at 45 % holds with a pin on every second track. It takes a pin on every
+# track and a lower utilization.
+ifeq ($(DESIGN_NAME),tdpd_learn_array)
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
