@@ -9,12 +9,19 @@ PNR_CORES   ?= 2
 PNR_WRAP    ?=
 PNR_TOOL    ?= /usr/local/bin/laypnr
 
+# NAME=VALUE overrides of the top's parameters, for a module laid out at the
+# parameters its parent gives it
+PNR_PARAMETERS ?=
+
+# constraints of the run
+PNR_SDC ?= syn/pnr/tdpd_pnr.sdc
+
 # $(call pnr_synth,TOP,OUT) writes OUT/synth/TOP.v with PNR_MARGIN ps of
 # setup uncertainty held back for layout
 pnr_synth = \
   rm -rf $(2) && mkdir -p $(2)/synth && \
   gatesyn tools/synth_pnr.tcl $(CURDIR) $(CURDIR)/$(2)/synth $(1) $(PNR_THREADS) $(PNR_EFFORT) \
-    $(PNR_MARGIN) > $(2)/synth/synth.log 2> $(2)/synth/synth.err \
+    $(PNR_MARGIN) $(PNR_PARAMETERS) > $(2)/synth/synth.log 2> $(2)/synth/synth.err \
     || { tail -20 $(2)/synth/synth.err; exit 1; }; \
   grep -E '\[FLOW-04[0-2]\]' $(2)/synth/synth.err >> $(2)/synth/synth.rpt
 
@@ -24,13 +31,13 @@ pnr_synth = \
 pnr_flow = \
   mkdir -p $(2)/results && \
   cp $(2)/synth/$(1).v $(2)/results/1_2_yosys.v && \
-  cp syn/pnr/tdpd_pnr.sdc $(2)/results/1_2_yosys.sdc && \
+  cp $(PNR_SDC) $(2)/results/1_2_yosys.sdc && \
   $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) \
     PNR_DIR=$(CURDIR)/$(2) PNR_NETLIST=$(CURDIR)/$(2)/synth/$(1).v \
     LOG_DIR=$(CURDIR)/$(2)/logs OBJECTS_DIR=$(CURDIR)/$(2)/objects \
     REPORTS_DIR=$(CURDIR)/$(2)/reports RESULTS_DIR=$(CURDIR)/$(2)/results \
-    OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
+    SDC_FILE=$(CURDIR)/$(PNR_SDC) OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
     -o $(CURDIR)/$(2)/results/1_2_yosys.v -o $(CURDIR)/$(2)/results/1_2_yosys.sdc \
     finish > $(2)/flow.log 2>&1 || { tail -30 $(2)/flow.log; exit 1; }
 
