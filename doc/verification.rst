@@ -1770,13 +1770,12 @@ Case                     Checks
 Results
 -------
 
-Every CFR case but ``cfr_papr_100m_s11`` passes against the design, with
-every output line equal to the model. In ``cfr_papr_100m_s11`` the last 16
-lines differ, because the model ends stage A at the last line of the stream
-and leaves out the tails of the stage A pulses after it, which stage B
-interpolates and searches. The model run on the same stream followed by
-64 lines of zeros equals every line of the dump. The case is listed in
-``dv/known_issues.txt``.
+Every CFR case passes against the design, with every output line equal to
+the model. ``cfr_papr_100m_s11`` first failed in its last 16 lines, because
+the model ended stage A at the last line of the stream and left out the
+tails of the stage A pulses after it, which stage B interpolates and
+searches. The model now runs both stages on over 64 lines of zeros after the
+stream, as the specification gives, and the case passes.
 
 The figures of the last run are listed below. The run times are those of
 the make target ``$(BUILD)/test/CASE/result`` (generator, simulation and
@@ -1797,9 +1796,9 @@ Case                     Figures                                                
                          cancelled, none dropped, no sample clipped
 ``cfr_papr_100m_s3``     PAPR 7.44 dB from 9.61 dB, EVM 2.66 %, 555 and 714 peaks             144 s
                          cancelled, none dropped, no sample clipped
-``cfr_papr_100m_s11``    Fails in its last 16 lines (above). PAPR 7.44 dB from 9.88 dB on     112 s
-                         the dump, EVM 2.88 %, 547 and 679 peaks cancelled, one dropped by
-                         stage A, no sample clipped, every counter equal to the model
+``cfr_papr_100m_s11``    PAPR 7.44 dB from 9.88 dB, EVM 2.88 %, 547 and 679 peaks             112 s
+                         cancelled, one dropped by stage A, no sample clipped, every
+                         counter equal to the model
 ``cfr_papr_400m_s2``     PAPR 7.45 dB from 9.63 dB, EVM 2.78 %, 2,181 and 2,729 peaks         147 s
                          cancelled, none dropped, no sample clipped
 ``cfr_papr_400m_s3``     PAPR 7.44 dB from 9.61 dB, EVM 2.73 %, 2,121 and 2,670 peaks         142 s
