@@ -103,7 +103,15 @@ pnr-%: FORCE
 # -----------------------------------------------------------------------------
 include dv/tests.mk
 
-test: unit top
+# The longest cases come first, so that under make -j they start ahead of the
+# short ones and do not set the end of the run.
+LONG_CASES := loop_learn_cfr loop_learn_wh loop_pa_step loop_diverge learn_mode_changes \
+              learn_arctan learn_zero_tone learn_obs_faults loop_char_wh
+
+.PHONY: long
+long: $(LONG_CASES:%=$(TEST_DIR)/%/result)
+
+test: long unit top
 	@$(PYTHON) dv/summary.py $(BUILD)/test
 
 # -----------------------------------------------------------------------------
@@ -121,11 +129,13 @@ tools-check:
 # Planted faults (deliberate test bugs, applied to copies under build/mutants)
 # -----------------------------------------------------------------------------
 .PHONY: mutants
+MUTANT_JOBS ?= 4
+
 mutants:
-	@$(PYTHON) dv/mutants/mutate.py run
+	@$(PYTHON) dv/mutants/mutate.py run --jobs $(MUTANT_JOBS)
 
 # -----------------------------------------------------------------------------
-# Formal proofs (run outside the per-landing checks)
+# Formal proofs
 # -----------------------------------------------------------------------------
 FORMAL_RUNS := tdpd_coef_exclusivity.prove tdpd_coef_swap.prove tdpd_coef_swap.cover \
                tdpd_sup_recovery.prove tdpd_sup_recovery.bmc tdpd_sup_recovery.cover

@@ -1847,7 +1847,12 @@ Run                  Reason
 ``loop_learn_wh``    About 20 million cycles, several hours under Verilator. The same
                      units run in ``loop_char_wh``, ``learn_mode_changes`` and the
                      engines' unit tests
+``loop_learn_cfr``   About 20 million cycles, as ``loop_learn_wh``. The peak-cancellation
+                     stages run in the ``cfr_*`` cases
 ``loop_pa_step``     About 10 million cycles, for the same reason
+``loop_diverge``     Eight capture cycles of the closed loop (11 minutes in the
+                     simulator), for the same reason. The supervisor's rollback runs in
+                     ``unit_sup`` and ``loop_unusable``
 ``learn_arctan``     About 6 million cycles, for the same reason. The same units run in
                      ``loop_char_arctan`` and ``learn_mode_changes``
 ``unit_*_macros``    The RTL is that of the same unit's behavioural build, and the macro

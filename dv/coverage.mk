@@ -17,8 +17,8 @@ COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timesc
 
 # Runs left out of the coverage run, each with its reason in
 # doc/verification.rst (Section "Line and branch coverage").
-COV_SKIP := loop_learn_wh loop_learn_cfr loop_pa_step learn_arctan unit_cap_macros unit_cfr_macros \
-            unit_stat_macros
+COV_SKIP := loop_learn_wh loop_learn_cfr loop_pa_step loop_diverge learn_arctan unit_cap_macros \
+            unit_cfr_macros unit_stat_macros
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
