@@ -85,8 +85,29 @@ def swap_atomic(name, seed):
     return case
 
 
+def swap_short(name, seed):
+    """One set written and swapped in, a second written, then two swaps under a short stream."""
+    case = new_case(name, seed, "two sets written over APB, swapped twice under a short stream")
+    rng = case.rng
+    lines = 3000
+    cfg = ActConfig(9, 4, 2, 3, 5)
+    install(case, cfg, coefsets.random_small(rng))
+    case.comment("second set into the other bank")
+    case.load_shadow(coefsets.random_small(rng))
+    case.checks += ["windows", "groups"]
+
+    valid = stimulus.gap_pattern(rng, lines, gap_probability=0.0005)
+    data = stimulus.with_garbage(rng, valid, stimulus.ofdm_lines(rng, lines, -11.0))
+    case.start_stream(valid, data)
+    case.swap_at(1000)
+    case.swap_at(2000)
+    case.end_stream()
+    return case
+
+
 CASES = {
     "mode_change_traffic": Entry(mode_changes, 2001, "modes, swaps and CFR settings changed under traffic"),
     "cfr_clip_counters": Entry(cfr_static, 2002, "hard clip and over-threshold counters"),
     "swap_atomic": Entry(swap_atomic, 2003, "two sets swapped back and forth under traffic"),
+    "swap_short": Entry(swap_short, 2004, "two sets written over APB, swapped twice under a short stream"),
 }
