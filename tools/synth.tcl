@@ -1,14 +1,15 @@
 # =============================================================================
 # synth.tcl : gatesyn synthesis and timing of one module
 # =============================================================================
-# gatesyn tools/synth.tcl ROOT OUT TOP THREADS EFFORT
+# gatesyn tools/synth.tcl ROOT OUT TOP THREADS EFFORT [STAGES]
 #   ROOT     project folder (rtl/, syn/)
 #   OUT      result folder (netlist, report, cell usage)
 #   TOP      tdpd_top, or a module of it for a run unit by unit
 #   THREADS  thread count
 #   EFFORT   synthesize effort, 0 to 4
+#   STAGES   optional; also writes the stages and the reference for eqcheck
 
-lassign $argv root out top threads effort
+lassign $argv root out top threads effort stages
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -57,8 +58,14 @@ set_reset_inputs rst_n
 read_rtl -top $top -define TDPD_ASAP7_MACROS -ignore_assertions {*}[read_file_list $root rtl/tdpd.f]
 read_sdc $root/syn/tdpd.sdc
 
-synthesize -effort $effort
 file mkdir $out
+if {$stages ne ""} {
+  file mkdir $stages
+  synthesize -effort $effort -stages $stages
+  write_reference -findings $out/$top.ref.findings $out/$top.ref.v
+} else {
+  synthesize -effort $effort
+}
 
 # -----------------------------------------------------------------------------
 # Reports
