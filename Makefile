@@ -65,6 +65,76 @@ synth-%: FORCE
 	@$(call synth_run,$*,$(BUILD)/synth/$*)
 
 # -----------------------------------------------------------------------------
+# Equivalence of netlists to the RTL (outside CI)
+# -----------------------------------------------------------------------------
+# eq-NAME synthesizes unit NAME with its stages and reference into
+# build/eq/NAME/in and proves the netlist equal to the RTL.
+EQ_DIR   := $(BUILD)/eq
+EQ_UNITS := tdpd_sup tdpd_regs tdpd_coef
+
+.PHONY: eq
+eq: $(EQ_UNITS:%=eq-%)
+
+eq-synth-%: FORCE
+	@$(call synth_run,$*,$(EQ_DIR)/$*/in,$(EQ_DIR)/$*/in/stages)
+
+eq-%: FORCE
+	@$(call synth_run,$*,$(EQ_DIR)/$*/in,$(EQ_DIR)/$*/in/stages)
+	@$(call eq_job,$(EQ_DIR)/$*,$*,$*.v,stages)
+	@$(call eq_run,$(EQ_DIR)/$*); status=$$?; echo "eq-$*: $$(head -1 $(EQ_DIR)/$*/result)"; exit $$status
+
+# eq-fault-NAME reruns the check of eq-NAME on a copy of its netlist with one
+# AND cell turned into an OR, and passes only when the check finds the difference.
+eq-fault-%: FORCE
+	@test -s $(EQ_DIR)/$*/in/$*.v || { echo "eq-fault-$*: run make eq-$* first"; exit 1; }
+	@rm -rf $(EQ_DIR)/$*-fault
+	@mkdir -p $(EQ_DIR)/$*-fault/in
+	@cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/$*.ref.v $(EQ_DIR)/$*/in/$*.ref.v.boxes $(EQ_DIR)/$*-fault/in/
+	@$(PYTHON) dv/gate/plant_cell_fault.py $(EQ_DIR)/$*/in/$*.v $(EQ_DIR)/$*-fault/in/$*.v
+	@$(call eq_job,$(EQ_DIR)/$*-fault,$*,$*.v,stages)
+	@$(call eq_run,$(EQ_DIR)/$*-fault); \
+	 echo "eq-fault-$*: the check gives $$(head -1 $(EQ_DIR)/$*-fault/result)"; \
+	 grep -q '^FAIL not equal' $(EQ_DIR)/$*-fault/result
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized block (outside CI)
+# -----------------------------------------------------------------------------
+# The netlist has no checkers and no line of the RTL, so the testbench reads
+# only the package of constants beside it.
+GATE_DIR          := $(BUILD)/gate
+GATE_NETLIST      ?= $(BUILD)/synth/$(TOP)/$(TOP).v
+GATE_CASE         ?= swap_short
+GATE_RESET_CYCLES ?= 16
+GATE_FILES         = dv/gate/pkg.f syn/macros/macros.f $(GATE_DIR)/netlist.f
+
+.PHONY: gate gate-reset
+$(GATE_DIR)/netlist.f: FORCE
+	@mkdir -p $(@D)
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@printf '%s\n' $(abspath $(GATE_NETLIST)) $(CELL_MODELS) > $@
+
+gate: $(GATE_DIR)/netlist.f
+	@rm -rf $(GATE_DIR)/$(GATE_CASE)
+	@mkdir -p $(GATE_DIR)/$(GATE_CASE)
+	@$(PYTHON) dv/model/make_case.py $(GATE_CASE) $(GATE_DIR)/$(GATE_CASE) > $(GATE_DIR)/$(GATE_CASE)/prep.log 2>&1 \
+	  || { echo "gate: $(GATE_CASE) FAIL prep"; exit 1; }
+	@$(call gate_sim_run,$(GATE_FILES) $(TB_F),tdpd_tb,+case=$(abspath $(GATE_DIR)/$(GATE_CASE)),$(GATE_DIR)/$(GATE_CASE)/sim.log) \
+	  && grep -q "CASE .* PASS" $(GATE_DIR)/$(GATE_CASE)/sim.log \
+	  || { tail -20 $(GATE_DIR)/$(GATE_CASE)/sim.log; echo "gate: $(GATE_CASE) FAIL sim"; exit 1; }
+	@$(PYTHON) dv/model/check_case.py $(GATE_CASE) $(GATE_DIR)/$(GATE_CASE) > $(GATE_DIR)/$(GATE_CASE)/check.log 2>&1 \
+	  || { cat $(GATE_DIR)/$(GATE_CASE)/check.log; echo "gate: $(GATE_CASE) FAIL check"; exit 1; }
+	@grep -h '^case ' $(GATE_DIR)/$(GATE_CASE)/sim.log
+	@echo "gate: $(GATE_CASE) PASS"
+
+gate-reset: $(GATE_DIR)/netlist.f
+	@mkdir -p $(GATE_DIR)/reset
+	@$(call gate_sim_run,$(GATE_FILES) dv/gate/reset_tb.f,tdpd_gate_reset_tb,+reset_cycles=$(GATE_RESET_CYCLES),$(GATE_DIR)/reset/sim.log) \
+	  && grep -q "GATE RESET PASS" $(GATE_DIR)/reset/sim.log \
+	  || { tail -20 $(GATE_DIR)/reset/sim.log; echo "gate-reset: FAIL"; exit 1; }
+	@grep -h 'control outputs' $(GATE_DIR)/reset/sim.log
+	@echo "gate-reset: PASS"
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 include dv/tests.mk

@@ -1,0 +1,1 @@
+rtl/pkg/tdpd_pkg.sv

@@ -1,0 +1,1 @@
+dv/gate/tdpd_gate_reset_tb.sv
