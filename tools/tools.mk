@@ -94,7 +94,8 @@ EQ_LIBS     = $(EQ_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
               $(EQ_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
               $(EQ_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
               $(EQ_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-              $(EQ_LIB_DIR)/fakeram7_64x256.lib \
+              $(EQ_MACRO_LIBS)
+EQ_MACRO_LIBS = $(EQ_LIB_DIR)/fakeram7_64x256.lib \
               $(EQ_LIB_DIR)/fakeram_256x128.lib \
               $(EQ_LIB_DIR)/fakeram7_128x64.lib \
               $(EQ_LIB_DIR)/fakeram7_256x32.lib \
@@ -102,6 +103,14 @@ EQ_LIBS     = $(EQ_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 # physical cells of a routed netlist, which have no function
 EQ_IGNORED  = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
               DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+# $(call eq_reference,TOP,ROOT,OUT) writes OUT/TOP.ref.v from the sources of
+# ROOT/rtl/tdpd.f, read as synthesis reads them, with the macros as boxes
+eq_reference = \
+  gatesyn ref --top $(1) $(foreach l,$(EQ_MACRO_LIBS),--lib $(l)) \
+    --ignore-assertions -D TDPD_ASAP7_MACROS --findings $(3)/$(1).ref.findings -o $(3)/$(1).ref.v \
+    $$(grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(2)/rtl/tdpd.f | sed 's|^|$(2)/|') > $(3)/ref.log 2>&1 \
+    || { tail -20 $(3)/ref.log; exit 1; }
 
 eq_list = [$(subst $() ,$(comma) ,$(foreach w,$(1),'$(w)'))]
 comma  := ,
