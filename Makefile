@@ -116,6 +116,28 @@ eq-fault-%: FORCE
 	 echo "eq-fault-$*: the check gives $$(head -1 $(EQ_DIR)/$*-fault/result)"; \
 	 grep -q '^FAIL not equal' $(EQ_DIR)/$*-fault/result
 
+# eq-routed-NAME proves the routed netlist of unit NAME equal to its RTL.
+# ROUTED_RUN is the folder of the layout run (results/6_final.v, with the
+# stages of its synthesis as hints) and ROUTED_ROOT the tree whose rtl/ it was
+# built from. Both are copied first, and the proof is refused when a source is
+# newer than the netlist that synthesis wrote.
+ROUTED_ROOT ?= $(CURDIR)
+ROUTED_RUN  ?= $(BUILD)/pnr/$*
+
+eq-routed-%: FORCE
+	@test -s $(ROUTED_RUN)/results/6_final.v || { echo "eq-routed-$*: no routed netlist in $(ROUTED_RUN)"; exit 1; }
+	@newer=$$(find $(ROUTED_ROOT)/rtl -newer $(ROUTED_RUN)/synth/$*.v -type f); \
+	 test -z "$$newer" || { echo "eq-routed-$*: sources changed after synthesis: $$newer"; exit 1; }
+	@rm -rf $(EQ_DIR)/routed-$*
+	@mkdir -p $(EQ_DIR)/routed-$*/in $(EQ_DIR)/routed-$*/src
+	@cp $(ROUTED_RUN)/results/6_final.v $(EQ_DIR)/routed-$*/in/$*.v
+	@cp -r $(ROUTED_RUN)/synth/stages $(EQ_DIR)/routed-$*/in/stages
+	@cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/routed-$*/src/
+	@$(call eq_reference,$*,$(EQ_DIR)/routed-$*/src,$(EQ_DIR)/routed-$*/in)
+	@$(call eq_job,$(EQ_DIR)/routed-$*,$*,$*.v,stages)
+	@$(call eq_run,$(EQ_DIR)/routed-$*); status=$$?; \
+	 echo "eq-routed-$*: $$(head -1 $(EQ_DIR)/routed-$*/result)"; exit $$status
+
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized block (outside CI)
 # -----------------------------------------------------------------------------
