@@ -830,6 +830,8 @@ Case                       Purpose
                            and an empty apply, all under traffic
 ``cfr_clip_counters``      Hard clip and both over-threshold counters, read back
 ``swap_atomic``            Two sets swapped back and forth 30 times under traffic
+``swap_short``             Two sets written over APB and swapped twice under a
+                           3000-line stream, short enough for the gate-level run
 ``act_dbc_100m``           Actuator error of the dump against the float GMP, one
                            100 MHz carrier at -12 dBFS
 ``act_dbc_400m``           The same for four carriers across 400 MHz

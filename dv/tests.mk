@@ -79,6 +79,11 @@ unit_halfband_TOP   := tdpd_cfr_halfband_tb
 unit_halfband_PREP  := $(PYTHON) dv/unit/cfr/make_halfband_case.py $(TEST_DIR)/unit_halfband/case --seed 1
 unit_halfband_ARGS  := +stim=$(TEST_DIR)/unit_halfband/case/hb_stim.txt +exp=$(TEST_DIR)/unit_halfband/case/hb_exp.txt
 
+# control outputs known after reset from unknown state, the gate-level check on the RTL
+unit_reset_x_FILES := $(RTL_F) $(SVA_F) dv/gate/reset_tb.f
+unit_reset_x_TOP   := tdpd_gate_reset_tb
+UNIT_TESTS += unit_reset_x
+
 unit_sup_FILES   := dv/unit/sup/tdpd_sup_tb.f
 unit_sup_TOP     := tdpd_sup_tb
 
