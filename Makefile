@@ -126,6 +126,9 @@ eq-fault-%: FORCE
 ROUTED_ROOT ?= $(CURDIR)
 ROUTED_RUN  ?= $(BUILD)/pnr/$*
 
+.PHONY: eq-routed
+eq-routed: $(PNR_UNITS:%=eq-routed-%)
+
 eq-routed-%: FORCE
 	@test -s $(ROUTED_RUN)/results/6_final.v || { echo "eq-routed-$*: no routed netlist in $(ROUTED_RUN)"; exit 1; }
 	@rm -rf $(EQ_DIR)/routed-$*
