@@ -141,6 +141,7 @@ eq-routed-%: FORCE
 	@cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/routed-$*/src/
 	@$(call eq_reference,$*,$(EQ_DIR)/routed-$*/src,$(EQ_DIR)/routed-$*/in)
 	@$(call eq_job,$(EQ_DIR)/routed-$*,$*,$*.v,stages)
+	@sha256sum $(EQ_DIR)/routed-$*/in/$*.v > $(EQ_DIR)/routed-$*/netlist.sha256
 	@$(call eq_run,$(EQ_DIR)/routed-$*); status=$$?; \
 	 echo "eq-routed-$*: $$(head -1 $(EQ_DIR)/routed-$*/result)"; exit $$status
 
