@@ -104,10 +104,13 @@ EQ_MACRO_LIBS = $(EQ_LIB_DIR)/fakeram7_64x256.lib \
 EQ_IGNORED  = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
               DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 
-# $(call eq_reference,TOP,ROOT,OUT) writes OUT/TOP.ref.v from the sources of
-# ROOT/rtl/tdpd.f, read as synthesis reads them, with the macros as boxes
+# $(call eq_reference,TOP,ROOT,OUT[,PARAMETERS]) writes OUT/TOP.ref.v from the
+# sources of ROOT/rtl/tdpd.f, read as synthesis reads them, with the macros as
+# boxes. PARAMETERS is a shell word that holds NAME=VALUE overrides of the
+# top's parameters, separated by spaces.
 eq_reference = \
   gatesyn ref --top $(1) $(foreach l,$(EQ_MACRO_LIBS),--lib $(l)) \
+    $(if $(4),$$(for p in $(4); do printf -- '-G %s ' "$$p"; done)) \
     --ignore-assertions -D TDPD_ASAP7_MACROS --findings $(3)/$(1).ref.findings -o $(3)/$(1).ref.v \
     $$(grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(2)/rtl/tdpd.f | sed 's|^|$(2)/|') > $(3)/ref.log 2>&1 \
     || { tail -20 $(3)/ref.log; exit 1; }
