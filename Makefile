@@ -119,8 +119,8 @@ eq-fault-%: FORCE
 
 # eq-routed-NAME proves the routed netlist of unit NAME equal to its RTL.
 # ROUTED_RUN is the folder of the layout run (results/6_final.v, with the
-# stages of its synthesis as hints) and ROUTED_ROOT the tree whose rtl/ it was
-# built from. Both are copied first. Sources newer than the netlist that
+# stages of its synthesis as hints, and the top's parameter overrides in
+# synth/synth.rpt) and ROUTED_ROOT the tree whose rtl/ it was built from. Both are copied first. Sources newer than the netlist that
 # synthesis wrote are listed in newer.txt: where they belong to the unit, the
 # proof fails and the layout must be run again.
 ROUTED_ROOT ?= $(CURDIR)
@@ -139,7 +139,9 @@ eq-routed-%: FORCE
 	@cp $(ROUTED_RUN)/results/6_final.v $(EQ_DIR)/routed-$*/in/$*.v
 	@cp -r $(ROUTED_RUN)/synth/stages $(EQ_DIR)/routed-$*/in/stages
 	@cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/routed-$*/src/
-	@$(call eq_reference,$*,$(EQ_DIR)/routed-$*/src,$(EQ_DIR)/routed-$*/in)
+	@parameters=$$(sed -n 's/^parameters //p' $(ROUTED_RUN)/synth/synth.rpt | tr -d ','); \
+	 test -z "$$parameters" || echo "eq-routed-$*: parameters $$parameters"; \
+	 $(call eq_reference,$*,$(EQ_DIR)/routed-$*/src,$(EQ_DIR)/routed-$*/in,$$parameters)
 	@$(call eq_job,$(EQ_DIR)/routed-$*,$*,$*.v,stages)
 	@sha256sum $(EQ_DIR)/routed-$*/in/$*.v > $(EQ_DIR)/routed-$*/netlist.sha256
 	@$(call eq_run,$(EQ_DIR)/routed-$*); status=$$?; \
