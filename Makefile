@@ -95,9 +95,6 @@ EQ_UNITS := tdpd_sup tdpd_regs tdpd_coef
 .PHONY: eq
 eq: $(EQ_UNITS:%=eq-%)
 
-eq-synth-%: FORCE
-	@$(call synth_run,$*,$(EQ_DIR)/$*/in,$(EQ_DIR)/$*/in/stages)
-
 eq-%: FORCE
 	@$(call synth_run,$*,$(EQ_DIR)/$*/in,$(EQ_DIR)/$*/in/stages)
 	@$(call eq_job,$(EQ_DIR)/$*,$*,$*.v,stages)
@@ -120,9 +117,10 @@ eq-fault-%: FORCE
 # eq-routed-NAME proves the routed netlist of unit NAME equal to its RTL.
 # ROUTED_RUN is the folder of the layout run (results/6_final.v, with the
 # stages of its synthesis as hints, and the top's parameter overrides in
-# synth/synth.rpt) and ROUTED_ROOT the tree whose rtl/ it was built from. Both are copied first. Sources newer than the netlist that
-# synthesis wrote are listed in newer.txt: where they belong to the unit, the
-# proof fails and the layout must be run again.
+# synth/synth.rpt) and ROUTED_ROOT the tree whose rtl/ it was built from.
+# Both are copied first. Sources newer than the netlist that synthesis wrote
+# are listed in newer.txt. Where they belong to the unit, the proof fails and
+# the layout must be run again.
 ROUTED_ROOT ?= $(CURDIR)
 ROUTED_RUN  ?= $(BUILD)/pnr/$*
 
