@@ -2,7 +2,7 @@
 # synth.tcl : gatesyn synthesis and timing of one module
 # =============================================================================
 
-lassign $argv root out top threads effort
+lassign $argv root out top threads effort stages
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -51,8 +51,14 @@ set_reset_inputs rst_n
 read_rtl -top $top -define TDPD_ASAP7_MACROS -ignore_assertions {*}[read_file_list $root rtl/tdpd.f]
 read_sdc $root/syn/tdpd.sdc
 
-synthesize -effort $effort
 file mkdir $out
+if {$stages ne ""} {
+  file mkdir $stages
+  synthesize -effort $effort -stages $stages
+  write_reference -findings $out/$top.ref.findings $out/$top.ref.v
+} else {
+  synthesize -effort $effort
+}
 
 # -----------------------------------------------------------------------------
 # Reports
