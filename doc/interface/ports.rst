@@ -53,7 +53,10 @@ so it resets the whole block. ``s_axis_tx_tready``, ``s_axis_obs_tready``
 and ``pready`` are gated by ``rst_n`` itself, so they are low at every rising
 edge at which ``rst_n`` is low and no port accepts a transfer in reset.
 ``m_axis_tx_tvalid`` and ``irq`` are registered. They are low after the first
-rising edge at which ``rst_n`` is low and stay low while it is low. On the first rising edge
+rising edge at which ``rst_n`` is low and stay low while it is low. One
+rising edge with ``rst_n`` low is the shortest reset. It defines every
+control output (``m_axis_tx_tvalid``, both ``tready`` outputs, ``pready``,
+``pslverr`` and ``irq``) from any starting state. On the first rising edge
 with ``rst_n`` high the ready outputs are still low. They rise at the end of
 that cycle, so the first beat or APB access phase that can be accepted is
 sampled on the second rising edge after reset is released. A beat offered
