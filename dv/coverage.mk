@@ -22,7 +22,9 @@ COV_SKIP := loop_learn_wh loop_learn_cfr loop_pa_step loop_diverge learn_arctan 
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
-COV_RUNS := $(COV_UNIT) $(COV_TOP) $(STATIC_CASES:%=static_%) \
+# the longest runs first, as in make test
+COV_LONG := $(filter $(LONG_CASES),$(COV_TOP))
+COV_RUNS := $(COV_LONG) $(COV_UNIT) $(filter-out $(COV_LONG),$(COV_TOP)) $(STATIC_CASES:%=static_%) \
             $(RANDOM_START_CASES:%=random_start_%)
 
 # one binary for every testbench top
