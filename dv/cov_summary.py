@@ -56,7 +56,9 @@ def read_bins(path, bins):
 
 
 def read_info(path):
-    """Line and branch points per source file of an lcov file."""
+    """Line and branch points per source file of an lcov file. A file can
+    stand in several records, one for each testbench build that compiled it
+    with other settings, so the counts of a point are summed over them."""
     files = {}
     current = None
     for line in path.read_text().splitlines():
@@ -64,11 +66,13 @@ def read_info(path):
             current = files.setdefault(line[3:], {"lines": {}, "branches": {}})
         elif line.startswith("DA:") and current is not None:
             number, count = line[3:].split(",")[:2]
-            current["lines"][int(number)] = int(count)
+            lines = current["lines"]
+            lines[int(number)] = lines.get(int(number), 0) + int(count)
         elif line.startswith("BRDA:") and current is not None:
             fields = line[5:].split(",")
             key = (int(fields[0]), fields[1], fields[2])
-            current["branches"][key] = 0 if fields[3] == "-" else int(fields[3])
+            branches = current["branches"]
+            branches[key] = branches.get(key, 0) + (0 if fields[3] == "-" else int(fields[3]))
         elif line == "end_of_record":
             current = None
     return files
