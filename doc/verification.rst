@@ -1837,7 +1837,9 @@ Line and branch coverage
 under Verilator with line and covergroup coverage on, after ``make test`` has
 prepared their inputs. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
-and summed per unit folder of ``rtl/``. The target is 90 % of lines and 90 %
+and summed per unit folder of ``rtl/``. The merged report can list one
+point several times, once for each testbench build that compiled its file,
+and a point counts as hit when any of them was hit. The target is 90 % of lines and 90 %
 of branches in every unit. A run that fails under Verilator fails the target,
 as does a missing input.
 
@@ -1998,8 +2000,11 @@ Results
 -------
 
 The last run of ``make coverage`` in ``.ci/run`` hit 152 of the 153 bins,
-and the excluded bin was the only one missed. The same run gave 99.1 % of
-lines and 97.4 % of branches over all units. The hits per cover point are
+and the excluded bin was the only one missed. Its data, summed again after
+the summary was corrected to count a point listed several times as hit when
+any listing was hit, gave 99.1 % of lines and 98.3 % of branches over all
+units, the lowest unit being
+``tdpd_coef`` for lines (97.0 %) and ``rtl/common`` for branches (93.4 %). The hits per cover point are
 listed in the table below.
 
 ====================================  ====  ==============

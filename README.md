@@ -115,8 +115,8 @@ The figures below were measured on this release by the make target named.
 | PAPR at 1e-4 CCDF and EVM with CFR, four stimulus seeds for each signal, every output sample equal to the model | 7.5 dB and 3 % or below | 7.44 to 7.45 dB and at most 2.88 % (100 MHz carrier), 7.44 to 7.45 dB and at most 2.80 % (four carriers over 400 MHz), at most 2 and 3 peaks of 2^20 samples dropped by stages A and B | `make test` (`cfr_papr_100m*`, `cfr_papr_400m*`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
-| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | COVERAGE_FIGURES | `make coverage` |
-| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | COVER_POINTS | `make coverage` |
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.1 % of lines and 98.3 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.4 % of branches (`rtl/common`) | `make coverage` |
+| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in `doc/formal.rst` | `make formal` |
 | Planted faults (deliberate test bugs), 41 rows | every row killed or proved equivalent, at most two waived | 33 killed, 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 8 units, all met: worst setup slack +116.0 ps at WC (`tdpd_cap`), worst hold slack +13.2 ps at BC (`tdpd_cap`) | `make pnr-NAME` |
