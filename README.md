@@ -171,7 +171,7 @@ Each line gives an issue and its reason.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
 - The closed-loop learn cases run with a divergence margin of 1 dB, below the three times the measured capture scatter (about 2.1 dB) that the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
-- The clamps of the learning datapath (rho and R) and of the alignment's applied delay cannot be reached with 16-bit samples. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
+- The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
 - Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
-- The mutant target reads only its test's pass or fail, so a test that fails to compile in the simulator after the build check with slang passed would count as a kill. Every kill of the current table was confirmed in its log as a failed check or assertion. Rows M05 and M14 are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
+- The mutant target reads only its test's pass or fail, so a test that fails to compile in the simulator after the build check with slang passed would count as a kill. Every kill of the rows M35 to M46 was confirmed in its log as a failed check or assertion. Rows M05 and M14 are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
 - `unit_cfr_stage_reset` reads the stage outputs inside `tdpd_cfr` by name, so a rename of that signal breaks its build.
