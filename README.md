@@ -121,7 +121,7 @@ The figures below were measured on this release by the make target named.
 | Planted faults (deliberate test bugs), 41 rows | every row killed or proved equivalent, at most two waived | 33 killed, 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 8 units, all met: worst setup slack +116.0 ps at WC (`tdpd_cap`), worst hold slack +13.2 ps at BC (`tdpd_cap`) | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +252 ps at WC (`tdpd_learn_array`), worst hold slack +13.7 ps at BC (`tdpd_act_lane`) | `make pnr-NAME` |
-| Routed netlists equal to the released RTL | every proof passes, none undecided | 18 of 19 proved: every unit laid out whole but `tdpd_cfr`, and all 10 sub-blocks of the actuator and the learning engine and the CFR generator (see known issues for `tdpd_cfr`) | `make eq-routed-NAME` |
+| Routed netlists equal to the released RTL | every proof passes, none undecided | all 19 proved: the 8 units laid out whole, the 10 sub-blocks of the actuator and the learning engine, and the CFR generator | `make eq-routed-NAME` |
 | Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,562,759-cell netlist: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers | `make gate` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
 
@@ -164,7 +164,6 @@ actuator and the learning engine by sub-block.
 
 Each line gives an issue and its reason.
 
-- The equivalence proof of the routed `tdpd_cfr` netlist laid out on the released RTL had not finished when these figures were taken. The earlier layout of the unit, made before its configuration port gained the supervisor's two new fields, was proved equal to its RTL of that time (1,100 s).
 - `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin in some (the supervisor by 0 ps, the PA engine by 1 ps, the alignment unit by 5 ps), and runs of one unit on nearly the same RTL have moved by up to 40 ps. The layout runs, which synthesize with 400 ps held back, meet setup after routing by 116 ps or more.
 - The actuator and the learning engine are laid out by sub-block, not whole (about 1.15 and 0.87 million cells, where the first run of one 280,000-cell actuator lane took 30 minutes to reach global routing). The logic written directly in the bodies of `tdpd_act` and `tdpd_learn` is in no layout run: the actuator's valid, tag, sample and row delay lines and row gating, and the learning engine's sequencer, sample chains, histories and row selection. It is timed only by the synthesis of the whole block.
 - The layout constraints hold back no clock uncertainty for jitter, and hold is repaired to a margin of 20 ps. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
