@@ -2000,10 +2000,11 @@ Results
 -------
 
 The last run of ``make coverage`` in ``.ci/run`` hit 152 of the 153 bins,
-and the excluded bin was the only one missed. Its data, summed again after
-the summary was corrected to count a point listed several times as hit when
-any listing was hit, gave 99.1 % of lines and 98.3 % of branches over all
-units, the lowest unit being
+and the excluded bin was the only one missed. Its summary had counted only
+the last listing of a point that the merged report lists several times.
+With that corrected, so that a point counts as hit when any listing was
+hit, ``make coverage`` was run again on the same tree and gave 99.1 % of
+lines and 98.3 % of branches over all units, the lowest unit being
 ``tdpd_coef`` for lines (97.0 %) and ``rtl/common`` for branches (93.4 %). The hits per cover point are
 listed in the table below.
 
