@@ -63,11 +63,9 @@ def cfr_static(name, seed):
     return case
 
 
-def swap_atomic(name, seed):
-    """Two sets swapped back and forth under traffic; every group must come from one set."""
-    case = new_case(name, seed, "two sets swapped back and forth under traffic")
+def two_sets_streaming(case, lines):
+    """One set installed and on air, a second in the shadow bank, and a stream started."""
     rng = case.rng
-    lines = 30000
     cfg = ActConfig(9, 4, 2, 3, 5)
     install(case, cfg, coefsets.random_small(rng))
     case.comment("second set into the other bank")
@@ -77,6 +75,14 @@ def swap_atomic(name, seed):
     valid = stimulus.gap_pattern(rng, lines, gap_probability=0.0005)
     data = stimulus.with_garbage(rng, valid, stimulus.ofdm_lines(rng, lines, -11.0))
     case.start_stream(valid, data)
+
+
+def swap_atomic(name, seed):
+    """Two sets swapped back and forth under traffic; every group must come from one set."""
+    case = new_case(name, seed, "two sets swapped back and forth under traffic")
+    rng = case.rng
+    lines = 30000
+    two_sets_streaming(case, lines)
     line = 1000
     while line < lines - 1000:
         case.swap_at(line)
@@ -88,17 +94,7 @@ def swap_atomic(name, seed):
 def swap_short(name, seed):
     """One set written and swapped in, a second written, then two swaps under a short stream."""
     case = new_case(name, seed, "two sets written over APB, swapped twice under a short stream")
-    rng = case.rng
-    lines = 3000
-    cfg = ActConfig(9, 4, 2, 3, 5)
-    install(case, cfg, coefsets.random_small(rng))
-    case.comment("second set into the other bank")
-    case.load_shadow(coefsets.random_small(rng))
-    case.checks += ["windows", "groups"]
-
-    valid = stimulus.gap_pattern(rng, lines, gap_probability=0.0005)
-    data = stimulus.with_garbage(rng, valid, stimulus.ofdm_lines(rng, lines, -11.0))
-    case.start_stream(valid, data)
+    two_sets_streaming(case, 3000)
     case.swap_at(1000)
     case.swap_at(2000)
     case.end_stream()
