@@ -21,7 +21,12 @@ set macro_libs [list \
     $lib_dir/fakeram7_256x32.lib \
     $lib_dir/fakeregfile_64x64.lib]
 
-read_liberty {*}$cell_libs {*}$macro_libs
+# timing models of hard blocks, set by the script that sources this one
+if {![info exists hard_libs]} {
+  set hard_libs [list]
+}
+
+read_liberty {*}$cell_libs {*}$macro_libs {*}$hard_libs
 
 # the platform's own exclusions
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}

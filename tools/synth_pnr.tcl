@@ -2,11 +2,27 @@
 # synth_pnr.tcl : gatesyn netlist of one module for layout
 # =============================================================================
 # gatesyn tools/synth_pnr.tcl ROOT OUT TOP THREADS EFFORT MARGIN [NAME=VALUE...]
-#   MARGIN   setup uncertainty in ps held back for placement and routing
+#     [-hard MODULE LIBERTY...]
+#   MARGIN      setup uncertainty in ps held back for placement and routing
 #   NAME=VALUE  parameters of TOP, for a module laid out as its parent sets it
+#   -hard       a module kept as a black box, timed by the model of its own
+#               layout run
 
 lassign $argv root out top threads effort margin
-set parameters [lrange $argv 6 end]
+set parameters [list]
+set hard_modules [list]
+set hard_libs [list]
+set words [lrange $argv 6 end]
+while {[llength $words] > 0} {
+  set words [lassign $words word]
+  if {$word eq "-hard"} {
+    set words [lassign $words module liberty]
+    lappend hard_modules $module
+    lappend hard_libs $liberty
+  } else {
+    lappend parameters $word
+  }
+}
 
 source $root/tools/synth_common.tcl
 
@@ -21,7 +37,18 @@ set parameter_options [list]
 foreach parameter $parameters {
   lappend parameter_options -parameter $parameter
 }
-read_rtl -top $top {*}$parameter_options -define TDPD_ASAP7_MACROS -ignore_assertions \
+set box_options [list]
+foreach module $hard_modules {
+  lappend box_options -blackbox $module
+}
+
+# The learning engine's output history (16 entries of 266 bits, read at
+# eight taps at once) is built from registers, and is over the default
+# limit of 4,096 bits for such a memory.
+if {[llength $hard_modules] > 0} {
+  set_memory_limit 4256
+}
+read_rtl -top $top {*}$parameter_options {*}$box_options -define TDPD_ASAP7_MACROS -ignore_assertions \
     {*}[read_file_list $root rtl/tdpd.f]
 
 # tdpd.sdc takes the larger setup uncertainty from this variable
@@ -44,6 +71,9 @@ set report [open $out/synth.rpt w]
 puts $report "top $top, setup uncertainty $margin ps"
 if {[llength $parameters] > 0} {
   puts $report "parameters [join $parameters {, }]"
+}
+if {[llength $hard_modules] > 0} {
+  puts $report "hard blocks [join $hard_modules {, }]"
 }
 puts $report [format "cells %d, area %.1f um2" $total_cells $total_area]
 close $report

@@ -14,6 +14,11 @@ sim_run_random = poppy sim $(foreach f,$(1),-f $(f)) --top $(2) --seed $(SIM_SEE
                  --cache $(SIM_CACHE) --timescale 1ps/1ps --two-state=random:$(SIM_SEED) \
                  --two-state-module $(5) $(3) > $(4) 2>&1
 
+# Log lines of a compile or elaboration error, and of a failed check,
+# assertion or $fatal at run time, as Python regular expressions
+SIM_BUILD_ERROR := ^[^ ]+:[0-9]+: error:|^poppy: error:
+SIM_RUN_FAILURE := ^(ERROR|FATAL):
+
 # $(call elab_run,FILELIST,TOP,LOG)
 elab_run = gatesyn lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 2>&1
 
@@ -104,13 +109,15 @@ EQ_MACRO_LIBS = $(EQ_LIB_DIR)/fakeram7_64x256.lib \
 EQ_IGNORED  = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
               DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 
-# $(call eq_reference,TOP,ROOT,OUT[,PARAMETERS]) writes OUT/TOP.ref.v from the
-# sources of ROOT/rtl/tdpd.f, read as synthesis reads them, with the macros as
-# boxes. PARAMETERS is a shell word that holds NAME=VALUE overrides of the
-# top's parameters, separated by spaces.
+# $(call eq_reference,TOP,ROOT,OUT[,PARAMETERS[,HARD]]) writes OUT/TOP.ref.v
+# from the sources of ROOT/rtl/tdpd.f, read as synthesis reads them, with the
+# macros as boxes. PARAMETERS is a shell word that holds NAME=VALUE overrides
+# of the top's parameters, and HARD one that holds the modules laid out as
+# hard blocks, which are boxes too, each separated by spaces.
 eq_reference = \
   gatesyn ref --top $(1) $(foreach l,$(EQ_MACRO_LIBS),--lib $(l)) \
     $(if $(4),$$(for p in $(4); do printf -- '-G %s ' "$$p"; done)) \
+    $(if $(5),$$(for m in $(5); do printf -- '--blackbox %s ' "$$m"; done)) \
     --ignore-assertions -D TDPD_ASAP7_MACROS --findings $(3)/$(1).ref.findings -o $(3)/$(1).ref.v \
     $$(grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(2)/rtl/tdpd.f | sed 's|^|$(2)/|') > $(3)/ref.log 2>&1 \
     || { tail -20 $(3)/ref.log; exit 1; }
