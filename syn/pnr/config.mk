@@ -31,7 +31,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
+ifeq ($(strip $(PNR_HARD)),)
 export CORE_UTILIZATION  ?= 45
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
@@ -55,21 +57,63 @@ export CORE_UTILIZATION = 30
 endif
 
 # The actuator's coefficient mask has 11,539 ports and few cells, so its die
-# is sized by the edge that the ports need (1,108 um) rather than by its area.
+# is sized by the edge that each side of the mask needs (276 um) rather than
+# by its area.
 ifeq ($(DESIGN_NAME),tdpd_act_coef)
-export CORE_UTILIZATION = 0.6
+export CORE_UTILIZATION = 0.45
 endif
 
 # The learning engine's array has 28,997 ports, twice what the edge of a die
 # at 45 % holds with a pin on every second track. It takes a pin on every
-# track and a lower utilization.
+# track and a lower utilization, so that its fixed edges (block_pins.tcl)
+# hold their groups.
 ifeq ($(DESIGN_NAME),tdpd_learn_array)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 25
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The 5,760 coefficient pins of the lane and of both sides of the mask, and
+# the 4,512 pins of the gradient unit toward the array, take one edge each,
+# a pin on every track.
+ifneq ($(filter tdpd_act_lane tdpd_act_coef tdpd_learn_grad,$(DESIGN_NAME)),)
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),tdpd_act_lane)
+export CORE_UTILIZATION = 40
+endif
+
+# -----------------------------------------------------------------------------
+# Units with hard blocks
+# -----------------------------------------------------------------------------
+# The Makefile names the hard blocks (PNR_HARD) and the folder of their runs.
+# The unit reads the abstract of each run and its timing model at each
+# corner, and the die and the places of the blocks come from
+# unit_floorplan.tcl. The grid is the platform's, without the blocks (unit_pdn.tcl).
+ifneq ($(strip $(PNR_HARD)),)
+export ADDITIONAL_LEFS    += $(foreach b,$(PNR_HARD),$(PNR_HARD_DIR)/$(b)/results/$(b).lef)
+export WC_LIB_FILES       += $(foreach b,$(PNR_HARD),$(PNR_HARD_DIR)/$(b)/results/$(b)_WC.lib)
+export BC_LIB_FILES       += $(foreach b,$(PNR_HARD),$(PNR_HARD_DIR)/$(b)/results/$(b)_BC.lib)
+ifeq ($(PNR_BODY),1)
+# The body alone (body_only.tcl) has the wires to its blocks as ports, some
+# 22,000 in the learning engine and 12,000 in the actuator, whose body has
+# few cells, so its die is sized by its edge, with a pin on every track.
+export PRE_FLOORPLAN_TCL   = $(PNR_CONFIG_DIR)body_only.tcl
+export CORE_UTILIZATION    = 10
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+ifeq ($(DESIGN_NAME),tdpd_act)
+export CORE_UTILIZATION    = 5
+endif
+else
+export ADDITIONAL_GDS      = $(foreach b,$(PNR_HARD),$(PNR_HARD_DIR)/$(b)/results/6_final.gds)
+export PRE_FLOORPLAN_TCL   = $(PNR_CONFIG_DIR)unit_floorplan.tcl
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)unit_floorplan.tcl
+export PDN_TCL             = $(PNR_CONFIG_DIR)unit_pdn.tcl
+endif
 endif
 
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
+export PRE_IO_PLACEMENT_TCL  = $(PNR_CONFIG_DIR)block_pins.tcl
 export PRE_CTS_TCL           = $(PNR_CONFIG_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)corner_report.tcl

@@ -18,6 +18,14 @@ CORNER_LINES = [
     (re.compile(r"^unrouted nets (?P<value>\d+)$"), "unrouted"),
 ]
 
+UNCERTAINTY_LINE = re.compile(
+    r"^set_clock_uncertainty(?: -(?P<check>setup|hold))? (?P<value>[-\d.]+) "
+    r"(?:clk|\{clk\}|\[get_clocks \{?clk\}?\])$")
+
+PATH_TYPE_LINE = re.compile(r"^Path Type: (?P<delay>max|min)$")
+PATH_CORNER_LINE = re.compile(r"^Corner: (?P<corner>\w+)$")
+PATH_UNCERTAINTY_LINE = re.compile(r"^(?P<value>[-\d.]+) +[-\d.]+ +clock uncertainty$")
+
 METRICS = {
     "cells": ("6_report.json", "finish__design__instance__count__stdcell"),
     "macros": ("6_report.json", "finish__design__instance__count__macros"),
@@ -65,6 +73,54 @@ def read_corners(path):
     return result
 
 
+def read_uncertainty(path):
+    """Setup and hold uncertainty of clk in the final constraints."""
+    if not path.is_file():
+        raise ReportError(f"missing constraints {path}")
+    uncertainty = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line.startswith("set_clock_uncertainty"):
+            continue
+        match = UNCERTAINTY_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        checks = [match.group("check")] if match.group("check") else ["setup", "hold"]
+        for check in checks:
+            uncertainty[check] = float(match.group("value"))
+    return uncertainty
+
+
+def read_path_uncertainty(path):
+    """Uncertainty that the timer gave the worst path of each corner and check.
+
+    The paths are printed with one decimal, so they are compared with the
+    constraints to 0.05 ps.
+    """
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    applied = {}
+    delay = corner = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        match = PATH_TYPE_LINE.match(line)
+        if match:
+            delay = match.group("delay")
+            corner = None
+            continue
+        match = PATH_CORNER_LINE.match(line)
+        if match:
+            corner = match.group("corner")
+            continue
+        match = PATH_UNCERTAINTY_LINE.match(line)
+        if match:
+            if delay is None or corner is None:
+                raise ReportError(f"{path}: clock uncertainty outside a path: {line}")
+            check = "setup" if delay == "max" else "hold"
+            applied[(corner, check)] = abs(float(match.group("value")))
+    return applied
+
+
 def read_metric(logs, file_name, key):
     path = logs / file_name
     if not path.is_file():
@@ -109,6 +165,8 @@ def read_run(folder):
         raise ReportError(
             f"{folder}: router DRC count {run['drc']} differs from the {drc_listed} listed")
     run["seconds"] = read_run_time(folder / "logs")
+    run["uncertainty"] = read_uncertainty(folder / "results" / "6_final.sdc")
+    run["applied"] = read_path_uncertainty(folder / "reports" / "6_corner_paths.rpt")
     return run
 
 
@@ -122,6 +180,20 @@ def verdict(run):
             faults.append(f"setup slack {figures['setup']:.1f} ps at {corner}")
         if figures["hold"] < 0:
             faults.append(f"hold slack {figures['hold']:.1f} ps at {corner}")
+    for check in ("setup", "hold"):
+        value = run["uncertainty"].get(check)
+        if value is None:
+            faults.append(f"no {check} clock uncertainty in the final constraints")
+            continue
+        if value <= 0:
+            faults.append(f"{check} clock uncertainty {value:.1f} ps")
+        for corner in CORNERS:
+            applied = run["applied"].get((corner, check))
+            if applied is None:
+                faults.append(f"worst {check} path at {corner} carries no clock uncertainty")
+            elif abs(applied - value) > 0.05:
+                faults.append(f"worst {check} path at {corner} carries {applied:.1f} ps of "
+                              f"clock uncertainty, not {value:.1f} ps")
     if run["unrouted"]:
         faults.append(f"{run['unrouted']} unrouted nets")
     if run["drc"]:
@@ -130,9 +202,9 @@ def verdict(run):
 
 
 def main(folders):
-    header = ("run", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup",
-              "BC hold", "unrouted", "DRC", "time s")
-    row = "{:<12} {:>8} {:>6} {:>10} {:>9} {:>9} {:>9} {:>9} {:>8} {:>5} {:>7}"
+    header = ("run", "cells", "macros", "area um2", "unc setup", "unc hold", "WC setup",
+              "WC hold", "BC setup", "BC hold", "unrouted", "DRC", "time s")
+    row = "{:<17} {:>8} {:>6} {:>10} {:>9} {:>9} {:>9} {:>9} {:>9} {:>9} {:>8} {:>5} {:>7}"
     print(row.format(*header))
     failed = []
     for folder in map(Path, folders):
@@ -140,21 +212,26 @@ def main(folders):
         try:
             run = read_run(folder)
         except (ReportError, ValueError) as error:
-            print(row.format(name, *["?"] * 10))
+            print(row.format(name, *["?"] * 12))
             failed.append(f"{name}: {error}")
             continue
         wc = run["corners"]["WC"]
         bc = run["corners"]["BC"]
+        uncertainty = [run["uncertainty"].get(check) for check in ("setup", "hold")]
+        uncertainty = ["none" if value is None else f"{value:.1f}" for value in uncertainty]
         print(row.format(name, run["cells"], run["macros"], f"{run['area']:.1f}",
-                         f"{wc['setup']:.1f}", f"{wc['hold']:.1f}", f"{bc['setup']:.1f}",
-                         f"{bc['hold']:.1f}", run["unrouted"], run["drc"], run["seconds"]))
+                         *uncertainty, f"{wc['setup']:.1f}", f"{wc['hold']:.1f}",
+                         f"{bc['setup']:.1f}", f"{bc['hold']:.1f}", run["unrouted"], run["drc"],
+                         run["seconds"]))
         failed.extend(f"{name}: {fault}" for fault in verdict(run))
     print()
-    print("slacks in ps at the clock period of the constraints, after extraction")
+    print("slacks in ps at the clock period of the constraints, after extraction, with the")
+    print("clock uncertainty (unc) of the final constraints held back")
     for line in failed:
         print(f"FAIL {line}")
     if not failed:
-        print("pnr: every run routed without DRC violation and meets setup and hold at WC and BC")
+        print("pnr: every run routed without DRC violation, held back setup and hold uncertainty")
+        print("     and meets setup and hold at WC and BC")
     return 1 if failed else 0
 
 

@@ -9,6 +9,11 @@
 set clock_period 2713
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Jitter of the clock source and the tree, held back on top of the extracted
+# timing so that a met run keeps that much margin on silicon.
+set_clock_uncertainty -setup 30 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
