@@ -68,7 +68,7 @@ module tdpd_sup_prop
 
   localparam int unsigned Units = 4;
   localparam int unsigned StopBound = 256;
-  localparam int unsigned FaultBound = 2314;
+  localparam int unsigned FaultBound = 2312;
   localparam int unsigned CountWidth = 16;
 
   // ---------------------------------------------------------------------------

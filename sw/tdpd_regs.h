@@ -594,10 +594,16 @@
 #define TDPD_ALIGN_STATUS_PASS_SHIFT        12u
 #define TDPD_ALIGN_STATUS_PASS_MASK         0x3000u
 #define TDPD_ALIGN_STATUS_MANUAL            (1u << 16)
+#define TDPD_ALIGN_REASON_OK                0u            /* Alignment passed */
+#define TDPD_ALIGN_REASON_QUALITY           1u            /* Normalized peak below the quality limit */
+#define TDPD_ALIGN_REASON_UNIQUE            2u            /* Side peak too close to the peak */
+#define TDPD_ALIGN_REASON_CURVATURE         3u            /* Peak curvature below the limit */
+#define TDPD_ALIGN_REASON_EDGE              4u            /* Peak at lag -257 or +257 */
+#define TDPD_ALIGN_REASON_STOPPED           5u            /* Pass stopped */
 
 #define TDPD_ALIGN_LAG                      0x00Cu        /* l_pk, signed */
 
-#define TDPD_ALIGN_FRACTION                 0x010u        /* f, signed */
+#define TDPD_ALIGN_FRACTION                 0x010u        /* r, signed */
 
 #define TDPD_ALIGN_PEAK_LO                  0x014u        /* P_pk bits 31:0 */
 

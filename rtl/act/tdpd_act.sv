@@ -2,15 +2,6 @@
 // tdpd_act.sv : GMP actuator and output gain
 // =============================================================================
 
-// Stage s of the pipeline holds a group s cycles after it was sampled on in.
-// The power rows of a group are ready at stage PowStage, and the lanes start
-// one group later, once the rows of the next group (the leading cross terms)
-// are ready too. Every tap of a group is gated with the valid bit of its own
-// group, so gap groups and groups from before a reset count as zeros.
-//
-// The rows, samples and coefficients go to the lanes one edge before a lane
-// uses them, because each lane registers its own copy to split the fan-out.
-// The windows below are therefore built from the stage ahead.
 module tdpd_act
   import tdpd_pkg::*;
 (
@@ -27,6 +18,9 @@ module tdpd_act
   // ---------------------------------------------------------------------------
   // Stages
   // ---------------------------------------------------------------------------
+  // Stage s holds a group s cycles after it was sampled. The lanes register a
+  // group at CoefStage, one stage after its rows are ready, so that the rows of
+  // the next group (the leading cross terms) are ready as well.
   localparam int unsigned PowStage = 8;
   localparam int unsigned CoefStage = PowStage + 1;
   localparam int unsigned LaneStage = PowStage + 2;
@@ -92,8 +86,10 @@ module tdpd_act
     pow_second   <= pow_previous[Lanes-1:1];
   end
 
-  // sample 4 (t - 2) + j of the window at flat index j, from 1 to 15, one
-  // stage ahead
+  // Each lane registers its own copy of the rows, samples and coefficients to
+  // split the fan-out, so the windows are built one stage ahead. Every tap is
+  // gated with the valid bit of its own group, so gap groups and groups from
+  // before a reset count as zeros. Flat index j holds sample 4 (t - 2) + j.
   row_t [RowGroups*Lanes-1:1] pow_flat;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_pow_flat
@@ -134,6 +130,7 @@ module tdpd_act
 
   tdpd_act_coef u_coef (
       .clk        (clk),
+      .rst_n      (rst_n),
       .order      (cfg.cfg.act.order),
       .memory     (cfg.cfg.act.memory),
       .lag        (cfg.cfg.act.lag),

@@ -2,9 +2,6 @@
 // tdpd_act_gain.sv : output gain ramp and output register
 // =============================================================================
 
-// The gain moves every cycle by at most gain_step toward its target, the
-// floor while ramping down and unity otherwise. A floor above unity acts as
-// unity. A ramp command counts from the edge that samples it.
 module tdpd_act_gain
   import tdpd_pkg::*;
 #(
@@ -32,6 +29,8 @@ module tdpd_act_gain
   // ---------------------------------------------------------------------------
   // Gain ramp
   // ---------------------------------------------------------------------------
+  // A ramp command sets the direction on the edge that samples it, and the
+  // gain moves toward the new target on that same edge.
   logic [GainWidth-1:0] floor_level;
   logic                 falling_next;
   logic [GainWidth-1:0] target;

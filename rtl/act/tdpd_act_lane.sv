@@ -2,12 +2,6 @@
 // tdpd_act_lane.sv : GMP datapath of one output sample
 // =============================================================================
 
-// pow_window holds the power rows of samples n - 7 to n + 4 with sample n at
-// index Center, x_window holds samples n - 7 to n with sample n at index
-// Center. pow_window and coef are registered here one edge before stage 1,
-// x_window one edge before stage 7, and the output leaves stage 10. The input
-// registers are the lane's own copies, so that no register outside drives the
-// multipliers of all four lanes.
 module tdpd_act_lane
   import tdpd_pkg::*;
 #(
@@ -57,6 +51,10 @@ module tdpd_act_lane
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
+  // Every lane keeps its own copies, so that no register outside drives the
+  // multipliers of all four lanes. Sample n sits at index Center of both
+  // windows. The rows and the set are taken one edge before stage 1 and the
+  // samples one edge before stage 7.
   coef_set_t                                         coef_q;
   logic      [Window-1:0][PowOrders:1][RowWidth-1:0] pow_q;
   sample_t   [  Taps-1:0]                            x_q;
@@ -280,7 +278,7 @@ module tdpd_act_lane
   // Helpers
   // ---------------------------------------------------------------------------
   // The products drop their top two bits, which repeat the sign because
-  // |c T| <= 2^34, and rounding drops the low bits of every sum.
+  // |c T| <= 2^(RowWidth + 16).
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic product_t scale(input logic signed [CoefWidth-1:0] value,
                                      input logic [RowWidth-1:0] basis);
@@ -288,6 +286,7 @@ module tdpd_act_lane
     product = value * $signed({1'b0, basis});
     return product[ProductWidth-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [CenterSumWidth-1:0] extend_center(input product_t product,
                                                               input int unsigned shift);
@@ -299,7 +298,7 @@ module tdpd_act_lane
     return TapSumWidth'($signed(product)) << shift;
   endfunction
 
-  // half up to a multiple of 2^12, then saturated to 24 bits at weight 2^-20
+  // half up to a multiple of 2^GainShift, saturated to 24 bits at weight 2^-20
   function automatic gain_t round_gain(input logic [CenterSumWidth-1:0] sum);
     logic  [            CenterSumWidth-1:GainShift] rounded;
     logic  [CenterSumWidth-1:GainShift+GainWidth-1] top;
@@ -314,6 +313,7 @@ module tdpd_act_lane
   endfunction
 
   // half up to weight 2^-15, saturated to 16 bits, flag in the top bit
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SampleWidth:0] round_output(input logic [OutSumWidth-1:0] sum,
                                                         input logic [OutSumWidth-1:0] bias);
     logic [                     OutSumWidth-1:0] biased;

@@ -75,6 +75,7 @@ module tdpd_align
   logic          [31:0]                   cycles;
   logic                                   counting;
   coef_t                                  factor;
+  logic                                   factor_ready;
 
   // ---------------------------------------------------------------------------
   // Capture reads
@@ -423,6 +424,7 @@ module tdpd_align
       finish_fail   <= 1'b0;
       finish_reason <= ALIGN_OK;
       factor        <= '0;
+      factor_ready  <= 1'b0;
       solve_start   <= 1'b0;
       gain_start    <= 1'b0;
       cycles        <= '0;
@@ -471,11 +473,12 @@ module tdpd_align
                 finish_reason <= ALIGN_QUALITY;
                 state         <= ALIGN_FINISH;
               end else begin
-                block       <= start_block;
-                window      <= window_rounded;
-                block_valid <= 1'b0;
-                counting    <= 1'b1;
-                state       <= ALIGN_CORR_LOAD;
+                block        <= start_block;
+                window       <= window_rounded;
+                block_valid  <= 1'b0;
+                factor_ready <= 1'b0;
+                counting     <= 1'b1;
+                state        <= ALIGN_CORR_LOAD;
               end
             end
           end
@@ -518,11 +521,17 @@ module tdpd_align
                 delay_hold  <= keep_holds;
                 block_valid <= 1'b1;
                 state       <= ALIGN_STREAM_LOAD;
+                if (factor_ready) begin
+                  factor <= solve_norm;
+                  hold   <= keep_holds;
+                end
               end
             end
+
+            // The new factor arrives a cycle ahead of the end of the checks. It is
+            // applied with them, so a stop in that cycle leaves the old factor.
             if (norm_update) begin
-              factor <= solve_norm;
-              hold   <= keep_holds;
+              factor_ready <= 1'b1;
             end
           end
           ALIGN_STREAM_LOAD: begin

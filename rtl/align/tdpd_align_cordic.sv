@@ -3,8 +3,8 @@
 // =============================================================================
 
 module tdpd_align_cordic #(
-    parameter int unsigned Width = 48,
-    localparam int unsigned LowWidth = Width / 2,
+    parameter  int unsigned Width      = 48,
+    localparam int unsigned LowWidth   = Width / 2,
     localparam int unsigned AngleWidth = 20,
     localparam int unsigned Iterations = 18
 ) (

@@ -5,14 +5,14 @@
 module tdpd_align_corr
   import tdpd_pkg::*;
 #(
-    localparam int unsigned Lanes32 = AlignLagLanes,
+    localparam int unsigned Lanes32      = AlignLagLanes,
     localparam int unsigned ProductWidth = 2 * SampleWidth,
-    localparam int unsigned TermWidth = ProductWidth + 1,
-    localparam int unsigned AccWidth = 45,
-    localparam int unsigned CorrWidth = AlignCorrWidth,
-    localparam int unsigned CorrShift = 18,
-    localparam int unsigned EnergyWidth = AlignEnergyWidth,
-    localparam int unsigned StepWidth = 13
+    localparam int unsigned TermWidth    = ProductWidth + 1,
+    localparam int unsigned AccWidth     = 45,
+    localparam int unsigned CorrWidth    = AlignCorrWidth,
+    localparam int unsigned CorrShift    = 18,
+    localparam int unsigned EnergyWidth  = AlignEnergyWidth,
+    localparam int unsigned StepWidth    = 13
 ) (
     input logic                 clk,
     input logic                 rst_n,

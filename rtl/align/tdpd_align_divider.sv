@@ -47,9 +47,9 @@ module tdpd_align_divider #(
 
   assign busy = (state != DIV_IDLE);
 
-  // Each compare of remainder and divisor is split over two cycles, the low
-  // half first with its borrow registered, to keep the 69-bit subtract off
-  // one clock period.
+  // Each compare of remainder and divisor takes two cycles. The low half is
+  // subtracted first and its borrow registered, so no 69-bit subtract has to
+  // fit in one clock period.
   assign low_next = {1'b0, remainder[LowWidth-1:0]} - {1'b0, divisor[LowWidth-1:0]};
   assign high_next = {1'b0, remainder[RemWidth-1:LowWidth]} - {1'b0, divisor[RemWidth-1:LowWidth]}
       - (HighWidth + 1)'(low_borrow);

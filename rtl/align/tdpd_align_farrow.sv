@@ -5,10 +5,10 @@
 module tdpd_align_farrow
   import tdpd_pkg::*;
 #(
-    parameter int unsigned SideWidth = 1,
-    localparam int unsigned Taps = AlignTaps,
-    localparam int unsigned TapWidth = AlignTapWidth,
-    localparam int unsigned OutWidth = 18
+    parameter  int unsigned SideWidth = 1,
+    localparam int unsigned Taps      = AlignTaps,
+    localparam int unsigned TapWidth  = AlignTapWidth,
+    localparam int unsigned OutWidth  = 18
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,

@@ -3,9 +3,9 @@
 // =============================================================================
 
 module tdpd_align_fifo #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 8,
-    localparam int unsigned PtrWidth = $clog2(Depth),
+    parameter  int unsigned Width      = 8,
+    parameter  int unsigned Depth      = 8,
+    localparam int unsigned PtrWidth   = $clog2(Depth),
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk,

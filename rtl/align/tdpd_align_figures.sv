@@ -94,16 +94,16 @@ module tdpd_align_figures #(
           - signed'({2'b00, minus_power[PowerHalf-1:0]});
       fall_part = signed'({2'b00, minus_power[PowerHalf-1:0]})
           - signed'({2'b00, plus_power[PowerHalf-1:0]});
-      bend_low <= bend_part[PowerHalf-1:0];
-      bend_carry <= bend_part[PowerHalf+1:PowerHalf];
-      rise_low <= rise_part[PowerHalf-1:0];
-      rise_carry <= rise_part[PowerHalf+1:PowerHalf];
-      fall_low <= fall_part[PowerHalf-1:0];
-      fall_carry <= fall_part[PowerHalf+1:PowerHalf];
+      bend_low        <= bend_part[PowerHalf-1:0];
+      bend_carry      <= bend_part[PowerHalf+1:PowerHalf];
+      rise_low        <= rise_part[PowerHalf-1:0];
+      rise_carry      <= rise_part[PowerHalf+1:PowerHalf];
+      fall_low        <= fall_part[PowerHalf-1:0];
+      fall_carry      <= fall_part[PowerHalf+1:PowerHalf];
 
       twice_peak_high <= peak_power[PowerWidth-1:PowerHalf-1];
-      minus_high <= minus_power[PowerWidth-1:PowerHalf];
-      plus_high <= plus_power[PowerWidth-1:PowerHalf];
+      minus_high      <= minus_power[PowerWidth-1:PowerHalf];
+      plus_high       <= plus_power[PowerWidth-1:PowerHalf];
     end
   end
 

@@ -5,12 +5,12 @@
 module tdpd_align_peak
   import tdpd_pkg::*;
 #(
-    localparam int unsigned Lanes32 = AlignLagLanes,
-    localparam int unsigned CorrWidth = AlignCorrWidth,
-    localparam int unsigned PowerWidth = AlignPowerWidth,
+    localparam int unsigned Lanes32     = AlignLagLanes,
+    localparam int unsigned CorrWidth   = AlignCorrWidth,
+    localparam int unsigned PowerWidth  = AlignPowerWidth,
     localparam int unsigned EnergyWidth = AlignEnergyWidth,
-    localparam int unsigned LagWidth = AlignLagWidth,
-    localparam int unsigned Neighbours = AlignNeighbours
+    localparam int unsigned LagWidth    = AlignLagWidth,
+    localparam int unsigned Neighbours  = AlignNeighbours
 ) (
     input logic clk,
     input logic rst_n,

@@ -5,8 +5,8 @@
 module tdpd_align_reader
   import tdpd_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 8,
-    localparam int unsigned Buffers = 3,
+    parameter  int unsigned QueueDepth = 8,
+    localparam int unsigned Buffers    = 3,
     localparam int unsigned CountWidth = $clog2(QueueDepth + 1)
 ) (
     input  logic                                                clk,

@@ -5,10 +5,10 @@
 module tdpd_align_refine
   import tdpd_pkg::*;
 #(
-    localparam int unsigned CorrWidth = AlignCorrWidth,
+    localparam int unsigned CorrWidth  = AlignCorrWidth,
     localparam int unsigned Neighbours = AlignNeighbours,
-    localparam int unsigned Taps = AlignTaps,
-    localparam int unsigned TapWidth = AlignTapWidth
+    localparam int unsigned Taps       = AlignTaps,
+    localparam int unsigned TapWidth   = AlignTapWidth
 ) (
     input logic clk,
     input logic rst_n,

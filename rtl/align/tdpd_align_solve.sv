@@ -5,17 +5,17 @@
 module tdpd_align_solve
   import tdpd_pkg::*;
 #(
-    localparam int unsigned CorrWidth = AlignCorrWidth,
-    localparam int unsigned PowerWidth = AlignPowerWidth,
+    localparam int unsigned CorrWidth   = AlignCorrWidth,
+    localparam int unsigned PowerWidth  = AlignPowerWidth,
     localparam int unsigned ScaledWidth = 26,
-    localparam int unsigned SumWidth = AlignSumWidth,
-    localparam int unsigned LagWidth = AlignLagWidth,
-    localparam int unsigned DelayWidth = LagWidth + FracBits,
-    localparam int unsigned Neighbours = AlignNeighbours,
-    localparam int unsigned Taps = AlignTaps,
-    localparam int unsigned TapWidth = AlignTapWidth,
-    localparam int unsigned AngleWidth = AlignAngleWidth,
-    localparam int unsigned GainWidth = 16
+    localparam int unsigned SumWidth    = AlignSumWidth,
+    localparam int unsigned LagWidth    = AlignLagWidth,
+    localparam int unsigned DelayWidth  = LagWidth + FracBits,
+    localparam int unsigned Neighbours  = AlignNeighbours,
+    localparam int unsigned Taps        = AlignTaps,
+    localparam int unsigned TapWidth    = AlignTapWidth,
+    localparam int unsigned AngleWidth  = AlignAngleWidth,
+    localparam int unsigned GainWidth   = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -446,12 +446,12 @@ module tdpd_align_solve
             fail   <= 1'b1;
             state  <= SOLVE_FINISH;
           end else begin
-            div_start <= (bend != '0);
-            div_numerator <= fraction_numerator;
+            div_start       <= (bend != '0);
+            div_numerator   <= fraction_numerator;
             div_denominator <= DenWidth'({bend, 1'b0});
-            div_bits <= 5'd6;
-            div_pending <= (bend != '0);
-            state <= SOLVE_FRACTION;
+            div_bits        <= 5'd6;
+            div_pending     <= (bend != '0);
+            state           <= SOLVE_FRACTION;
           end
         end
         SOLVE_FRACTION: begin

@@ -5,9 +5,9 @@
 module tdpd_align_stream
   import tdpd_pkg::*;
 #(
-    localparam int unsigned Taps = AlignTaps,
-    localparam int unsigned TapWidth = AlignTapWidth,
-    localparam int unsigned SumWidth = AlignSumWidth,
+    localparam int unsigned Taps       = AlignTaps,
+    localparam int unsigned TapWidth   = AlignTapWidth,
+    localparam int unsigned SumWidth   = AlignSumWidth,
     localparam int unsigned QueueDepth = 16
 ) (
     input logic                                       clk,

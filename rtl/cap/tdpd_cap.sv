@@ -70,7 +70,8 @@ module tdpd_cap
 
   assign reg_index = reg_e'(win.addr[4:2]);
   assign reg_mapped = (win.addr[WinAddrWidth-1:5] == '0) && (win.addr[4:2] <= 3'(REG_START_CYCLE));
-  assign control_write = win.req && win.write && reg_mapped && reg_index == REG_CONTROL && win.wstrb[0];
+  assign control_write = win.req && win.write && reg_mapped && reg_index == REG_CONTROL &&
+      win.wstrb[0];
   assign manual_stop = control_write && win.wdata[StopBit];
   assign manual_arm = control_write && win.wdata[ArmBit] && !win.wdata[StopBit];
 
@@ -210,7 +211,8 @@ module tdpd_cap
     assign read_data[code]      = '0;
   end
 
-  assign caprd.req_ready = out_of_reset_q && !busy && engine_allowed[caprd.req_buf];
+  // gated by reset itself, as the observation ready above
+  assign caprd.req_ready = out_of_reset_q && rst_n && !busy && engine_allowed[caprd.req_buf];
 
   assign take = caprd.req_valid && caprd.req_ready;
 

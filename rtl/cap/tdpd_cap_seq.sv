@@ -222,10 +222,6 @@ module tdpd_cap_seq
     end else begin
       done <= 1'b0;
 
-      if (running && phase_q == PhaseWidth'(UStart)) begin
-        start_cycle <= cycle;
-      end
-
       if (abort) begin
         state_q <= IDLE;
         done    <= 1'b1;
@@ -243,10 +239,13 @@ module tdpd_cap_seq
             end
           end
           WAIT: begin
+            // The trigger is taken at edge e + FirstPhase - 1. The start
+            // cycle is set here, so a capture that ends before u(0) shows it.
             if (trigger) begin
-              state_q   <= RUN;
-              phase_q   <= PhaseWidth'(FirstPhase);
-              triggered <= 1'b1;
+              state_q     <= RUN;
+              phase_q     <= PhaseWidth'(FirstPhase);
+              triggered   <= 1'b1;
+              start_cycle <= cycle + 32'(UStart - FirstPhase + 1);
             end
           end
           RUN: begin

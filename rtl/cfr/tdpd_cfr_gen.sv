@@ -82,8 +82,9 @@ module tdpd_cfr_gen
   // ---------------------------------------------------------------------------
   // Lane alignment with the carry of the previous word
   // ---------------------------------------------------------------------------
-  // The play registers keep the pulse after the last read, because the tail group still
-  // needs its offset and weight while a new pulse may already be allocated.
+  // The play registers keep the pulse after the last read, because the tail
+  // group still needs its offset and weight while a new pulse may already be
+  // allocated.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q        <= 1'b0;

@@ -2,10 +2,6 @@
 // tdpd_pow.sv : |x|^k power rows by table interpolation
 // =============================================================================
 
-// The rows of a sample leave eight enabled cycles after it enters. enable
-// advances every stage at once, so a user with stalls keeps the pipeline full.
-// With RegisterOutput at 0 the rows leave the rounding logic of stage 8
-// unregistered, for a user that registers them once per reader.
 module tdpd_pow
   import tdpd_pkg::*;
   import tdpd_pow_table::*;
@@ -110,8 +106,8 @@ module tdpd_pow
   // Stages 4 to 8 : one row per order
   // ---------------------------------------------------------------------------
   // Flags are shared by every order. Stage 4 reads the table, stage 5 forms
-  // the slope product, stage 6 interpolates, stage 7 shifts by e k + h - 1
-  // and stage 8 rounds.
+  // the slope product, stage 6 interpolates, stage 7 shifts by h - 1 and
+  // stage 8 rounds, so the rows leave eight enabled cycles after the sample.
   logic [FracWidth-1:0] frac_s4;
   logic [          3:0] zero_pipe;
   logic [          3:0] full_pipe;
@@ -154,6 +150,8 @@ module tdpd_pow
       end
     end
 
+    // Without RegisterOutput the rows leave the rounding logic unregistered,
+    // for a user that registers them once per reader.
     if (RegisterOutput) begin : g_register
       always_ff @(posedge clk) begin
         if (enable) begin

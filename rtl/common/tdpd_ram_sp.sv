@@ -2,8 +2,6 @@
 // tdpd_ram_sp.sv : single-port RAM wrapper
 // =============================================================================
 
-// Inputs are sampled on the rising edge. rdata holds the word of a read in the
-// cycle after it and is undefined after a write or an idle cycle.
 module tdpd_ram_sp #(
     parameter int unsigned Depth     = 256,
     parameter int unsigned Width     = 32,
@@ -17,6 +15,8 @@ module tdpd_ram_sp #(
     output logic [    Width-1:0] rdata
 );
 
+  // rdata holds the word of a read in the cycle after it and is undefined after
+  // a write or an idle cycle.
   localparam int unsigned MacroBits = 4096;
 
 `ifdef TDPD_ASAP7_MACROS

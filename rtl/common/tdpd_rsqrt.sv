@@ -2,8 +2,6 @@
 // tdpd_rsqrt.sv : reciprocal square root by table and interpolation
 // =============================================================================
 
-// shift is valid one cycle after mag and root two cycles after, so a caller
-// can scale its operand by 2^shift while the interpolation completes.
 module tdpd_rsqrt #(
     parameter  int unsigned MagWidth   = 32,
     localparam int unsigned ShiftWidth = $clog2(MagWidth / 2),
@@ -21,21 +19,19 @@ module tdpd_rsqrt #(
   localparam int unsigned SlopeWidth = 9;
 
   logic [ShiftWidth-1:0] lead;
-  // The bits below the interpolation fraction do not affect the root.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MagWidth-1:0] normalized;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [IndexBits-1:0] index;
   logic [RootWidth-1:0] value;
   logic [SlopeWidth-1:0] slope;
-
   logic [RootWidth-1:0] value_q;
   logic [SlopeWidth-1:0] slope_q;
   logic [FracBits-1:0] fraction_q;
 
   logic [SlopeWidth+FracBits-1:0] step;
-  // The fraction bits of the interpolated root are dropped.
+
+  // The bits below the interpolation fraction do not affect the root, and the
+  // fraction bits of the interpolated root are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [MagWidth-1:0] normalized;
   logic [RootWidth+FracBits-1:0] root_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -43,7 +39,9 @@ module tdpd_rsqrt #(
   always_comb begin
     lead = '0;
     for (int p = 0; p < Pairs; p++) begin
-      if (mag[2*p+:2] != 2'b00) lead = ShiftWidth'(Pairs - 1 - p);
+      if (mag[2*p+:2] != 2'b00) begin
+        lead = ShiftWidth'(Pairs - 1 - p);
+      end
     end
   end
 
@@ -56,6 +54,8 @@ module tdpd_rsqrt #(
       .slope(slope)
   );
 
+  // Shift leaves a cycle ahead of the root, so a caller can scale its operand
+  // by 2^shift while the interpolation completes.
   always_ff @(posedge clk) begin
     shift      <= lead;
     value_q    <= value;

@@ -410,7 +410,6 @@ module tdpd_learn
     end
   end
 
-
   // ---------------------------------------------------------------------------
   // Flags, counters and results
   // ---------------------------------------------------------------------------
@@ -422,9 +421,7 @@ module tdpd_learn
   logic [31:0] period_result;
   logic period_mark;
 
-  assign period_mark = (state == ST_FWD) && forward_on && (period >= 1) && (group == first_group(
-      weight_groups
-  ));
+  assign period_mark = (state == ST_FWD) && forward_on && (group == first_group(weight_groups));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -458,7 +455,7 @@ module tdpd_learn
         period_count <= period_count + 1'b1;
         if (period_mark) begin
           period_count <= 32'd1;
-          if (period_count > period_max) period_max <= period_count;
+          if ((period >= 1) && (period_count > period_max)) period_max <= period_count;
         end
       end
       if (state == ST_FINISH) begin

@@ -103,7 +103,7 @@ module tdpd_learn_array
   end
 
   // ---------------------------------------------------------------------------
-  // Issue stage : operand select
+  // Operand select
   // ---------------------------------------------------------------------------
   operands_t  [LearnLanes-1:0] stage_operands;
   logic                        stage1_valid;

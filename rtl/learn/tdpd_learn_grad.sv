@@ -40,7 +40,6 @@ module tdpd_learn_grad
   localparam int unsigned DiffWidth = SampleWidth + GainWidth + 4;
 
   typedef logic signed [DiffWidth-1:0] diff_t;
-  logic beta_start;
   typedef logic signed [SumWidth-1:0] wide_t;
 
   function automatic wide_t round_wide(input wide_t value, input int unsigned bits);
@@ -57,7 +56,8 @@ module tdpd_learn_grad
 
   // Each product is formed at the width of its operands and then extended.
   // Products of whole 64-bit words were the latest paths of the engine,
-  // although the operands are saturated far narrower.
+  // although the operands are saturated far narrower. The upper bits of the
+  // 64-bit arguments are never read, so the unused-signal lint is waived here.
   typedef logic signed [SampleWidth+GainWidth-1:0] gain_product_t;
   typedef logic signed [CoefWidth+RowWidth-1:0] row_product_t;
   typedef logic signed [RowWidth+WideGainWidth-1:0] sum_product_t;
@@ -119,6 +119,7 @@ module tdpd_learn_grad
   logic [5:0] diff_pipe;
   error_t error;
   logic error_valid;
+  logic beta_start;
   logic [EnergyWidth-1:0] reference_energy;
 
   always_ff @(posedge clk) begin

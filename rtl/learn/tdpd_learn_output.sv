@@ -160,21 +160,21 @@ module tdpd_learn_output
     return RowWidth'(rounded);
   endfunction
 
-  // stage 1 : component products
+  // stage 1, component products
   always_ff @(posedge clk) begin
     square_i  <= (MagWidth + 1)'(result.i) * (MagWidth + 1)'(result.i);
     square_q  <= (MagWidth + 1)'(result.q) * (MagWidth + 1)'(result.q);
     square_iq <= (MagWidth + 1)'(result.i) * (MagWidth + 1)'(result.q);
   end
 
-  // stage 2 : magnitude and square
+  // stage 2, magnitude and square
   always_ff @(posedge clk) begin
     magnitude <= MagWidth'(square_i + square_q);
     square_re <= SquareWidth'(square_i) - SquareWidth'(square_q);
     square_im <= SquareWidth'(square_iq) <<< 1;
   end
 
-  // stage 3 : square rounded, shift of the root
+  // stage 3, square rounded, shift of the root
   always_ff @(posedge clk) begin
     square_pipe[2].re <= round_narrow(ScaleWidth'(square_re), 15);
     square_pipe[2].im <= round_narrow(ScaleWidth'(square_im), 15);
@@ -184,19 +184,19 @@ module tdpd_learn_output
     end
   end
 
-  // stage 4 : root times sample
+  // stage 4, root times sample
   always_ff @(posedge clk) begin
     raw_re <= RawWidth'(sample_pipe[3].i) * RawWidth'({1'b0, root});
     raw_im <= RawWidth'(sample_pipe[3].q) * RawWidth'({1'b0, root});
   end
 
-  // stage 5 : phasor, scaled by 2^shift
+  // stage 5, phasor, scaled by 2^shift
   always_ff @(posedge clk) begin
     phasor.re <= zero_pipe[4] ? '0 : round_narrow(ScaleWidth'(raw_re) <<< shift_held[1], 16);
     phasor.im <= zero_pipe[4] ? '0 : round_narrow(ScaleWidth'(raw_im) <<< shift_held[1], 16);
   end
 
-  // stage 6 : sample times phasor
+  // stage 6, sample times phasor
   always_ff @(posedge clk) begin
     mix[0] <= MixWidth'(sample_pipe[5].i) * MixWidth'(phasor.re);
     mix[1] <= MixWidth'(sample_pipe[5].q) * MixWidth'(phasor.im);
@@ -204,13 +204,13 @@ module tdpd_learn_output
     mix[3] <= MixWidth'(sample_pipe[5].q) * MixWidth'(phasor.re);
   end
 
-  // stage 7 : product sums
+  // stage 7, product sums
   always_ff @(posedge clk) begin
     mixed_re <= mix[0] - mix[1];
     mixed_im <= mix[2] + mix[3];
   end
 
-  // stage 8 : product rounded, rows aligned
+  // stage 8, product rounded, rows aligned
   always_ff @(posedge clk) begin
     product.re <= round_narrow(ScaleWidth'(mixed_re), 16);
     product.im <= round_narrow(ScaleWidth'(mixed_im), 16);

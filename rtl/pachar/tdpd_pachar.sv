@@ -41,8 +41,7 @@ module tdpd_pachar
 
   always_comb begin
     for (int unsigned slot = 0; slot < PaSlots; slot++) begin
-      slot_enabled_now[slot] = pa_slot_enabled(slot, cfg.cfg.eng.pa_order,
-                                               cfg.cfg.eng.pa_memory);
+      slot_enabled_now[slot] = pa_slot_enabled(slot, cfg.cfg.eng.pa_order, cfg.cfg.eng.pa_memory);
     end
   end
 
@@ -81,15 +80,16 @@ module tdpd_pachar
   sample_t    row_z;
   sample_t    z_current;
 
-  assign start                = engctl.start && !busy;
-  assign stop                 = engctl.stop && busy;
-  assign take                 = aligned.valid && aligned.take_pachar && ready
+  assign start = engctl.start && !busy;
+  assign stop = engctl.stop && busy;
+
+  assign take = aligned.valid && aligned.take_pachar && ready
       && (!aligned.take_learn || aligned.ready_learn);
 
   assign aligned.ready_pachar = ready;
 
   // no tuple is taken or waits, and none can arrive
-  assign no_more              = (last_taken || stopping) && !occupied && !take;
+  assign no_more = (last_taken || stopping) && !occupied && !take;
 
   // forward and update sequencers
   logic                  forward_issue;

@@ -101,11 +101,4 @@ package tdpd_pachar_pkg;
     return rounded[CoefWidth-1:0];
   endfunction
 
-  function automatic work_t work_of(input coef_t value);
-    work_t result;
-    result.re = {value.re, ExtraFrac'(0)};
-    result.im = {value.im, ExtraFrac'(0)};
-    return result;
-  endfunction
-
 endpackage

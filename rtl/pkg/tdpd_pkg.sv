@@ -163,9 +163,9 @@ package tdpd_pkg;
   // Adaptation modes and supervisor reasons
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    MODE_FROZEN   = 2'd0,
-    MODE_CHAR     = 2'd1,
-    MODE_LEARN    = 2'd2
+    MODE_FROZEN = 2'd0,
+    MODE_CHAR   = 2'd1,
+    MODE_LEARN  = 2'd2
   } adapt_mode_e;
 
   typedef enum logic [2:0] {
@@ -240,12 +240,12 @@ package tdpd_pkg;
   } sup_cfg_t;
 
   typedef struct packed {
-    logic [3:0]        power_window_log2;
-    logic [31:0]       trip_level;
-    logic [1:0]        fft_tap;
-    logic [1:0]        hist_tap;
-    logic [2:0]        carriers;
-    logic [3:0][15:0]  carrier_bins;
+    logic [3:0]       power_window_log2;
+    logic [31:0]      trip_level;
+    logic [1:0]       fft_tap;
+    logic [1:0]       hist_tap;
+    logic [2:0]       carriers;
+    logic [3:0][15:0] carrier_bins;
   } stat_cfg_t;
 
   typedef struct packed {

@@ -383,6 +383,7 @@ module tdpd_stat
   );
 
   logic unused;
-  assign unused = ^{cfg.apply, cfg.structure_change, hist_mean, out_mean_next, fft_active, spec_busy};
+  assign unused = ^{cfg.apply, cfg.structure_change, hist_mean, out_mean_next, fft_active,
+                    spec_busy};
 
 endmodule

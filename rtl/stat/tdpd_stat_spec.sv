@@ -130,7 +130,8 @@ module tdpd_stat_spec
     always_comb begin
       ce = acc_read || acc_write_q || pass_read;
       we = acc_write_q;
-      addr  = acc_write_q ? address_q[2] : (acc_read ? address_q[0] : pass_step_q[BankAddrWidth-1:0]);
+      addr  = acc_write_q ? address_q[2] :
+          (acc_read ? address_q[0] : pass_step_q[BankAddrWidth-1:0]);
       wdata = first_q[2] ? AccWidth'(power_q[half]) : acc_rdata_q[half] + AccWidth'(power_q[half]);
     end
 
@@ -233,9 +234,9 @@ module tdpd_stat_spec
       read_bin_q   <= '0;
       read_half_q  <= 1'b0;
     end else begin
-      read_ack <= read_issue_q;
-      read_data <= (read_issue_q && valid) ? bin_rdata[read_half_q] : '0;
-      read_wait_q <= (read_req || read_wait_q) && !read_issue;
+      read_ack     <= read_issue_q;
+      read_data    <= (read_issue_q && valid) ? bin_rdata[read_half_q] : '0;
+      read_wait_q  <= (read_req || read_wait_q) && !read_issue;
       read_issue_q <= read_issue;
       if (read_req) begin
         read_bin_q <= read_bin;

@@ -203,6 +203,13 @@ module tdpd_sup_state
         best_known_q <= 1'b0;
         best_q       <= 16'sh7FFF;
         level_q      <= 16'sh7FFF;
+
+        // A swap written with a start issues one edge after it, so the start
+        // could not see the cleared references. The baseline is raised here.
+        if (!stopped) begin
+          baseline_q      <= 1'b1;
+          baseline_kept_q <= 1'b0;
+        end
       end
 
       // consecutive rollbacks

@@ -20,6 +20,8 @@ module tdpd_act_chk
     input logic                      coef_tag,
     input logic                      out_tag,
     input logic      [GainWidth-1:0] gain,
+    input logic                      ramp_down,
+    input logic                      ramp_up,
     input logic                      at_unity,
     input logic                      at_floor,
     input logic                      win_req,
@@ -65,17 +67,30 @@ module tdpd_act_chk
   logic [GainWidth-1:0] floor_level;
   assign floor_level = (act_cfg.gain_floor > Unity) ? Unity : act_cfg.gain_floor;
 
-  // gain change over one edge and the step it was allowed
-  logic [GainWidth-1:0] gain_before;
-  logic [GainWidth-1:0] gain_move;
-  logic [         15:0] step_before;
+  // expected gain from the ramp commands
+  logic                 ramp_falling;
+  logic                 falling_now;
+  logic [GainWidth-1:0] expected_gain;
+  logic [GainWidth-1:0] ramp_target;
+  logic [GainWidth-1:0] distance;
+  logic [GainWidth-1:0] move;
+
+  assign falling_now = ramp_down || (ramp_falling && !ramp_up);
+  assign ramp_target = falling_now ? floor_level : Unity;
+  assign distance = (expected_gain > ramp_target) ? expected_gain - ramp_target :
+                                                    ramp_target - expected_gain;
+  assign move = (distance < GainWidth'(act_cfg.gain_step)) ? distance :
+                                                            GainWidth'(act_cfg.gain_step);
 
   always_ff @(posedge clk) begin
-    gain_before <= gain;
-    step_before <= act_cfg.gain_step;
+    if (!rst_n) begin
+      ramp_falling  <= 1'b0;
+      expected_gain <= Unity;
+    end else begin
+      ramp_falling  <= falling_now;
+      expected_gain <= (expected_gain > ramp_target) ? expected_gain - move : expected_gain + move;
+    end
   end
-
-  assign gain_move = (gain > gain_before) ? gain - gain_before : gain_before - gain;
 
   // the fields whose change brings the identity set
   logic [15:0] structure;
@@ -94,20 +109,14 @@ module tdpd_act_chk
   assert property (!out_valid |-> out_data == '0);
 
   // output gain
-  a_gain_at_most_unity :
-  assert property (gain <= Unity);
-
-  a_gain_moves_at_most_one_step :
-  assert property (##1 gain_move <= GainWidth'(step_before));
-
-  a_gain_never_falls_below_floor :
-  assert property (##1 gain < $past(gain) |-> gain >= $past(floor_level));
+  a_gain_follows_ramp :
+  assert property (gain == expected_gain);
 
   a_at_unity :
-  assert property (at_unity == (gain == Unity));
+  assert property (at_unity == (expected_gain == Unity));
 
   a_at_floor :
-  assert property (at_floor == (gain == floor_level));
+  assert property (at_floor == (expected_gain == floor_level));
 
   // one coefficient set and one tag per group
   a_tag_with_group :
@@ -158,6 +167,8 @@ bind tdpd_act tdpd_act_chk #(
     .coef_tag  (coef.tag),
     .out_tag   (tag_pipe[OutStage]),
     .gain      (gain_value),
+    .ramp_down (gain.ramp_down),
+    .ramp_up   (gain.ramp_up),
     .at_unity  (gain.at_unity),
     .at_floor  (gain.at_floor),
     .win_req   (win.req),

@@ -4,60 +4,73 @@
 
 module tdpd_align_chk
   import tdpd_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           req_valid,
-    input logic                           req_ready,
-    input cap_buf_e                       req_buf,
-    input logic        [CapWordWidth-1:0] req_word,
-    input logic                           rsp_valid,
-    input logic                           rsp_expected,
-    input logic        [  CapAddrWidth:0] length,
-    input logic                           stream_valid,
-    input logic                           stream_taken,
-    input sample_t                        stream_u,
-    input sample_t                        stream_yc,
-    input sample_t                        stream_z,
-    input logic                           stream_first,
-    input logic                           stream_last,
-    input logic                           start,
-    input logic                           busy,
-    input logic                           done,
-    input logic                           manual,
-    input logic                           stop,
-    input logic                           flush,
-    input logic                           solve_finish,
-    input logic signed [      FracBits:0] parabola,
-    input logic signed [      FracBits:0] refined,
-    input logic signed [             9:0] peak_lag,
-    input logic signed [             9:0] tap_lag,
-    input logic signed [    9+FracBits:0] delay,
-    input logic signed [    9+FracBits:0] applied,
-    input logic                           apply,
-    input logic                           hold,
-    input logic                           delay_hold,
-    input logic        [             1:0] reader_turn,
-    input logic        [             1:0] refine_degree,
-    input logic                           refine_select,
-    input logic        [             3:0] refine_late_base,
-    input logic        [             3:0] refine_early_base,
-    input logic        [             3:0] refine_issue,
-    input logic        [             4:0] cordic_index
+#(
+    localparam int unsigned DelayWidth = AlignLagWidth + FracBits
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            req_valid,
+    input logic                            req_ready,
+    input cap_buf_e                        req_buf,
+    input logic        [ CapWordWidth-1:0] req_word,
+    input logic                            rsp_valid,
+    input logic                            rsp_expected,
+    input logic        [   CapAddrWidth:0] length,
+    input logic                            stream_valid,
+    input logic                            stream_taken,
+    input sample_t                         stream_u,
+    input sample_t                         stream_yc,
+    input sample_t                         stream_z,
+    input logic                            stream_first,
+    input logic                            stream_last,
+    input logic                            start,
+    input logic                            busy,
+    input logic                            done,
+    input logic                            manual,
+    input logic                            stop,
+    input logic                            flush,
+    input logic                            solve_finish,
+    input logic signed [       FracBits:0] parabola,
+    input logic signed [       FracBits:0] refined,
+    input logic signed [AlignLagWidth-1:0] peak_lag,
+    input logic signed [AlignLagWidth-1:0] tap_lag,
+    input logic signed [   DelayWidth-1:0] delay,
+    input logic signed [   DelayWidth-1:0] applied,
+    input logic                            apply,
+    input logic                            hold,
+    input logic                            delay_hold,
+    input logic        [              1:0] reader_turn,
+    input logic        [              1:0] refine_degree,
+    input logic                            refine_select,
+    input logic        [              3:0] refine_late_base,
+    input logic        [              3:0] refine_early_base,
+    input logic        [              3:0] refine_issue,
+    input logic        [              4:0] cordic_index,
+    input logic        [              2:0] queue_push,
+    input logic        [              2:0] queue_pop,
+    input logic        [              2:0] queue_full,
+    input logic        [              2:0] queue_empty,
+    input logic                            tag_push,
+    input logic                            tag_pop,
+    input logic                            tag_full,
+    input logic                            out_push,
+    input logic                            out_pop,
+    input logic                            out_full
 );
 
   localparam int DelayReach = 64 * (AlignMaxLag + 1);
+  localparam int MeasureWidth = DelayWidth + 1;
 
-  logic signed [10+FracBits:0] measured;
-  logic signed [10+FracBits:0] applied_wide;
+  logic signed [MeasureWidth-1:0] measured;
+  logic signed [MeasureWidth-1:0] applied_wide;
 
-  assign measured     = ((11 + FracBits)'(peak_lag) <<< FracBits) + (11 + FracBits)'(refined);
-  assign applied_wide = (11 + FracBits)'(applied);
+  assign measured     = (MeasureWidth'(peak_lag) <<< FracBits) + MeasureWidth'(refined);
+  assign applied_wide = MeasureWidth'(applied);
 
   // the update lands in applied one cycle after the solver ends
-  logic                        update_q;
-  logic signed [ 9+FracBits:0] delay_q;
-  logic signed [10+FracBits:0] measured_q;
+  logic                           update_q;
+  logic signed [  DelayWidth-1:0] delay_q;
+  logic signed [MeasureWidth-1:0] measured_q;
 
   always_ff @(posedge clk) begin
     update_q   <= rst_n && solve_finish && !stop;
@@ -96,13 +109,14 @@ module tdpd_align_chk
   end
 
   // capture read port
+  logic                                     req_held;
+  logic [$bits(cap_buf_e)+CapWordWidth-1:0] request;
+
+  assign req_held = req_valid && !req_ready && !flush;
+  assign request  = {req_buf, req_word};
+
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid && !req_ready && !flush |=> req_valid && $stable(
-      req_buf
-  ) && $stable(
-      req_word
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) req_held |=> req_valid && $stable(request));
 
   a_rsp_requested :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_expected);
@@ -111,22 +125,30 @@ module tdpd_align_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid |-> ((32'(req_word) + 1) * Lanes <= 32'(length)));
 
+  // read queues, response tags and the stream queue
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & queue_full & ~queue_pop) == '0);
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & queue_empty) == '0);
+
+  a_tag_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_push && tag_full && !tag_pop));
+
+  a_out_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_push && out_full && !out_pop));
+
   // aligned stream
+  logic                         held;
+  logic [3*$bits(sample_t)+1:0] tuple;
+
   // A tuple held at a stop stays for the cycle after the stop and is
   // withdrawn in the cycle after that, so only that one cycle is exempt.
+  assign held  = stream_valid && !stream_taken && !stop_q;
+  assign tuple = {stream_u, stream_yc, stream_z, stream_first, stream_last};
+
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stream_valid && !stream_taken && !stop_q |=> stream_valid && $stable(
-      stream_u
-  ) && $stable(
-      stream_yc
-  ) && $stable(
-      stream_z
-  ) && $stable(
-      stream_first
-  ) && $stable(
-      stream_last
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) held |=> stream_valid && $stable(tuple));
 
   // one done for every accepted start
   a_done_after_start :
@@ -142,7 +164,7 @@ module tdpd_align_chk
 
   a_refine_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    solve_finish |-> tap_lag == 10'(delay >>> FracBits));
+    solve_finish |-> tap_lag == AlignLagWidth'(delay >>> FracBits));
 
   // delay hold
   a_delay_near_refined :
@@ -238,5 +260,15 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .refine_late_base (u_solve.u_refine.late_base),
     .refine_early_base(u_solve.u_refine.early_base),
     .refine_issue     (u_solve.u_refine.issue),
-    .cordic_index     (u_solve.u_cordic.index)
+    .cordic_index     (u_solve.u_cordic.index),
+    .queue_push       (u_reader.push),
+    .queue_pop        (u_reader.word_pop),
+    .queue_full       (u_reader.queue_full_unused),
+    .queue_empty      (u_reader.queue_empty_unused),
+    .tag_push         (u_reader.handshake),
+    .tag_pop          (caprd.rsp_valid && !u_reader.tag_empty),
+    .tag_full         (u_reader.tag_full_unused),
+    .out_push         (u_stream.norm_valid),
+    .out_pop          (u_stream.take),
+    .out_full         (u_stream.queue_full_unused)
 );

@@ -25,7 +25,9 @@ module tdpd_cap_chk
     input logic        [             2:0] window_grant,
     input logic        [             2:0] window_pending,
     input logic        [             2:0] window_req,
+    input logic        [             2:0] window_write,
     input logic        [             2:0] window_ack,
+    input logic        [             2:0] window_err,
     input logic                           register_req,
     input logic                           register_ack,
     input logic        [             2:0] ram_enable,
@@ -90,6 +92,15 @@ module tdpd_cap_chk
 
     a_window_one_request :
     assert property (window_req[b] |-> !window_pending[b]);
+
+    // a read is answered four cycles after the request, five when it waits
+    // for an engine read, and a refused access in the next cycle
+    a_window_read_answer :
+    assert property (window_req[b] && !window_write[b] && !busy |->
+                     ##[4:5] window_ack[b] && !window_err[b]);
+
+    a_window_refused_answer :
+    assert property (window_req[b] && (window_write[b] || busy) |=> window_ack[b] && window_err[b]);
   end
 
   // writes of one capture fill each buffer in word order
@@ -142,9 +153,14 @@ module tdpd_cap_chk
   a_register_ack :
   assert property (register_req |=> register_ack);
 
-  // no buffer is touched while the unit is in reset
+  // no engine read is taken in reset or in the first cycle after it
+  a_no_take_in_reset :
+  assert property (disable iff (1'b0) !rst_n || $past(!rst_n) |-> !req_ready);
+
+  // no buffer is touched while the unit is in reset, from the first reset edge
+  // to the first cycle after reset
   a_ram_idle_in_reset :
-  assert property ($past(!rst_n) |-> ram_enable == '0);
+  assert property (disable iff (1'b0) !rst_n |=> ram_enable == '0);
 
 endmodule
 
@@ -169,7 +185,9 @@ bind tdpd_cap tdpd_cap_chk u_cap_chk (
     .window_grant  ({u_port_obs.window_grant, u_port_y.window_grant, u_port_u.window_grant}),
     .window_pending({u_port_obs.pending_q, u_port_y.pending_q, u_port_u.pending_q}),
     .window_req    ({win_obs.req, win_y.req, win_u.req}),
+    .window_write  ({win_obs.write, win_y.write, win_u.write}),
     .window_ack    ({win_obs.ack, win_y.ack, win_u.ack}),
+    .window_err    ({win_obs.err, win_y.err, win_u.err}),
     .register_req  (win.req),
     .register_ack  (win.ack),
     .ram_enable    ({u_port_obs.ram_ce_q, u_port_y.ram_ce_q, u_port_u.ram_ce_q}),

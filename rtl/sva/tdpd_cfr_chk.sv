@@ -58,8 +58,10 @@ module tdpd_cfr_chk
   endfunction
 
   // transmit path
+  // ready is low in every reset cycle and the first cycle after, so this one
+  // stays enabled in reset
   a_ready_follows_reset :
-  assert property (tx_ready == ($past(rst_n) && rst_n));
+  assert property (disable iff (1'b0) tx_ready == ($past(rst_n) && rst_n));
 
   a_valid_latency :
   assert property (settle == SettleWidth'(LatCfr) |-> out_valid == accept_history[LatCfr-1]);

@@ -11,6 +11,7 @@ module tdpd_cfr_pulses_chk
     input logic                      enable,
     input logic [GeneratorWidth-1:0] generators,
     input logic                      drain_req,
+    input logic                      peak_valid,
     input logic [    Generators-1:0] start,
     input logic [   OffsetWidth-1:0] offset,
     input logic [    Generators-1:0] busy,
@@ -69,7 +70,12 @@ module tdpd_cfr_pulses_chk
 
     // the lowest free generator takes the peak
     a_lowest_free :
-    assert property (start[g] |-> (busy & Below) == Below || generators <= GeneratorWidth'(g));
+    assert property (start[g] |-> (busy & Below) == Below);
+
+    // a peak is dropped only when every generator in use is busy
+    a_free_generator_taken :
+    assert property (peak_valid && enable && !drain_req && !busy[g] &&
+                     GeneratorWidth'(g) < generators |-> start != '0);
 
     // every pulse reads its 32 words without a break
     a_pulse_length :
@@ -107,6 +113,7 @@ bind tdpd_cfr_pulses tdpd_cfr_pulses_chk u_pulses_chk (
     .enable    (enable),
     .generators(generators),
     .drain_req (drain_req),
+    .peak_valid(stage_q[WeightDepth-1].valid),
     .start     (start),
     .offset    (pulse.offset),
     .busy      (busy),

@@ -23,14 +23,20 @@ module tdpd_coef_chk
     input logic            wb_valid,
     input logic            wb_refused,
     input logic            win_req,
-    input logic            win_ack,
-    input logic            win_pend
+    input logic            win_ack
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  function automatic coef_set_t identity_set();
+    coef_set_t set;
+    set       = '0;
+    set[0].re = CoefOne;
+    return set;
+  endfunction
 
   // exclusivity
   a_active_never_written :
@@ -55,18 +61,17 @@ module tdpd_coef_chk
   a_swap_not_in_writeback :
   assert property (##1 $changed(active_q) |-> !$past(wb_open));
 
+  // These two restate the output assigns of the unit. They are kept as the
+  // simulation form of the swap proof's properties of the same names.
   a_tag_is_active :
   assert property (tag == active_q);
 
   a_output_is_active_bank :
   assert property (coef_out == (active_q ? bank1 : bank0));
 
-  function automatic coef_set_t identity_set();
-    coef_set_t set;
-    set       = '0;
-    set[0].re = CoefOne;
-    return set;
-  endfunction
+  // bank 0 with the identity set from the first cycle after reset
+  a_reset_set :
+  assert property ($past(!rst_n) |-> !tag && coef_out == identity_set());
 
   a_swap_takes_whole_shadow :
   assert property (##1 $changed(
@@ -93,11 +98,24 @@ module tdpd_coef_chk
   assert property (##1 wb_refused |-> $past(wb_valid));
 
   // window: one request at a time, one ack per request
+  logic window_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_open <= 1'b0;
+    end else if (win_req) begin
+      window_open <= 1'b1;
+    end else if (win_ack) begin
+      window_open <= 1'b0;
+    end
+  end
+
+  // a new request may meet the ack of the one before
   a_window_one_request :
-  assert property (win_req |-> !win_pend);
+  assert property (win_req |-> !window_open || win_ack);
 
   a_window_ack_after_request :
-  assert property (##1 win_ack |-> $past(win_pend));
+  assert property (win_ack |-> window_open);
 
 endmodule
 
@@ -120,6 +138,5 @@ bind tdpd_coef tdpd_coef_chk u_coef_chk (
     .wb_valid        (bankwr.valid),
     .wb_refused      (bankwr.refused),
     .win_req         (win.req),
-    .win_ack         (win.ack),
-    .win_pend        (win_pend_q)
+    .win_ack         (win.ack)
 );

@@ -6,35 +6,42 @@ module tdpd_learn_chk
   import tdpd_pkg::*;
   import tdpd_learn_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     valid,
-    input logic                     take_learn,
-    input logic                     take_pachar,
-    input logic                     ready_pachar,
-    input logic                     ready,
-    input logic                     last,
-    input sample_t                  u,
-    input sample_t                  yc,
-    input sample_t                  z,
-    input logic                     start,
-    input logic                     stop,
-    input logic                     reset_model,
-    input logic                     busy,
-    input logic                     done,
-    input logic                     saturated,
-    input logic                     idle,
-    input logic                     last_seen,
-    input logic                     kept,
-    input logic                     open,
-    input logic                     beat,
-    input logic    [ SlotWidth-1:0] slot,
-    input logic                     close,
-    input logic                     abort,
-    input logic    [GroupWidth-1:0] group
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         valid,
+    input logic                         take_learn,
+    input logic                         take_pachar,
+    input logic                         ready_pachar,
+    input logic                         ready,
+    input logic                         last,
+    input sample_t                      u,
+    input sample_t                      yc,
+    input sample_t                      z,
+    input logic                         start,
+    input logic                         stop,
+    input logic                         reset_model,
+    input logic                         busy,
+    input logic                         done,
+    input logic                         saturated,
+    input logic                         idle,
+    input logic                         last_seen,
+    input logic                         kept,
+    input logic                         open,
+    input logic                         beat,
+    input logic        [ SlotWidth-1:0] slot,
+    input logic                         close,
+    input logic                         abort,
+    input logic        [GroupWidth-1:0] group,
+    input logic                         pop,
+    input logic                         in_available,
+    input logic                         in_empty,
+    input int unsigned                  in_stored,
+    input int unsigned                  in_pending
 );
 
   localparam int unsigned BeatCountWidth = SlotWidth + 1;
+  localparam int unsigned SampleBits = $bits(sample_t);
+  localparam int unsigned BufferDepth = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -42,6 +49,7 @@ module tdpd_learn_chk
   default disable iff (!rst_n);
 
   logic                             take;
+  logic        [    3*SampleBits:0] tuple;
   logic                             started;
   logic                             stop_seen;
   logic        [BeatCountWidth-1:0] beats;
@@ -53,7 +61,8 @@ module tdpd_learn_chk
     $error("tdpd_learn_chk: %s failed", name);
   endfunction
 
-  assign take = valid && take_learn && ready && (!take_pachar || ready_pachar);
+  assign take  = valid && take_learn && ready && (!take_pachar || ready_pachar);
+  assign tuple = {u, yc, z, last};
 
   // window position and row order that each lane of a group reads, before
   // the array's clamps
@@ -94,15 +103,7 @@ module tdpd_learn_chk
 
   // aligned stream
   a_tuple_held :
-  assert property (valid && take_learn && !take && busy && !stop |=> valid && $stable(
-      u
-  ) && $stable(
-      yc
-  ) && $stable(
-      z
-  ) && $stable(
-      last
-  ))
+  assert property (valid && take_learn && !take && busy && !stop |=> valid && $stable(tuple))
   else fail("a_tuple_held");
 
   a_no_take_idle :
@@ -124,6 +125,19 @@ module tdpd_learn_chk
   a_no_take_after_stop :
   assert property (stop && busy |=> !ready)
   else fail("a_no_take_after_stop");
+
+  // look-ahead buffer, four tuples counted from the cycle they are taken
+  a_buffer_bound :
+  assert property (in_pending <= BufferDepth)
+  else fail("a_buffer_bound");
+
+  a_buffer_stored :
+  assert property (in_stored <= in_pending)
+  else fail("a_buffer_stored");
+
+  a_pad_after_last :
+  assert property (pop && !in_available |-> last_seen && in_empty)
+  else fail("a_pad_after_last");
 
   // write-back framing
   a_beat_in_open :
@@ -291,5 +305,10 @@ bind tdpd_learn tdpd_learn_chk u_learn_chk (
     .slot        (bankwr.slot),
     .close       (bankwr.close),
     .abort       (bankwr.abort),
-    .group       (group)
+    .group       (group),
+    .pop         (pop),
+    .in_available(in_available),
+    .in_empty    (in_empty),
+    .in_stored   (32'(u_input.stored)),
+    .in_pending  (32'(u_input.pending))
 );

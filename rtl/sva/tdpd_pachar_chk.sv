@@ -13,7 +13,6 @@ module tdpd_pachar_chk
     input logic                     take_learn,
     input logic                     ready,
     input logic                     ready_learn,
-    input logic                     first,
     input sample_t                  yc,
     input logic                     start,
     input logic                     stop,
@@ -21,12 +20,18 @@ module tdpd_pachar_chk
     input logic                     done,
     input logic                     stopping,
     input logic                     last_taken,
+    input logic                     consume,
     input logic                     work_write,
     input logic                     round_write,
     input logic                     window_write,
     input logic                     saturated,
     input logic    [GroupWidth-1:0] forward_group,
-    input logic    [GroupWidth-1:0] update_group
+    input logic    [GroupWidth-1:0] update_group,
+    input logic                     win_req,
+    input logic                     win_write,
+    input logic                     win_ack,
+    input logic                     win_err,
+    input logic    [          31:0] win_rdata
 );
 
   default clocking cb @(posedge clk);
@@ -36,23 +41,22 @@ module tdpd_pachar_chk
 
   logic take;
   logic started;
-  logic took_any;
   logic stop_seen;
   logic stop_q;
+  logic held;
 
   assign take = valid && take_pachar && ready && (!take_learn || ready_learn);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started   <= 1'b0;
-      took_any  <= 1'b0;
       stop_seen <= 1'b0;
       stop_q    <= 1'b0;
+      held      <= 1'b0;
     end else begin
       stop_q <= stop && busy;
       if (start && !busy) begin
         started   <= 1'b1;
-        took_any  <= 1'b0;
         stop_seen <= 1'b0;
       end else if (done) begin
         started <= 1'b0;
@@ -61,7 +65,9 @@ module tdpd_pachar_chk
         stop_seen <= 1'b1;
       end
       if (take) begin
-        took_any <= 1'b1;
+        held <= 1'b1;
+      end else if (consume) begin
+        held <= 1'b0;
       end
     end
   end
@@ -72,9 +78,6 @@ module tdpd_pachar_chk
   a_tuple_held :
   assert property (valid && take_pachar && !take && !stop_q |=> valid && $stable(yc));
 
-  a_first_tuple_first :
-  assert property (take && !took_any |-> first);
-
   a_no_take_idle :
   assert property (take |-> busy);
 
@@ -83,6 +86,13 @@ module tdpd_pachar_chk
 
   a_no_take_after_stop :
   assert property (stopping |-> !ready);
+
+  // the input buffer holds one tuple, from its take until its row is consumed
+  a_one_tuple_buffered :
+  assert property (take |-> !held);
+
+  a_buffer_empty_when_idle :
+  assert property (!busy |-> !held);
 
   // block
   a_start_raises_busy :
@@ -117,6 +127,19 @@ module tdpd_pachar_chk
   a_update_group_range :
   assert property (update_group < GroupWidth'(PaGroups));
 
+  // register window
+  a_window_answer :
+  assert property (win_req |-> ##2 win_ack);
+
+  a_window_ack_requested :
+  assert property (win_ack |-> $past(win_req, 2));
+
+  a_window_write_refused_busy :
+  assert property (win_req && win_write ##1 busy |=> win_err);
+
+  a_window_quiet_without_ack :
+  assert property (!win_ack |-> !win_err && win_rdata == '0);
+
 endmodule
 
 bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
@@ -127,7 +150,6 @@ bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
     .take_learn   (aligned.take_learn),
     .ready        (aligned.ready_pachar),
     .ready_learn  (aligned.ready_learn),
-    .first        (aligned.first),
     .yc           (aligned.yc),
     .start        (engctl.start),
     .stop         (engctl.stop),
@@ -135,10 +157,16 @@ bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
     .done         (engctl.done),
     .stopping     (stopping),
     .last_taken   (last_taken),
+    .consume      (consume),
     .work_write   (work_write),
     .round_write  (round_write),
     .window_write (window_write_re || window_write_im || window_write_step),
     .saturated    (saturated),
     .forward_group(forward_group),
-    .update_group (update_group)
+    .update_group (update_group),
+    .win_req      (win.req),
+    .win_write    (win.write),
+    .win_ack      (win.ack),
+    .win_err      (win.err),
+    .win_rdata    (win.rdata)
 );

@@ -8,41 +8,40 @@ module tdpd_stat_chk
 #(
     parameter int unsigned AckBound = 400
 ) (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic                                                      win_req,
-    input logic                                                      win_ack,
-    input logic                                                      win_err,
-    input logic        [                       31:0]                 win_rdata,
-    input logic        [WinEvents-EvCounterFull-2:0]                 spare_events,
-    input logic                                                      trip,
-    input logic                                                      trip_clear,
-    input logic                                                      compare,
-    input logic        [                       31:0]                 mean,
-    input logic        [                       31:0]                 trip_level,
-    input logic        [         SnapPeriodLog2-1:0]                 offset,
-    input logic        [                        2:0]                 fft_state,
-    input logic                                                      fft_active,
-    input logic                                                      result_go,
-    input logic                                                      publish,
-    input logic                                                      pass_busy,
-    input logic        [                        3:0]                 bank_write,
-    input logic        [                        3:0]                 bank_read,
-    input logic                                                      acc_read,
-    input logic                                                      acc_write,
-    input logic                                                      pass_read,
-    input logic        [               Carriers-1:0][  SumWidth-1:0] carrier_power,
-    input logic        [                       31:0]                 spectrum_count,
-    input hist_state_e                                               hist_state,
-    input logic                                                      hist_count_read,
-    input logic                                                      hist_count_write,
-    input logic                                                      hist_read_parity,
-    input logic                                                      hist_write_parity,
-    input logic                                                      hist_host_read,
-    input logic                                                      hist_clear,
-    input logic        [               Counters-1:0]                 counter_clear,
-    input logic        [               Counters-1:0]                 counter_preset,
-    input logic        [               Counters-1:0][CountWidth-1:0] count
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             win_req,
+    input logic                                             win_ack,
+    input logic                                             win_err,
+    input logic        [              31:0]                 win_rdata,
+    input logic                                             trip,
+    input logic                                             trip_clear,
+    input logic                                             compare,
+    input logic        [              31:0]                 mean,
+    input logic        [              31:0]                 trip_level,
+    input logic        [SnapPeriodLog2-1:0]                 offset,
+    input logic        [               2:0]                 fft_state,
+    input logic                                             fft_active,
+    input logic                                             result_go,
+    input logic                                             publish,
+    input logic                                             pass_busy,
+    input logic        [               3:0]                 bank_write,
+    input logic        [               3:0]                 bank_read,
+    input logic                                             acc_read,
+    input logic                                             acc_write,
+    input logic                                             pass_read,
+    input logic        [      Carriers-1:0][  SumWidth-1:0] carrier_power,
+    input logic        [              31:0]                 spectrum_count,
+    input hist_state_e                                      hist_state,
+    input logic                                             hist_count_read,
+    input logic                                             hist_count_write,
+    input logic                                             hist_read_parity,
+    input logic                                             hist_write_parity,
+    input logic                                             hist_host_read,
+    input logic                                             hist_clear,
+    input logic        [      Counters-1:0]                 counter_clear,
+    input logic        [      Counters-1:0]                 counter_preset,
+    input logic        [      Counters-1:0][CountWidth-1:0] count
 );
 
   default clocking cb @(posedge clk);
@@ -101,9 +100,6 @@ module tdpd_stat_chk
 
   a_no_data_without_ack :
   assert property (!win_ack |-> win_rdata == '0 && !win_err);
-
-  a_unused_events :
-  assert property (spare_events == '0);
 
   // ---------------------------------------------------------------------------
   // Trip flag
@@ -206,7 +202,6 @@ bind tdpd_stat tdpd_stat_chk u_stat_chk (
     .win_ack          (win.ack),
     .win_err          (win.err),
     .win_rdata        (win.rdata),
-    .spare_events     (win.events[tdpd_pkg::WinEvents-1:tdpd_stat_pkg::EvCounterFull+1]),
     .trip             (trip_q),
     .trip_clear       (trip.clear),
     .compare          (compare_q),

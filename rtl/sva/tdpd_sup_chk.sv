@@ -75,6 +75,8 @@ module tdpd_sup_chk
   assert property (safe |-> !(arm || align_start || pachar_start || learn_start));
 
   // verdict and recheck
+  // The recheck port is the flag register. The status bit masks it with
+  // verified, which would make a_recheck_unverified hold by construction.
   a_one_verdict :
   assert property ($onehot0({accept, reject, hold}));
 
@@ -211,5 +213,5 @@ bind tdpd_sup tdpd_sup_chk u_sup_chk (
     .accept        (verdict_accept),
     .reject        (verdict_reject),
     .hold          (verdict_hold),
-    .recheck       (recheck)
+    .recheck       (recheck_q)
 );

@@ -5,74 +5,74 @@
 module tdpd_top
   import tdpd_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // transmit input
-    input  logic                    s_axis_tx_tvalid,
-    output logic                    s_axis_tx_tready,
-    input  logic [BeatWidth-1:0]    s_axis_tx_tdata,
+    input  logic                 s_axis_tx_tvalid,
+    output logic                 s_axis_tx_tready,
+    input  logic [BeatWidth-1:0] s_axis_tx_tdata,
 
     // transmit output
-    output logic                    m_axis_tx_tvalid,
-    output logic [BeatWidth-1:0]    m_axis_tx_tdata,
+    output logic                 m_axis_tx_tvalid,
+    output logic [BeatWidth-1:0] m_axis_tx_tdata,
 
     // observation input
-    input  logic                    s_axis_obs_tvalid,
-    output logic                    s_axis_obs_tready,
-    input  logic [BeatWidth-1:0]    s_axis_obs_tdata,
+    input  logic                 s_axis_obs_tvalid,
+    output logic                 s_axis_obs_tready,
+    input  logic [BeatWidth-1:0] s_axis_obs_tdata,
 
     // APB4
     input  logic                    psel,
     input  logic                    penable,
     input  logic                    pwrite,
     input  logic [ApbAddrWidth-1:0] paddr,
-    input  logic [31:0]             pwdata,
-    input  logic [3:0]              pstrb,
-    input  logic [2:0]              pprot,
-    output logic [31:0]             prdata,
+    input  logic [            31:0] pwdata,
+    input  logic [             3:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [            31:0] prdata,
     output logic                    pready,
     output logic                    pslverr,
 
-    output logic                    irq
+    output logic irq
 );
 
   // ---------------------------------------------------------------------------
   // Interfaces
   // ---------------------------------------------------------------------------
-  tdpd_stream_if   tx_in ();
-  tdpd_stream_if   act_in ();
-  tdpd_stream_if   tx_out ();
-  tdpd_stream_if   obs_in ();
+  tdpd_stream_if tx_in ();
+  tdpd_stream_if act_in ();
+  tdpd_stream_if tx_out ();
+  tdpd_stream_if obs_in ();
 
-  tdpd_cfg_if      cfg_link ();
-  tdpd_ctl_if      ctl ();
-  tdpd_coef_if     coef_link ();
-  tdpd_bankctl_if  bankctl ();
-  tdpd_bankwr_if   bankwr ();
-  tdpd_gain_if     gain ();
-  tdpd_capctl_if   capctl ();
-  tdpd_caprd_if    caprd ();
+  tdpd_cfg_if cfg_link ();
+  tdpd_ctl_if ctl ();
+  tdpd_coef_if coef_link ();
+  tdpd_bankctl_if bankctl ();
+  tdpd_bankwr_if bankwr ();
+  tdpd_gain_if gain ();
+  tdpd_capctl_if capctl ();
+  tdpd_caprd_if caprd ();
   tdpd_alignctl_if alignctl ();
-  tdpd_aligned_if  aligned ();
-  tdpd_engctl_if   pachar_ctl ();
-  tdpd_engctl_if   learn_ctl ();
-  tdpd_hmodel_if   hmodel ();
-  tdpd_trip_if     trip_link ();
-  tdpd_stat_ev_if  stat_events ();
+  tdpd_aligned_if aligned ();
+  tdpd_engctl_if pachar_ctl ();
+  tdpd_engctl_if learn_ctl ();
+  tdpd_hmodel_if hmodel ();
+  tdpd_trip_if trip_link ();
+  tdpd_stat_ev_if stat_events ();
 
-  tdpd_win_if      win_act ();
-  tdpd_win_if      win_cfr ();
-  tdpd_win_if      win_coef ();
-  tdpd_win_if      win_pachar ();
-  tdpd_win_if      win_learn ();
-  tdpd_win_if      win_align ();
-  tdpd_win_if      win_sup ();
-  tdpd_win_if      win_stat ();
-  tdpd_win_if      win_cap ();
-  tdpd_win_if      win_cap_u ();
-  tdpd_win_if      win_cap_y ();
-  tdpd_win_if      win_cap_obs ();
+  tdpd_win_if win_act ();
+  tdpd_win_if win_cfr ();
+  tdpd_win_if win_coef ();
+  tdpd_win_if win_pachar ();
+  tdpd_win_if win_learn ();
+  tdpd_win_if win_align ();
+  tdpd_win_if win_sup ();
+  tdpd_win_if win_stat ();
+  tdpd_win_if win_cap ();
+  tdpd_win_if win_cap_u ();
+  tdpd_win_if win_cap_y ();
+  tdpd_win_if win_cap_obs ();
 
   // ---------------------------------------------------------------------------
   // Flat ports
@@ -192,13 +192,13 @@ module tdpd_top
   // ---------------------------------------------------------------------------
   // counted events, taken from the windows' event lines and the bank commands
   assign stat_events.act_saturated = win_act.events[tdpd_stat_pkg::ActEvSaturated];
-  assign stat_events.cfr_clipped   = win_cfr.events[tdpd_stat_pkg::CfrEvClipped];
-  assign stat_events.cfr_dropped   = win_cfr.events[tdpd_stat_pkg::CfrEvDroppedA] |
-                                     win_cfr.events[tdpd_stat_pkg::CfrEvDroppedB];
+  assign stat_events.cfr_clipped = win_cfr.events[tdpd_stat_pkg::CfrEvClipped];
+  assign stat_events.cfr_dropped =
+      win_cfr.events[tdpd_stat_pkg::CfrEvDroppedA] | win_cfr.events[tdpd_stat_pkg::CfrEvDroppedB];
   assign stat_events.eng_saturated = win_sup.events[tdpd_stat_pkg::SupEvSaturated];
-  assign stat_events.commit        = bankctl.commit;
-  assign stat_events.rollback      = bankctl.rollback;
-  assign stat_events.frozen        = win_sup.events[tdpd_stat_pkg::SupEvFrozen];
+  assign stat_events.commit = bankctl.commit;
+  assign stat_events.rollback = bankctl.rollback;
+  assign stat_events.frozen = win_sup.events[tdpd_stat_pkg::SupEvFrozen];
 
   tdpd_stat u_stat (
       .clk      (clk),
