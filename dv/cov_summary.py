@@ -3,6 +3,7 @@
 # cov_summary.py : merged line, branch and cover point figures
 # =============================================================================
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -10,6 +11,7 @@ from summary import known_issues
 
 TARGET = 90.0
 HERE = pathlib.Path(__file__).parent
+ROOT = HERE.parent
 
 
 def exclusions():
@@ -78,6 +80,37 @@ def read_info(path):
     return files
 
 
+def function_excluded(path, function):
+    """True when FUNCTION in the source at PATH holds a coverage_off region."""
+    source = ROOT / path
+    if not source.exists():
+        return False
+    found = re.search(r"\bfunction\b[^;]*?\b" + re.escape(function) + r"\s*\((.*?)\bendfunction\b",
+                      source.read_text(), re.S)
+    return bool(found) and "coverage_off" in found.group(1)
+
+
+def stale_exclusions(excluded, files):
+    """Exclusions that match no file, unit or coverage_off function of the data."""
+    units = {unit_of(path) for path in files}
+    stale = []
+    for entry in excluded:
+        path, _, function = entry.partition(":")
+        if function:
+            matched = path in files and function_excluded(path, function)
+        elif "/" in path:
+            matched = path in files
+        else:
+            matched = path in units
+        if not matched:
+            stale.append(entry)
+    return sorted(stale)
+
+
+def percent(hit, total, noun):
+    return f"{hit:>6}/{total:<6} {100.0 * hit / total:5.1f} %" if total else f"{'no ' + noun:<21}"
+
+
 def unit_of(path):
     parts = pathlib.PurePath(path).parts
     return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
@@ -129,12 +162,10 @@ def main():
         rows.append((unit, hit_lines, lines, hit_branches, branches))
     rows.append(("all", *sums))
 
-    report = ["unit       lines            branches"]
+    report = ["unit       lines                  branches"]
     for unit, hit_lines, lines, hit_branches, branches in rows:
-        line_pct = 100.0 * hit_lines / lines if lines else 100.0
-        branch_pct = 100.0 * hit_branches / branches if branches else 100.0
-        report.append(f"{unit:<10} {hit_lines:>6}/{lines:<6} {line_pct:5.1f} %"
-                      f"  {hit_branches:>6}/{branches:<6} {branch_pct:5.1f} %")
+        report.append(f"{unit:<10} {percent(hit_lines, lines, 'lines')}"
+                      f"  {percent(hit_branches, branches, 'branches')}")
     for path, reason in sorted(excluded.items()):
         report.append(f"excluded {path}: {reason}")
 
@@ -166,14 +197,14 @@ def main():
     (root / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
 
-    line_all = 100.0 * sums[0] / sums[1]
-    branch_all = 100.0 * sums[2] / sums[3] if sums[3] else 100.0
+    line_all = f"{100.0 * sums[0] / sums[1]:.1f} %" if sums[1] else "none"
+    branch_all = f"{100.0 * sums[2] / sums[3]:.1f} %" if sums[3] else "none"
     below = [row[0] for row in rows
              if (row[2] and 100.0 * row[1] / row[2] < TARGET)
              or (row[4] and 100.0 * row[3] / row[4] < TARGET)]
     total_bins = len(bins)
     hit_bins = sum(1 for count in bins.values() if count > 0)
-    print(f"coverage: lines {line_all:.1f} %, branches {branch_all:.1f} %, target {TARGET:.0f} %"
+    print(f"coverage: lines {line_all}, branches {branch_all}, target {TARGET:.0f} %"
           f" in every unit")
     print(f"coverage: cover point bins {hit_bins} of {total_bins} hit,"
           f" {len([n for n in bins if bins[n] == 0 and n in point_excluded])} excluded")
@@ -181,6 +212,10 @@ def main():
     failed = False
     if not bins:
         print("coverage: FAILED, no cover point in the coverage data")
+        failed = True
+    stale = stale_exclusions(excluded, files)
+    if stale:
+        print("coverage: FAILED, exclusions that match nothing: " + ", ".join(stale))
         failed = True
     unknown = sorted(name for name in point_excluded if name not in bins)
     if unknown:

@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Verilator counts lines and branches, so the tests run a second time under
-# it. The inputs are the case folders that make test prepared, so the
-# coverage run follows make test.
+# it. Each run prepares its inputs in its own folder with the generator and
+# seed of its test, so that it waits for no test.
 
 COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
@@ -12,11 +12,14 @@ COV_JOBS  ?= 2
 # compiler spends over twenty minutes on the top testbench's initial blocks.
 COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timescale 1ps/1ps \
              --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
-             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-             -j $(COV_JOBS) rtl/lint_waivers.vlt
+             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" rtl/lint_waivers.vlt
 
-# Runs left out of the coverage run, each with its reason in
-# doc/verification.rst (Section "Line and branch coverage").
+# Under make -j the compiler runs take job slots from make, and otherwise
+# COV_JOBS at a time.
+cov_build_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
+
+# Runs left out of the coverage run, each with its reason in "Tamarisk-DPD
+# verification", section "Line and branch coverage".
 COV_SKIP := loop_learn_wh loop_learn_cfr loop_pa_step loop_diverge learn_arctan unit_cap_macros \
             unit_cfr_macros unit_stat_macros
 
@@ -38,7 +41,7 @@ coverage: $(COV_RUNS:%=$(COV_DIR)/run/%/result)
 
 $(COV_DIR)/bin/tdpd_tb/done:
 	@mkdir -p $(@D)
-	@verilator $(COV_FLAGS) --top-module tdpd_tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
+	@verilator $(COV_FLAGS) $(cov_build_jobs) --top-module tdpd_tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
 	@touch $@
@@ -48,7 +51,7 @@ cov_unit_files = $($(firstword $(foreach t,$(COV_UNIT),$(if $(filter $(1),$($(t)
 
 $(COV_DIR)/bin/%/done:
 	@mkdir -p $(@D)
-	@verilator $(COV_FLAGS) --top-module $* $(foreach f,$(call cov_unit_files,$*),-f $(f)) \
+	@verilator $(COV_FLAGS) $(cov_build_jobs) --top-module $* $(foreach f,$(call cov_unit_files,$*),-f $(f)) \
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
 	@touch $@
@@ -59,19 +62,24 @@ $(COV_DIR)/bin/%/done:
 # does not count as one that ought to exist.
 $(foreach t,$(COV_UNIT),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/bin/$($(t)_TOP)/done))
 
-# A run fails when its testbench fails under Verilator. The unit tests reuse
-# the inputs of make test; random start tests start from random register
-# values.
+# A run fails when its inputs cannot be prepared or its testbench fails under
+# Verilator. A unit run takes the generator and plusargs of its test with the
+# test's folder replaced by its own. Random start tests start from random
+# register values.
 cov_random_args = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+cov_unit_paths  = $(subst $(TEST_DIR)/unit_$(1)/,$(COV_DIR)/run/unit_$(1)/,$(2))
 
 .SECONDEXPANSION:
 
 $(COV_DIR)/run/unit_%/result: $$(COV_DIR)/bin/$$(unit_$$*_TOP)/done FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if $(COV_DIR)/bin/$(unit_$*_TOP)/sim $(unit_$*_ARGS) $(if $(unit_$*_RANDOM),$(cov_random_args)) \
+	@if ! { $(if $(unit_$*_PREP),$(call cov_unit_paths,$*,$(unit_$*_PREP)) > $(@D)/prep.log 2>&1,true); }; then \
+	   echo "FAIL prep" > $@; \
+	 elif $(COV_DIR)/bin/$(unit_$*_TOP)/sim $(call cov_unit_paths,$*,$(unit_$*_ARGS)) \
+	      $(if $(unit_$*_RANDOM),$(cov_random_args)) \
 	      +verilator+coverage+file+$(abspath $(@D))/coverage.dat > $(@D)/sim.log 2>&1 \
-	    && grep -Eq '$(UNIT_PASS)' $(@D)/sim.log; then \
+	    && $(call unit_passed,$*,$(@D)/sim.log); then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
 	@echo "coverage unit_$*: $$(cat $@)"
 
@@ -92,13 +100,15 @@ $(COV_DIR)/run/random_start_%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
 $(COV_DIR)/run/%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@test -f $(TEST_DIR)/$*/case.json || { echo "FAIL no case folder" > $@; echo "coverage $*: no case folder, run make test first"; exit 1; }
-	@cp $(TEST_DIR)/$*/*.txt $(TEST_DIR)/$*/case.json $(@D)/
-	@$(call cov_top_run,$(@D),+max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json))
+	@if ! $(PYTHON) dv/model/make_case.py $* $(@D) > $(@D)/prep.log 2>&1; then \
+	   echo "FAIL prep" > $@; \
+	 else \
+	   $(call cov_top_run,$(@D),+max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json)); \
+	 fi
 	@echo "coverage $*: $$(cat $@)"
 
 # $(call cov_top_run,DIR,PLUSARGS)
 cov_top_run = if $(COV_DIR)/bin/tdpd_tb/sim +case=$(abspath $(1)) $(2) \
                    +verilator+coverage+file+$(abspath $(1))/coverage.dat > $(1)/sim.log 2>&1 \
-                 && grep -q "CASE .* PASS" $(1)/sim.log; then \
+                 && grep -Eq '$(CASE_PASS)' $(1)/sim.log; then \
                 echo PASS > $(1)/result; else echo "FAIL sim" > $(1)/result; fi

@@ -5,6 +5,38 @@
 TEST_DIR := $(BUILD)/test
 
 # -----------------------------------------------------------------------------
+# Model self-checks and generated files
+# -----------------------------------------------------------------------------
+# Each passes when its command exits with 0. make test and the goal ci start
+# these ahead of the design's tests, which do not wait for them.
+CHECK_TESTS := model_selftest twin_check regs_header table_pow table_rsqrt table_stat table_sup_log
+
+model_selftest_CHECK := $(PYTHON) dv/model/selftest.py
+twin_check_CHECK     := $(PYTHON) dv/model/run_twin.py --check
+regs_header_CHECK    := $(PYTHON) sw/gen_regs.py --check
+
+# $(call table_check,NAME,GENERATOR,OUTPUT OPTION,COMMITTED FILE) writes the
+# table again into the test folder and compares it byte for byte
+define table_check
+table_$(1)_CHECK := $$(PYTHON) $(2) $(3) $$(TEST_DIR)/table_$(1)/$(notdir $(4)) \
+                    && cmp $$(TEST_DIR)/table_$(1)/$(notdir $(4)) $(4)
+endef
+$(eval $(call table_check,pow,rtl/common/gen_pow_table.py,--output,rtl/common/tdpd_pow_table.sv))
+$(eval $(call table_check,rsqrt,rtl/common/gen_rsqrt_table.py,--out,rtl/common/tdpd_rsqrt_table.sv))
+$(eval $(call table_check,stat,rtl/stat/gen_stat_tables.py,--out,rtl/stat/tdpd_stat_tables.sv))
+$(eval $(call table_check,sup_log,rtl/sup/gen_sup_log_table.py,--out,rtl/sup/tdpd_sup_log_table.sv))
+
+.PHONY: selfcheck
+selfcheck: $(CHECK_TESTS:%=$(TEST_DIR)/%/result)
+
+$(CHECK_TESTS:%=$(TEST_DIR)/%/result): $(TEST_DIR)/%/result: FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@if test -n '$(strip $($*_CHECK))' && { $($*_CHECK); } > $(@D)/check.log 2>&1; then \
+	   echo PASS > $@; else echo "FAIL check" > $@; fi
+	@echo "$*: $$(cat $@)"
+
+# -----------------------------------------------------------------------------
 # Unit testbenches
 # -----------------------------------------------------------------------------
 UNIT_TESTS := unit_align unit_align_refine unit_align_balance unit_coef unit_regs unit_cfr unit_cfr_random unit_halfband
@@ -191,9 +223,26 @@ $(TEST_DIR)/learn_float/result: FORCE
 	@echo "learn_float: $$(cat $@)"
 unit: $(TEST_DIR)/learn_float/result
 
-# A unit test passes when the simulator exits with 0 and the testbench printed
-# its pass line.
-UNIT_PASS := PASS|passed, 0 failed
+# A unit test passes when the simulator exits with 0 and the log holds the
+# closing line that its testbench prints on a pass, as a whole line.
+tdpd_align_tb_PASS        := ^PASS: [0-9]+ cases$$
+tdpd_align_refine_tb_PASS := ^PASS: [0-9]+ sets, longest refinement [0-9]+ cycles$$
+tdpd_act_tb_PASS          := ^tdpd_act_tb: 1 passed, 0 failed$$
+tdpd_cap_tb_PASS          := ^1 passed, 0 failed$$
+tdpd_cfr_tb_PASS          := ^CFR unit PASS: [0-9]+ cycles compared$$
+tdpd_cfr_stage_tb_PASS    := ^CFR stage PASS: [0-9]+ cycles compared, [0-9]+ idle beats carried a pulse$$
+tdpd_cfr_halfband_tb_PASS := ^halfband PASS: [0-9]+ groups compared$$
+tdpd_coef_tb_PASS         := ^tdpd_coef_tb: 1 passed, 0 failed$$
+tdpd_gate_reset_tb_PASS   := ^GATE RESET PASS$$
+tdpd_learn_tb_PASS        := ^learn tb: PASS$$
+tdpd_pachar_tb_PASS       := ^PASS [^ ]+: [0-9]+ blocks, [0-9]+ done pulses, [0-9]+ saturated blocks$$
+tdpd_regs_tb_PASS         := ^tdpd_regs_tb: 1 passed, 0 failed$$
+tdpd_stat_tb_PASS         := ^PASS: [0-9]+ checks passed, 0 failed$$
+tdpd_sup_tb_PASS          := ^PASS tdpd_sup_tb$$
+tdpd_sup_nmse_tb_PASS     := ^PASS tdpd_sup_nmse_tb: [0-9]+ vectors$$
+
+# $(call unit_passed,NAME,LOG) for the test unit_NAME, false for a top without a pattern above
+unit_passed = test -n '$($(unit_$(1)_TOP)_PASS)' && grep -Eq '$($(unit_$(1)_TOP)_PASS)' $(2)
 
 unit: $(UNIT_TESTS:%=$(TEST_DIR)/%/result)
 
@@ -202,7 +251,7 @@ $(TEST_DIR)/unit_%/result: FORCE
 	@rm -f $@
 	@$(if $(unit_$*_PREP),$(unit_$*_PREP) > $(@D)/prep.log 2>&1 || { echo "FAIL prep" > $@; exit 0; };) \
 	 if $(if $(unit_$*_RANDOM),$(call sim_run_random,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log,$(unit_$*_RANDOM)),$(call sim_run,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log)) \
-	    && grep -Eq '$(UNIT_PASS)' $(@D)/sim.log; then \
+	    && $(call unit_passed,$*,$(@D)/sim.log); then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
 	@$(if $(unit_$*_POST),if grep -q PASS $@; then \
 	   $(unit_$*_POST) > $(@D)/post.log 2>&1 || echo "FAIL check" > $@; fi)
@@ -214,12 +263,21 @@ $(TEST_DIR)/unit_%/result: FORCE
 TOP_CASES := $(shell $(PYTHON) dv/model/make_case.py list | cut -d' ' -f1)
 TOP_FILES := $(RTL_F) $(SVA_F) $(TB_F)
 
+# closing line of the top-level testbench on a pass
+CASE_PASS := ^CASE [^ ]+ PASS$$
+
+# An empty list means that the generator did not start, which must not pass
+# as a run with no cases.
+.PHONY: case-list
+case-list:
+	@test $(words $(TOP_CASES)) -gt 0 || { echo "test: the case generator lists no case"; exit 1; }
+
 STATIC_CASES := $(patsubst dv/tests/cases/%/cmd.txt,%,$(wildcard dv/tests/cases/*/cmd.txt))
 
 # static cases run again from a random start state of the whole design
 RANDOM_START_CASES := reset_traffic reset_first_access reg_reset_values
 
-top: $(TOP_CASES:%=$(TEST_DIR)/%/result) $(STATIC_CASES:%=$(TEST_DIR)/static_%/result) \
+top: case-list $(TOP_CASES:%=$(TEST_DIR)/%/result) $(STATIC_CASES:%=$(TEST_DIR)/static_%/result) \
      $(RANDOM_START_CASES:%=$(TEST_DIR)/random_start_%/result)
 
 $(TEST_DIR)/random_start_%/result: FORCE
@@ -227,7 +285,7 @@ $(TEST_DIR)/random_start_%/result: FORCE
 	@mkdir -p $(@D)
 	@cp -r dv/tests/cases/$*/. $(@D)/
 	@if $(call sim_run_random,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)),$(@D)/sim.log,tdpd_top) \
-	    && grep -q "CASE .* PASS" $(@D)/sim.log; then \
+	    && grep -Eq '$(CASE_PASS)' $(@D)/sim.log; then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
 	@echo "random_start_$*: $$(cat $@)"
 
@@ -237,7 +295,7 @@ $(TEST_DIR)/static_%/result: FORCE
 	@mkdir -p $(@D)
 	@cp -r dv/tests/cases/$*/. $(@D)/
 	@if $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)),$(@D)/sim.log) \
-	    && grep -q "CASE .* PASS" $(@D)/sim.log; then \
+	    && grep -Eq '$(CASE_PASS)' $(@D)/sim.log; then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
 	@echo "static_$*: $$(cat $@)"
 
@@ -249,7 +307,7 @@ $(TEST_DIR)/%/result: FORCE
 	   echo "FAIL prep" > $@; \
 	 elif ! $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)) \
 	        +max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json),$(@D)/sim.log) \
-	      || ! grep -q "CASE .* PASS" $(@D)/sim.log; then \
+	      || ! grep -Eq '$(CASE_PASS)' $(@D)/sim.log; then \
 	   echo "FAIL sim" > $@; \
 	 elif ! $(PYTHON) dv/model/check_case.py $* $(@D) > $(@D)/check.log 2>&1; then \
 	   echo "FAIL check" > $@; \
@@ -260,7 +318,3 @@ $(TEST_DIR)/%/result: FORCE
 
 .PHONY: FORCE
 FORCE:
-
-# a target that fails when the named test fails, for the mutants
-check-%: $(TEST_DIR)/%/result
-	@grep -q '^PASS' $<

@@ -83,7 +83,7 @@ module tdpd_gate_reset_tb;
 
   function automatic void fail(input string text);
     errors++;
-    if (errors <= 20) $display("ERROR [%0t] %s", $time, text);
+    if (errors <= 20) $error("%s", text);
   endfunction
 
   // Outputs are read half a period after the edge, when the netlist has settled.

@@ -19,14 +19,16 @@ def main():
     parser = argparse.ArgumentParser(description="Post-check a case dump.")
     parser.add_argument("case")
     parser.add_argument("outdir")
-    parser.add_argument("--dump", default="dump.txt")
     args = parser.parse_args()
 
     meta, arrays, regimes, windows = load_regimes(args.outdir)
     if meta["name"] != args.case:
         print("CHECK %s FAIL folder holds case %s" % (args.case, meta["name"]))
         return 1
-    dump_path = os.path.join(args.outdir, args.dump)
+    if not meta["checks"]:
+        print("CHECK %s FAIL the case lists no check" % args.case)
+        return 1
+    dump_path = os.path.join(args.outdir, "dump.txt")
     if not os.path.exists(dump_path):
         print("CHECK %s FAIL no dump %s" % (args.case, dump_path))
         return 1
@@ -50,6 +52,9 @@ def main():
             ok, message = checks.check_expect(dump, expect)
         elif name == "windows":
             ok, message = checks.check_windows(dump, valid, data, regimes, windows, meta["context"])
+        elif name == "switches":
+            ok, message = checks.check_windows(dump, valid, data, regimes, windows, meta["context"],
+                                               notes=("apply", "swap"))
         elif name == "groups":
             ok, message = checks.check_groups(dump, valid, data, regimes, windows, meta["context"])
         elif name in cfrcheck.CHECKS:

@@ -84,7 +84,7 @@ def main():
         u_int = np.round(u * ofdm.FULL_SCALE)
         y_int = np.round(y * ofdm.FULL_SCALE)
         o = obs.observe(y_int, path, rng_seed=1000 + index)
-        result = unit.evaluate(u_int, y_int, o, CAPTURE, cfg)
+        result = unit.evaluate(u_int, o, CAPTURE, cfg)
         if result.fail:
             print("capture %d: alignment failed, reason %d" % (index, result.reason))
             continue

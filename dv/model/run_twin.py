@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_twin.py : float twin of the adaptation loop from a cold start
+# run_twin.py : float twin of the loop from a cold start
 # =============================================================================
 
 import argparse

@@ -305,7 +305,7 @@ def post_checks(rng):
             for window in windows:
                 line = int(rng.integers(window.lo, window.hi + 1))
                 switches.append((min(window.hi, line + int(rng.integers(5, 24))), line))
-            out = synthetic_dump(valid, data, regimes, windows, switches)
+            out = synthetic_dump(valid, data, regimes, switches)
             write_dump(os.path.join(outdir, "dump.txt"), valid, out)
             good = subprocess.run([sys.executable, os.path.join(HERE, "check_case.py"), name, outdir],
                                   stdout=subprocess.PIPE, text=True)
@@ -322,9 +322,9 @@ def post_checks(rng):
                 continue
             # a group that mixes the two sets inside one window
             window = windows[0]
-            mixed = synthetic_dump(valid, data, regimes, windows,
+            mixed = synthetic_dump(valid, data, regimes,
                                    [(window.hi, window.lo + 40)] + switches[1:])
-            other = synthetic_dump(valid, data, regimes, windows,
+            other = synthetic_dump(valid, data, regimes,
                                    [(window.lo, window.lo)] + switches[1:])
             line = window.lo + 10
             while not valid[line] or np.array_equal(mixed[line, 2:], other[line, 2:]):
@@ -336,8 +336,8 @@ def post_checks(rng):
                                  stdout=subprocess.PIPE, text=True)
             check(bad.returncode == 1, "%s fails a dump with one group mixing two sets" % name)
             # a switch that goes back
-            late = synthetic_dump(valid, data, regimes, windows, [(window.hi, window.hi)] + switches[1:])
-            early = synthetic_dump(valid, data, regimes, windows, [(window.lo, window.lo)] + switches[1:])
+            late = synthetic_dump(valid, data, regimes, [(window.hi, window.hi)] + switches[1:])
+            early = synthetic_dump(valid, data, regimes, [(window.lo, window.lo)] + switches[1:])
             flip = early.copy()
             candidates = [i for i in range(window.lo + 10, window.hi - 10)
                           if valid[i] and not np.array_equal(early[i], late[i])]

@@ -6,8 +6,13 @@
 
 draw FILES... --count N --seed S   draws lines with shuf and appends rows
 locate [IDS...]                    finds each row's line in the current tree
-run [IDS...]                       applies each row to a copy and runs its test, and
+run [IDS...] LOG PATTERNS          applies each row to a copy and runs its test, and
                                    runs the eqy proof of a surviving equivalent row
+one ID FILE LOG PATTERNS           runs one row as run does and writes its verdict to FILE
+report DIR [--baseline DIR]        sums the verdicts that one wrote into DIR for every row
+
+LOG PATTERNS are --build-error REGEX and --run-failure REGEX, the lines of the
+simulator's log that mark a compile error and a failure at run time.
 """
 import argparse
 import concurrent.futures
@@ -29,6 +34,8 @@ PROOF = re.compile(r"formal/mutants/\S+\.eqy")
 SEARCH_WINDOW = 300
 MAX_WAIVERS = 2
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+BASELINE = ROOT / "build" / "test"
+TRACEBACK = "Traceback (most recent call last)"
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -214,7 +221,37 @@ def locate_all(args):
     return 1 if failures else 0
 
 
-def run_one(row):
+def test_verdict(folder, patterns):
+    """Verdict of the test that ran in FOLDER, from its result and logs.
+
+    Only a failed check, a failed assertion or the testbench's cycle watchdog
+    kills a row. A preparation failure, a compile error in the simulator, a
+    crash of a post-check and a failure that the log does not show are no
+    kill, and the row fails as not run.
+    """
+    result = folder / "result"
+    words = result.read_text().split() if result.exists() else []
+    if words == ["PASS"]:
+        return "SURVIVED"
+    if words == ["FAIL", "prep"]:
+        return "PREP_FAILED"
+    if words == ["FAIL", "check"]:
+        logs = [folder / name for name in ("check.log", "post.log") if (folder / name).exists()]
+        if not logs or any(TRACEBACK in log.read_text(errors="replace") for log in logs):
+            return "CHECK_ERROR"
+        return "KILLED"
+    if words == ["FAIL", "sim"]:
+        log = folder / "sim.log"
+        lines = log.read_text(errors="replace").splitlines() if log.exists() else []
+        if any(patterns.build_error.search(line) for line in lines):
+            return "SIM_BUILD_ERROR"
+        if any(patterns.run_failure.search(line) for line in lines):
+            return "KILLED"
+        return "NO_FAILURE_IN_LOG"
+    return "NOT_RUN"
+
+
+def run_one(row, patterns):
     copy = ROOT / "build" / "mutants" / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -232,21 +269,25 @@ def run_one(row):
         cwd=copy, capture_output=True, text=True)
     if built.returncode != 0:
         return "NO_BUILD"
-    # a wall-clock limit ends a hung run, which is never counted as a kill
-    test = subprocess.Popen(["make", "-s", f"check-{row['test']}"], cwd=copy,
+    # A wall-clock limit ends a hung run, which is never counted as a kill.
+    # The test's make runs alone, because the flags of a calling make would
+    # carry its variables, such as BUILD, into the copy.
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    folder = pathlib.Path("build") / "test" / row["test"]
+    test = subprocess.Popen(["make", "-s", str(folder / "result")], cwd=copy, env=environment,
                             stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                             start_new_session=True)
     try:
-        code = test.wait(timeout=WALL_LIMIT)
+        test.wait(timeout=WALL_LIMIT)
     except subprocess.TimeoutExpired:
         os.killpg(test.pid, signal.SIGKILL)
         test.wait()
         return "TIMEOUT"
-    if code != 0:
-        return "KILLED"
-    if row["waiver"].startswith("equivalent"):
+    verdict = test_verdict(copy / folder, patterns)
+    if verdict == "SURVIVED" and row["waiver"].startswith("equivalent"):
         return prove(row)
-    return "SURVIVED"
+    return verdict
 
 
 def prove(row):
@@ -267,18 +308,32 @@ def prove(row):
     return "EQUIVALENT" if code == 0 else "NOT_PROVED"
 
 
-def run(args):
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(run_one, rows))
+def unmutated(row, baseline):
+    """The row's test as it ran on the unmutated tree: PASS, FAIL or NOT_RUN."""
+    result = pathlib.Path(baseline) / row["test"] / "result"
+    if not result.exists():
+        return "NOT_RUN"
+    return "PASS" if result.read_text().split() == ["PASS"] else "FAIL"
+
+
+def report(rows, verdicts, baseline):
+    """A verdict counts only where the row's test passes on the unmutated tree."""
     failures = 0
+    counted = []
     for row, verdict in zip(rows, verdicts):
         note = ""
-        if verdict == "SURVIVED" and row["waiver"].startswith("waived"):
+        plain = unmutated(row, baseline)
+        if plain == "FAIL":
+            note = " (not counted, the test fails on the unmutated tree)"
+        elif plain == "NOT_RUN":
+            note = " (not counted, the test did not run on the unmutated tree)"
+        elif verdict == "SURVIVED" and row["waiver"].startswith("waived"):
             note = f" ({row['waiver']})"
-        elif verdict not in ("KILLED", "EQUIVALENT"):
+        if plain != "PASS" or (verdict not in ("KILLED", "EQUIVALENT") and not note):
             failures += 1
+        counted.append(verdict if plain == "PASS" else "UNMUTATED_" + plain)
         print(f"{row['id']} {row['test']} {verdict}{note}")
+    verdicts = counted
     killed = verdicts.count("KILLED")
     equivalent = verdicts.count("EQUIVALENT")
     excused = sum(v == "SURVIVED" and r["waiver"].startswith("waived")
@@ -290,6 +345,40 @@ def run(args):
         print(f"mutants: {waivers} rows waived, at most {MAX_WAIVERS} allowed")
         failures += 1
     return 1 if failures or not rows else 0
+
+
+def log_patterns(args):
+    return argparse.Namespace(build_error=re.compile(args.build_error),
+                              run_failure=re.compile(args.run_failure))
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    patterns = log_patterns(args)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, patterns), rows))
+    return report(rows, verdicts, args.baseline)
+
+
+def run_single(args):
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if len(rows) != 1:
+        sys.exit(f"mutants: no single row {args.id}")
+    verdict = run_one(rows[0], log_patterns(args))
+    pathlib.Path(args.verdict).write_text(verdict + "\n")
+    print(f"mutant {args.id}: {verdict}")
+    return 0
+
+
+def report_folder(args):
+    """A row without a verdict file in the folder was not run, which fails."""
+    rows = read_table()
+    verdicts = []
+    for row in rows:
+        path = pathlib.Path(args.folder) / f"{row['id']}.verdict"
+        words = path.read_text().split() if path.exists() else []
+        verdicts.append(words[0] if words else "NOT_RUN")
+    return report(rows, verdicts, args.baseline)
 
 
 def main():
@@ -311,9 +400,27 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--baseline", default=str(BASELINE),
+                            help="results of the tests on the unmutated tree")
+    one_parser = sub.add_parser("one")
+    one_parser.add_argument("id")
+    one_parser.add_argument("verdict")
+    for command in (run_parser, one_parser):
+        command.add_argument("--build-error", required=True,
+                             help="REGEX of a compile error line in the simulator's log")
+        command.add_argument("--run-failure", required=True,
+                             help="REGEX of a failed check, assertion or watchdog line")
+    report_parser = sub.add_parser("report")
+    report_parser.add_argument("folder")
+    report_parser.add_argument("--baseline", default=str(BASELINE),
+                               help="results of the tests on the unmutated tree")
     args = parser.parse_args()
     if args.command == "locate":
         return locate_all(args)
+    if args.command == "one":
+        return run_single(args)
+    if args.command == "report":
+        return report_folder(args)
     if args.command == "draw":
         args.test = dict(item.split("=", 1) for item in args.test)
         draw(args)

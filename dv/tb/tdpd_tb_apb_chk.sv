@@ -29,7 +29,6 @@ module tdpd_tb_apb_chk
   logic        [            31:0] held_wdata = '0;
   logic        [             3:0] held_strb = '0;
   int unsigned                    transfers = 0;
-  int unsigned                    errors_seen = 0;
 
   always @(posedge clk) begin
     bit access;
@@ -72,7 +71,6 @@ module tdpd_tb_apb_chk
     end else if (done) begin
       in_transfer <= 1'b0;
       transfers++;
-      if (pslverr === 1'b1) errors_seen++;
     end
     armed <= 1'b1;
   end

@@ -474,7 +474,7 @@ class AlignUnit:
         self.delay = clamp_delay(delay)
         return jump
 
-    def evaluate(self, u, y, obs, length, cfg, apply_during=False, apply_at=None):
+    def evaluate(self, u, obs, length, cfg, apply_during=False, apply_at=None):
         """One evaluate pass on the unit.
 
         apply_at places a configuration apply in the correlation: 'early'

@@ -5,7 +5,6 @@
 from .actuator import identity_set
 
 WRITTEN = "written"
-REFUSED_RUNNING = "running"
 REFUSED_ACTIVE = "active"
 REFUSED_PROTECTED = "protected"
 
@@ -59,11 +58,6 @@ class Banks:
     def status(self):
         verified = int(self.active == self.last_good)
         return self.active | (self.last_good << 1) | (verified << 2)
-
-
-def sign18(value):
-    value = int(value) & 0x3FFFF
-    return value - (1 << 18) if value & 0x20000 else value
 
 
 def word(value):

@@ -35,30 +35,15 @@ class Window:
     note: str
 
 
-class Case:
+class CommandFile:
+    """Lines of the command file of a case, headed by its name and seed."""
+
     def __init__(self, name, seed, description):
         self.name = name
         self.seed = seed
         self.description = description
-        self.rng = np.random.default_rng(seed)
         self.commands = ["# %s: %s" % (name, description), "# seed %d" % seed]
-        self.banks = Banks()
-        self.shadow_act = ActConfig()
-        self.active_act = ActConfig()
-        self.shadow_cfr = CfrConfig()
-        self.active_cfr = CfrConfig()
-        self.valid = None
-        self.data = None
-        self.regimes = []
-        self.windows = []
-        self.checks = ["expect"]
-        self.figures = {}
-        self.streaming = False
-        self.counter_reads = []
 
-    # -------------------------------------------------------------------------
-    # commands
-    # -------------------------------------------------------------------------
     def comment(self, text):
         self.commands.append("# " + text)
 
@@ -77,6 +62,12 @@ class Case:
     def poll(self, addr, data, mask, cycles=2000):
         self.commands.append("poll %05x %08x %08x %d" % (addr, data & mask, mask, cycles))
 
+    def log(self, addr):
+        self.commands.append("log %05x" % addr)
+
+    def logw(self, addr, data):
+        self.commands.append("logw %05x %08x" % (addr, data & 0xFFFFFFFF))
+
     def wait(self, cycles):
         self.commands.append("wait %d" % cycles)
 
@@ -85,6 +76,25 @@ class Case:
 
     def irq(self, value):
         self.commands.append("irq %d" % value)
+
+
+class Case(CommandFile):
+    def __init__(self, name, seed, description):
+        super().__init__(name, seed, description)
+        self.rng = np.random.default_rng(seed)
+        self.banks = Banks()
+        self.shadow_act = ActConfig()
+        self.active_act = ActConfig()
+        self.shadow_cfr = CfrConfig()
+        self.active_cfr = CfrConfig()
+        self.valid = None
+        self.data = None
+        self.regimes = []
+        self.windows = []
+        self.checks = ["expect"]
+        self.figures = {}
+        self.streaming = False
+        self.counter_reads = []
 
     # -------------------------------------------------------------------------
     # configuration and banks

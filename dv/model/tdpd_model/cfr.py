@@ -156,14 +156,6 @@ def _interpolate_parts(re, im):
     return z_re, z_im
 
 
-def over_threshold(x, valid, threshold, lanes=4):
-    """Interpolated samples over the threshold, per beat (0 to 8), for every beat."""
-    z_re, z_im = interpolate(x)
-    p = z_re * z_re + z_im * z_im
-    over = (p > int(threshold) ** 2).reshape(-1, 2 * lanes)
-    return over.sum(axis=1)
-
-
 # -----------------------------------------------------------------------------
 # Cancellation weight
 # -----------------------------------------------------------------------------

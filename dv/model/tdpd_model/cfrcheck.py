@@ -14,11 +14,10 @@ from .transmit import LATENCY, gap_zeroed
 
 CHECKS = {"cfr_path", "cfr_papr"}
 
-# Lines around an apply whose output can depend on the drain edge. A dropped
+# Lines before an apply whose output can depend on the drain edge. A dropped
 # stage B peak reaches 16 beats before its own beat, 44 lines before its
 # allocation edge.
 EFFECT_BEFORE = 64
-EFFECT_AFTER = 100
 # lines without tvalid ahead of a segment, over the 16-beat pulse pre-cursor
 PRE_ROLL = 20
 # drain edges tried below the first line that the apply changes
@@ -292,7 +291,7 @@ def papr_figures(valid, output, reference):
     return measure.papr(y), measure.papr(x), measure.evm(y, x)
 
 
-def check_papr(meta, arrays, dump):
+def check_papr(arrays, dump):
     valid = arrays["valid"]
     lines = len(valid)
     d_valid, d_data, d_known = dump
@@ -311,5 +310,5 @@ def run(name, meta, arrays, dump, outdir):
     if name == "cfr_path":
         return check_path(meta, arrays, dump, outdir)
     if name == "cfr_papr":
-        return check_papr(meta, arrays, dump)
+        return check_papr(arrays, dump)
     return False, "unknown check"

@@ -30,10 +30,12 @@ def check_expect(dump, expect):
     bad = np.flatnonzero(~ok | missing)
     if bad.size:
         return False, "%d lines differ from expect, first at line %d" % (bad.size, bad[0])
+    if not e_known.any():
+        return False, "expect compares no line"
     return True, "%d compared lines equal" % int(e_known.sum())
 
 
-def _path_slice(valid, data, lo, hi, u_regimes, switch_beat, act_regime):
+def _path_slice(valid, lo, hi, u_regimes, switch_beat, act_regime):
     """Output lines lo..hi-1 of one actuator regime with the CFR switching at switch_beat."""
     first = max(0, lo - 3)
     last = min(len(valid), hi + 2)
@@ -45,19 +47,24 @@ def _path_slice(valid, data, lo, hi, u_regimes, switch_beat, act_regime):
     return y[lo - first:hi - first]
 
 
-def check_windows(dump, valid, data, regimes, windows, context):
+def check_windows(dump, valid, data, regimes, windows, context, notes=None):
     """Each window holds exactly one switch from the regime before to the regime after.
 
     The CFR settings switch at one beat and the actuator set and modes at one
     line, each somewhere in the window, so every output group is formed from
-    one set and one mode.
+    one set and one mode. With notes given, only the windows of those events
+    are checked.
     """
     d_valid, d_data, d_known = dump
     messages = []
     passed = True
     x = transmit.gap_zeroed(valid, data).ravel()
     fronts = [cfr_front(x, valid, r.cfr).u.reshape(-1, LANES) for r in regimes]
-    for index, window in enumerate(windows):
+    chosen = [index for index, window in enumerate(windows) if notes is None or window.note in notes]
+    if not chosen:
+        return False, "no window to check"
+    for index in chosen:
+        window = windows[index]
         before, after = regimes[index], regimes[index + 1]
         lo = max(0, window.lo - context[0])
         hi = min(len(valid), window.hi + context[1])
@@ -70,8 +77,8 @@ def check_windows(dump, valid, data, regimes, windows, context):
         found = []
         for beat in beats:
             u_pair = (fronts[index], fronts[index + 1])
-            y_before = _path_slice(valid, data, lo, hi, u_pair, beat, before)
-            y_after = _path_slice(valid, data, lo, hi, u_pair, beat, after)
+            y_before = _path_slice(valid, lo, hi, u_pair, beat, before)
+            y_after = _path_slice(valid, lo, hi, u_pair, beat, after)
             ok_before = _line_match(d_valid[lo:hi], d_data[lo:hi], valid[lo:hi], y_before)
             ok_after = _line_match(d_valid[lo:hi], d_data[lo:hi], valid[lo:hi], y_after)
             prefix = np.concatenate([[True], np.cumprod(ok_before).astype(bool)])
@@ -128,9 +135,13 @@ def check_dbc(dump, valid, data, regime, target=DBC_TARGET):
     x = transmit.gap_zeroed(valid, data).ravel()
     u = cfr_front(x, valid, regime.cfr).u
     reference = actuator.gmp_float(u / 32768, regime.coef, regime.act).reshape(-1, LANES)
-    use = valid & d_known[:count] & d_valid[:count]
-    if use.sum() < 0.9 * valid.sum():
-        return False, "too few valid dump lines (%d of %d)" % (use.sum(), valid.sum())
-    figure = measure.error_dbc(d_data[:count][use] / 32768, reference[use])
+    if len(d_valid) < count:
+        return False, "dump has %d lines, the stream %d" % (len(d_valid), count)
+    if not valid.any():
+        return False, "the stream has no valid line"
+    lost = valid & ~(d_known[:count] & d_valid[:count])
+    if lost.any():
+        return False, "%d of %d valid lines missing from the dump" % (lost.sum(), valid.sum())
+    figure = measure.error_dbc(d_data[:count][valid] / 32768, reference[valid])
     ok = figure <= target
     return ok, "actuator error %.2f dBc against the float GMP (target %.1f dBc or better)" % (figure, target)

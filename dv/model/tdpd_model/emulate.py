@@ -9,7 +9,7 @@ from .cfr import cfr_front
 from .stream import LANES, stream_lines
 
 
-def synthetic_dump(valid, data, regimes, windows, switches):
+def synthetic_dump(valid, data, regimes, switches):
     """Output lines of an ideal block whose switches fall at the given (beat, line) pairs."""
     valid = np.asarray(valid, bool)
     x = transmit.gap_zeroed(valid, data).ravel()

@@ -185,7 +185,7 @@ def check_clean(dump, meta):
     return True, "%d lines known and valid" % lines
 
 
-def twin_figure(meta, arrays):
+def twin_figure(meta):
     """NMSE against G u of the float twin after the same number of updates.
 
     The twin runs its own loop on its own capture blocks of the same kind of
@@ -248,7 +248,7 @@ def check_nmse(dump, meta, arrays, twin_nmse=None):
     ok = aligned <= loop["nmse_target"]
     if twin_nmse is None:
         try:
-            twin_nmse, updates, last_block, rollbacks = twin_figure(meta, arrays)
+            twin_nmse, updates, last_block, rollbacks = twin_figure(meta)
         except Exception as error:  # a twin that cannot run fails the check
             return False, message + "; float twin did not run: %r" % (error,)
         detail = " (%.2f dB in its verifying block, %d rollbacks)" % (last_block, rollbacks)

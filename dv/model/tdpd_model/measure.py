@@ -41,11 +41,6 @@ def welch(signal, segment=4096, sample_rate=1474.56e6):
     return freq, np.fft.fftshift(psd)
 
 
-def band_power(freq, psd, low, high):
-    band = (freq >= low) & (freq < high)
-    return np.sum(psd[band])
-
-
 # -----------------------------------------------------------------------------
 # CCDF, PAPR and EVM of the CFR cases
 # -----------------------------------------------------------------------------

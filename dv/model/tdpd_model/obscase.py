@@ -19,7 +19,6 @@ CAP_STATUS = 0xC0004
 CAP_LENGTH = 0xC0008
 CAP_OVERRANGE = 0xC000C
 CAP_WINDOW_POWER = 0xC0010
-CAP_START_CYCLE = 0xC0014
 CAP_ARM = 1 << 0
 CAP_STOP = 1 << 1
 CAP_BUSY = 1 << 0
@@ -125,8 +124,7 @@ class ObsCase:
         self.last_capture = None
         self.last_align = None
         self.figures = {}
-        self.checks = []
-        self.use_expect = True
+        self.checks = ["expect"]
         self.now = 0
         self.path_index = 0
         # the earlier alignment cases read neither DELAY nor STATUS bit 10
@@ -239,9 +237,7 @@ class ObsCase:
         if self.obs_mode == "path":
             assert not self.obs_gaps, "missing observation beats need the observation file"
             self.commands.extend(self.segments[0].settings.commands())
-        if self.use_expect:
-            self.commands.append("expect expect.txt")
-            self.checks = ["expect"]
+        self.commands.append("expect expect.txt")
         self.commands.append("dump dump.txt")
         self.commands.append("tx tx.txt")
         if self.obs_mode == "file":
@@ -385,14 +381,14 @@ class ObsCase:
         block, window = align.lengths(length, window)
         return 17 * window + block + 12000
 
-    def align_stop(self, after, length=None):
+    def align_stop(self, after, length=None, control=ALIGN_STOP):
         """Manual pass stopped after `after` cycles, which releases the phase hold."""
         length = self.cap_length if length is None else length
         self.write(ALIGN_LENGTH, length)
         self.write(ALIGN_CONTROL, ALIGN_START)
         self.wait(after)
         self.read(ALIGN_STATUS, 0x1, 0x3)
-        self.write(ALIGN_CONTROL, ALIGN_STOP)
+        self.write(ALIGN_CONTROL, control)
         self.poll(ALIGN_STATUS, 0x2, 0x3, 64 + 4 * ACCESS_CYCLES)
         self.unit.stop()
         status = 0x2 | 0x4 | (align.ALIGN_STOPPED << 4) | (1 << 16)
@@ -401,7 +397,8 @@ class ObsCase:
         self.read(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
         self.write(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
 
-    def align(self, length=None, reads_during=(), check_sums=True, during=None):
+    def align(self, length=None, reads_during=(), check_sums=True, during=None,
+              control=ALIGN_START):
         """Manual evaluate pass over the capture, with its model result.
 
         `during` issues commands while the correlation runs, long before its
@@ -413,7 +410,7 @@ class ObsCase:
         length = self.cap_length if length is None else length
         cfg = self.align_active
         self.write(ALIGN_LENGTH, length)
-        self.write(ALIGN_CONTROL, ALIGN_START)
+        self.write(ALIGN_CONTROL, control)
         if reads_during:
             self.comment("buffer reads while the alignment reads the capture")
             for key, n in reads_during:
@@ -429,9 +426,8 @@ class ObsCase:
             for key in ("u", "y", "obs"):
                 assert self.known[key][:length].all(), "alignment would read unknown samples"
         u = self.buffers["u"][:length]
-        y = self.buffers["y"][:length]
         o = self.buffers["obs"][:length]
-        result = self.unit.evaluate(u, y, o, length, cfg, apply_during=self.apply_in_pass)
+        result = self.unit.evaluate(u, o, length, cfg, apply_during=self.apply_in_pass)
         self.apply_in_pass = False
         assert not result.undecided, \
             "the update of a pass that meets an apply depends on when it reads the holds"
@@ -527,8 +523,7 @@ class ObsCase:
         if self.obs_mode == "file":
             with open(os.path.join(outdir, "obs.txt"), "w") as handle:
                 handle.write("\n".join(stream_lines(self.obs_valid, self.obs_data)) + "\n")
-        # written also when the case does not load it, for the post-check
-        compare = np.full(self.lines, self.use_expect)
+        compare = np.ones(self.lines, bool)
         for first, last in self.unchecked:
             compare[max(first, 0):last] = False
         with open(os.path.join(outdir, "expect.txt"), "w") as handle:

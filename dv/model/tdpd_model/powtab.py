@@ -40,13 +40,6 @@ def build_table():
 TABLE = build_table()
 
 
-def magsq(samples):
-    """I^2 + Q^2 of complex int samples as int64."""
-    re = np.real(samples).astype(np.int64)
-    im = np.imag(samples).astype(np.int64)
-    return re * re + im * im
-
-
 def pow_rows(s, bits=POW_BITS):
     """T_k for k = 0..12 with the given fraction bits; returns int64 [13, len(s)]."""
     s = np.asarray(s, dtype=np.int64).ravel()

@@ -15,7 +15,6 @@ import gen_regs  # noqa: E402
 MAP = gen_regs.load()
 
 _ARRAYS = {}
-_EVENTS = {}
 
 
 def _names():
@@ -29,26 +28,14 @@ def _names():
             for index in range(reg.count if reg.count <= gen_regs.SMALL_ARRAY else 0):
                 names["%s%d" % (reg.symbol, index)] = MAP.address(reg, index)
     for symbol, window, event, _, _ in MAP.events:
-        _EVENTS[symbol] = (window, event)
         irq_name = "IRQ_" + symbol[len("EVENT_"):]
         assert irq_name not in names, irq_name
         names[irq_name] = irq_bit(window, event)
     return names
 
 
-def irq_status(window):
-    """Address of the IRQ_STATUS word of a window index."""
-    return MAP.windows["GLOBAL"] + _ARRAYS["IRQ_STATUS"].offset + 4 * (window // 4)
-
-
 def irq_bit(window, event):
     return 1 << (8 * (window % 4) + event)
-
-
-def event_irq(symbol):
-    """(IRQ_STATUS address, bit) of an event symbol such as EVENT_BANK_REFUSED."""
-    window, event = _EVENTS[symbol]
-    return irq_status(window), irq_bit(window, event)
 
 
 def address(symbol, index=0):

@@ -2,7 +2,7 @@
 # stat.py : bit-exact statistics unit
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from decimal import Decimal, getcontext
 
 import numpy as np
@@ -25,7 +25,6 @@ HIST_CLEAR_CYCLES = 256
 LEVEL_STEPS = 32
 MANTISSA_BITS = 15
 COUNT_MAX = (1 << 32) - 1
-RESULT_BITS = 40
 COUNTERS = 8
 MAX_AVERAGES = 8
 
@@ -328,31 +327,6 @@ def hist_bin(power, reference):
     return bins
 
 
-def hist_counts(power, reference):
-    return np.bincount(hist_bin(power, reference).ravel(), minlength=HIST_BINS)
-
-
-def ccdf_from_bins(bins):
-    """P(power >= about R 2^((b - 1)/32)) for b = 1 to 255, as the sums of bins b to 255."""
-    bins = np.asarray(bins, np.float64)
-    total = bins.sum()
-    tail = np.cumsum(bins[::-1])[::-1]
-    return tail / total if total else tail
-
-
 def level_db(step):
     """Power ratio in dB of a number of level steps above the reference."""
     return 10.0 * np.log10(2.0) * step / LEVEL_STEPS
-
-
-# -----------------------------------------------------------------------------
-# Counters
-# -----------------------------------------------------------------------------
-@dataclass
-class Counter:
-    """Cycles with the source high, counted from a clear, stopping at 2^32 - 1."""
-    events: list = field(default_factory=list)
-
-    def value(self, clear_edge, edge):
-        count = sum(1 for e in self.events if clear_edge <= e <= edge)
-        return min(count, COUNT_MAX)

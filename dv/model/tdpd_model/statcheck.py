@@ -629,7 +629,7 @@ def as_config(entry):
 
 
 def segments(meta, arrays, regimes, outdir):
-    """Taps and one replayed segment per reset release, with the transfers of each."""
+    """One replayed segment per reset release with its transfers, and the edge of line 0."""
     transfers = read_transfers(os.path.join(outdir, "reads.txt"))
     dump = read_stream(os.path.join(outdir, "dump.txt"))
     line0 = max(t.line0 for t in transfers)
@@ -649,7 +649,7 @@ def segments(meta, arrays, regimes, outdir):
         segment = Segment(taps, release, cfg, mine, len(taps.power[0]) - release,
                           meta.get("stat_supervised", False), applies)
         built.append((segment, mine))
-    return taps, built, line0
+    return built, line0
 
 
 SUPERVISOR_PAIRS = {stat.COUNT_COMMITS: "SUP_COMMITS", stat.COUNT_ROLLBACKS: "SUP_ROLLBACKS",
@@ -706,7 +706,7 @@ CCDF_PROBABILITY = 1e-4
 CCDF_TOLERANCE_DB = 0.2
 
 
-def ccdf(taps, built):
+def ccdf(built):
     """PAPR at 1e-4 from the first run's bins as read, against NumPy on the counted samples."""
     segment, mine = built[0]
     timeline = segment.timeline
@@ -784,7 +784,7 @@ def gain_law(length, start, events, floor, step):
     return gain
 
 
-def trip_ramps(meta, regimes, outdir, taps, built, line0):
+def trip_ramps(meta, regimes, outdir, built, line0):
     """Ramp down after every trip and up after every clear, each exact and within the case limit."""
     plan = meta["stat_trip"]
     floor, step, limit = plan["floor"], plan["step"], plan["limit"]
@@ -851,7 +851,7 @@ def trip_ramps(meta, regimes, outdir, taps, built, line0):
 # -----------------------------------------------------------------------------
 # Out-of-band estimate of a closed-loop case
 # -----------------------------------------------------------------------------
-def oob_runs(meta, outdir):
+def oob_runs(outdir):
     """Each logged spectrum run replayed on the lines of its snapshots.
 
     Only the snapshot lines are read, from the dump for the output tap and
@@ -937,7 +937,7 @@ def oob_fall(meta, outdir):
     limit = meta.get("loop", {}).get("oob_fall_db")
     if limit is None:
         return False, "the case gives no limit for the fall"
-    ok, message, named = oob_runs(meta, outdir)
+    ok, message, named = oob_runs(outdir)
     if not ok:
         return False, "the runs do not replay: " + message
     if len(named) < 2:
@@ -1023,14 +1023,14 @@ def saturated(meta, built):
 
 def run(name, meta, arrays, regimes, outdir):
     if name == "stat_oob":
-        return oob_runs(meta, outdir)[:2]
+        return oob_runs(outdir)[:2]
     if name == "stat_oob_fall":
         return oob_fall(meta, outdir)
-    taps, built, line0 = segments(meta, arrays, regimes, outdir)
+    built, line0 = segments(meta, arrays, regimes, outdir)
     if name == "stat_ccdf":
-        return ccdf(taps, built)
+        return ccdf(built)
     if name == "stat_trip":
-        return trip_ramps(meta, regimes, outdir, taps, built, line0)
+        return trip_ramps(meta, regimes, outdir, built, line0)
     if name == "stat_straddle":
         return straddles(meta, built)
     if name == "stat_saturated":

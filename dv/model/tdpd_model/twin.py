@@ -62,9 +62,6 @@ class Structure:
         out[self.slots()] = w
         return out
 
-    def from_slots(self, coef):
-        return np.asarray(coef, complex)[self.slots()]
-
     def limit(self):
         """Largest component of each coefficient in the 18-bit slot format."""
         return 2.0 ** (self.orders() // 2 + COEF_BITS - 1 - COEF_FRAC)
@@ -405,7 +402,7 @@ class AlignedPath:
         self.count += 1
         o = obs.observe(y_int, self.settings, rng_seed=self.seed * 65536 + self.count)
         window = slice(self.lead, self.lead + total)
-        result = self.unit.evaluate(u_int[window], y_int[window], o[window], total, self.config)
+        result = self.unit.evaluate(u_int[window], o[window], total, self.config)
         if result.fail:
             raise RuntimeError("alignment failed with reason %d" % result.reason)
         self.refined.append(result.correlation.refined)

@@ -4,7 +4,8 @@
 
 from tdpd_model import align, obs, regmap
 from tdpd_model.align import AlignConfig
-from tdpd_model.obscase import ALIGN_DELAY_HOLD, ALIGN_PHASE_HOLD, ALIGN_STATUS, settings
+from tdpd_model.obscase import (ALIGN_CONTROL, ALIGN_LENGTH, ALIGN_START, ALIGN_STATUS,
+                                ALIGN_STOP, settings)
 
 from .capture_cases import NOMINAL, base_config, check_delay, new_case, plan, variant
 from .common import Entry
@@ -211,6 +212,36 @@ def align_stop(name, seed, obs_mode="file"):
     second = case.align()
     assert (second.norm_re, second.norm_im) != (first.norm_re, first.norm_im)
     check_delay(case, NOMINAL - 20.25)
+    case.end()
+    return case
+
+
+def align_start_busy(name, seed, obs_mode="file"):
+    case = new_case(name, seed, "manual starts that meet a running pass", obs_mode)
+    arms, total = plan(case, [settings(NOMINAL - 14.5)], 4096, window=SHORT_WINDOW)
+    case.build_streams(total)
+    case.start_streams()
+    case.configure(cap=base_config(4), align_cfg=AlignConfig(window=SHORT_WINDOW))
+    case.arm(arms[0])
+
+    def second_start():
+        case.comment("a start with another length while the pass runs")
+        case.read(ALIGN_STATUS, 0x10001, 0x10003)
+        case.write(ALIGN_LENGTH, 1024)
+        case.write(ALIGN_CONTROL, ALIGN_START)
+        case.read(ALIGN_STATUS, 0x10001, 0x10003)
+
+    case.align(during=second_start)
+    check_delay(case, NOMINAL - 14.5)
+    case.comment("no pass follows, and LENGTH keeps the ignored value")
+    case.wait(200)
+    case.read(ALIGN_STATUS, 0x10002, 0x10003)
+    case.read(ALIGN_LENGTH, 1024)
+    case.comment("start with stop while busy stops the pass")
+    case.align_stop(500, control=ALIGN_START | ALIGN_STOP)
+    case.comment("start with stop while idle starts a pass")
+    case.align(control=ALIGN_START | ALIGN_STOP)
+    check_delay(case, NOMINAL - 14.5)
     case.end()
     return case
 
@@ -555,6 +586,7 @@ CASES = {
     "align_stale_16k": Entry(align_stale(16), 2209, "no stale read at L = 16K"),
     "align_bad_length": Entry(align_bad_length, 2210, "bad lengths"),
     "align_stop": Entry(align_stop, 2211, "stopped pass"),
+    "align_start_busy": Entry(align_start_busy, 2217, "manual start while a pass runs"),
     "align_pa": Entry(align_pa, 2212, "PA models without noise"),
     "align_pa_path": Entry(variant(align_pa, "path"), 2213,
                            "PA models in the testbench observation path"),

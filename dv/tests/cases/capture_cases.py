@@ -209,7 +209,6 @@ def capture_window(name, seed, obs_mode="file"):
 def capture_reset(name, seed, obs_mode="file"):
     case = new_case(name, seed, "reset in mid-capture, access in the first cycle after reset",
                     obs_mode)
-    case.use_expect = False
     arms, total = plan(case, [settings(NOMINAL), settings(NOMINAL - 5.5)], 4096)
     first = case.segments[0]
     case.build_streams(total)

@@ -14,25 +14,25 @@ from .loop_cases import (CLIP_LEVEL, EVENT_ACCEPTED, EVENT_CAPTURE_DONE, EVENT_F
                          EVENT_PACHAR_DONE, EVENT_ROLLED_BACK, FREEZE_ALIGN, FREEZE_OVERRANGE,
                          FROZEN, IRQ_STATUS1, IRQ_STATUS3, LEARN_STEP, MODE_CHAR, MODE_LEARN,
                          PA_READY, PACHAR_STEP, REASON_MASK, REASON_SHIFT, RMS_DBFS, RUNNING,
-                         SETTLE_LINES, SNR_DB, SUP_BASE, SUP_COMMITS, SUP_FREEZES, SUP_MODE,
-                         SUP_ROLLBACKS, SUP_STATUS, SUP_TIMEOUTS, STATE_MASK, STATE_SHIFT,
-                         STATE_STOPPED, TIMEOUT_MASK, VERIFY_PENDING,
+                         SETTLE_LINES, SNR_DB, SUP_ACCEPTED, SUP_COMMITS, SUP_CYCLES, SUP_FREEZES,
+                         SUP_MODE, SUP_RECHECKS, SUP_ROLLBACKS, SUP_STATUS, SUP_TIMEOUTS,
+                         STATE_MASK, STATE_SHIFT, STATE_STOPPED, TIMEOUT_MASK, VERIFY_PENDING,
                          Built, LoopCase, LoopSettings, capture_cycles, char_pass_cycles,
                          evaluate_cycles, loop_stimulus, nmse_bucket, path_settings, stop_verified)
 
 # -----------------------------------------------------------------------------
 # Registers and fields
 # -----------------------------------------------------------------------------
-SUP_SYSTEM_NMSE = SUP_BASE + 0x20
-BASELINE = 1 << 13
-BEST_KNOWN = 1 << 15
-MODE_FROZEN = 0
+SUP_SYSTEM_NMSE = regmap.SUP_SYSTEM_NMSE
+BASELINE = regmap.SUP_STATUS_BASELINE
+BEST_KNOWN = regmap.SUP_STATUS_BEST_KNOWN
+MODE_FROZEN = regmap.MODE_FROZEN
 
-BANK_VERIFIED = 1 << 2
-BANK_LEARNED_ACTIVE = 1 << 3
-BANK_BUSY = 1 << 4
-BANK_NMSE_KNOWN = 1 << 5
-BANK_LEARNED_SHADOW = 1 << 6
+BANK_VERIFIED = regmap.BANK_STATUS_VERIFIED
+BANK_LEARNED_ACTIVE = regmap.BANK_STATUS_LEARNED_ACTIVE
+BANK_BUSY = regmap.BANK_STATUS_BUSY
+BANK_NMSE_KNOWN = regmap.BANK_STATUS_NMSE_KNOWN
+BANK_LEARNED_SHADOW = regmap.BANK_STATUS_LEARNED_SHADOW
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -104,12 +104,6 @@ class ModeCase(LoopCase):
         super().__init__(name, seed, description, settings)
         self.sections = []
         self.identity_spans = 0
-
-    def log(self, addr):
-        self.commands.append("log %05x" % addr)
-
-    def logw(self, addr, data):
-        self.commands.append("logw %05x %08x" % (addr, data & 0xFFFFFFFF))
 
     def write_folder(self, outdir):
         self.loop["sections"] = self.sections
@@ -314,7 +308,7 @@ def build_arctan(name, seed):
     case.read(SUP_COMMITS, commits)
     case.read(SUP_TIMEOUTS, 0)
     case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
-    for counter in (SUP_BASE + 0x08, SUP_BASE + 0x0C, SUP_BASE + 0x14, SUP_BASE + 0x30):
+    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
         case.log(counter)
     measure = SETTLE_LINES + int(1.3 * estimate) + 2 * verify
     case.at(measure)
@@ -497,10 +491,9 @@ def build_set_change(name, seed):
 # -----------------------------------------------------------------------------
 # Rollback limit
 # -----------------------------------------------------------------------------
-EVENT_LEARNING_STOPPED = 1 << 28
-FREEZE_ROLLBACKS = 6
-SUP_CONSECUTIVE = SUP_BASE + 0x2C
-STATE_MASK = 0x1F << 16
+EVENT_LEARNING_STOPPED = regmap.IRQ_SUP_LEARNING_STOPPED
+FREEZE_ROLLBACKS = regmap.FREEZE_ROLLBACKS
+SUP_CONSECUTIVE = regmap.SUP_CONSECUTIVE
 
 
 def build_rollback_limit(name, seed):

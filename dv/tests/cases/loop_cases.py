@@ -8,8 +8,9 @@ from dataclasses import asdict, dataclass, field
 
 import numpy as np
 
-from tdpd_model import cfr, obs, ofdm, regmap, transmit
+from tdpd_model import cfr, obs, ofdm, regmap, transmit, twin
 from tdpd_model.actuator import ActConfig, identity_set
+from tdpd_model.case import CommandFile
 from tdpd_model.cfr import CfrConfig
 from tdpd_model.obs import ObsSettings
 from tdpd_model.stream import LANES, beat_hex, expect_lines
@@ -21,75 +22,73 @@ from .stat_cases import oob_configure, oob_measure
 # -----------------------------------------------------------------------------
 # Registers
 # -----------------------------------------------------------------------------
-IRQ_STATUS1 = 0x00024
-IRQ_STATUS3 = 0x0002C
+IRQ_STATUS1 = regmap.IRQ_STATUS1
+IRQ_STATUS3 = regmap.IRQ_STATUS3
 
-CAP_LENGTH_K = 0x140
-CAP_POWER_LOW = 0x148
-CAP_LOOP_DELAY = 0x150
-ALIGN_WINDOW = 0x160
-ENG_PA_ORDER = 0x180
-ENG_PA_MEMORY = 0x184
-SUP_MODE = 0x1A0
-SUP_PA_NMSE_LIMIT = 0x1A4
-SUP_DIVERGENCE_MARGIN = 0x1A8
-SUP_RETRY_INTERVAL = 0x1B0
-SUP_ROLLBACK_LIMIT = 0x1B4
-SUP_RECHECK_MARGIN = 0x1B8
-SUP_ACCEPT_LEVEL = 0x1BC
+CAP_LENGTH_K = regmap.CAP_LENGTH_K
+CAP_POWER_LOW = regmap.CAP_POWER_LOW
+CAP_LOOP_DELAY = regmap.CAP_LOOP_DELAY
+ALIGN_WINDOW = regmap.ALIGN_WINDOW
+ENG_PA_ORDER = regmap.ENG_PA_ORDER
+ENG_PA_MEMORY = regmap.ENG_PA_MEMORY
+SUP_MODE = regmap.SUP_MODE
+SUP_PA_NMSE_LIMIT = regmap.SUP_PA_NMSE_LIMIT
+SUP_DIVERGENCE_MARGIN = regmap.SUP_DIVERGENCE_MARGIN
+SUP_RETRY_INTERVAL = regmap.SUP_RETRY_INTERVAL
+SUP_ROLLBACK_LIMIT = regmap.SUP_ROLLBACK_LIMIT
+SUP_RECHECK_MARGIN = regmap.SUP_RECHECK_MARGIN
+SUP_ACCEPT_LEVEL = regmap.SUP_ACCEPT_LEVEL
 
-SUP_BASE = 0x70000
-SUP_STATUS = SUP_BASE + 0x00
-SUP_PASS_TIMEOUT = SUP_BASE + 0x04
-SUP_CYCLES = SUP_BASE + 0x08
-SUP_ACCEPTED = SUP_BASE + 0x0C
-SUP_COMMITS = SUP_BASE + 0x10
-SUP_ROLLBACKS = SUP_BASE + 0x14
-SUP_FREEZES = SUP_BASE + 0x18
-SUP_TIMEOUTS = SUP_BASE + 0x1C
-SUP_PA_NMSE = SUP_BASE + 0x24
-SUP_RECHECKS = SUP_BASE + 0x30
+SUP_STATUS = regmap.SUP_STATUS
+SUP_PASS_TIMEOUT = regmap.SUP_PASS_TIMEOUT
+SUP_CYCLES = regmap.SUP_CYCLES
+SUP_ACCEPTED = regmap.SUP_ACCEPTED
+SUP_COMMITS = regmap.SUP_COMMITS
+SUP_ROLLBACKS = regmap.SUP_ROLLBACKS
+SUP_FREEZES = regmap.SUP_FREEZES
+SUP_TIMEOUTS = regmap.SUP_TIMEOUTS
+SUP_PA_NMSE = regmap.SUP_PA_NMSE
+SUP_RECHECKS = regmap.SUP_RECHECKS
 
-RUNNING = 1 << 8
-FROZEN = 1 << 10
-PA_READY = 1 << 12
-STATE_SHIFT = 16
-STATE_MASK = 0x1F << STATE_SHIFT
+RUNNING = regmap.SUP_STATUS_RUNNING
+FROZEN = regmap.SUP_STATUS_FROZEN
+PA_READY = regmap.SUP_STATUS_PA_READY
+STATE_SHIFT = regmap.SUP_STATUS_STATE_SHIFT
+STATE_MASK = regmap.SUP_STATUS_STATE_MASK
 REASON_SHIFT = 24
 REASON_MASK = 0x7 << REASON_SHIFT
-TIMEOUT_MASK = 0x7 << 28
+TIMEOUT_MASK = regmap.SUP_STATUS_TIMEOUT_MASK
 
-STATE_STOPPED = 0
-STATE_IDLE = 1
+STATE_STOPPED = regmap.SUP_STATE_STOPPED
+STATE_IDLE = regmap.SUP_STATE_IDLE
 STATE_CHAR_PASS = 9
 
-FREEZE_NONE = 0
-FREEZE_OVERRANGE = 1
-FREEZE_LOW_POWER = 2
-FREEZE_ALIGN = 3
-FREEZE_ABORT = 4
+FREEZE_OVERRANGE = regmap.FREEZE_OVERRANGE
+FREEZE_LOW_POWER = regmap.FREEZE_LOW_POWER
+FREEZE_ALIGN = regmap.FREEZE_ALIGN
+FREEZE_ABORT = regmap.FREEZE_ABORT
 
-MODE_CHAR = 1
-MODE_LEARN = 2
+MODE_CHAR = regmap.MODE_CHAR
+MODE_LEARN = regmap.MODE_LEARN
 
 # supervisor events in byte 3 of IRQ_STATUS1
-EVENT_FROZEN = 1 << 25
-EVENT_ROLLED_BACK = 1 << 26
-EVENT_ACCEPTED = 1 << 27
-EVENT_TIMEOUT = 1 << 30
+EVENT_FROZEN = regmap.IRQ_SUP_FROZEN
+EVENT_ROLLED_BACK = regmap.IRQ_SUP_ROLLED_BACK
+EVENT_ACCEPTED = regmap.IRQ_SUP_ACCEPTED
+EVENT_TIMEOUT = regmap.IRQ_SUP_TIMEOUT
 # PA characterization done (window 4, byte 0) and alignment fail (window 6, byte 2)
-EVENT_PACHAR_DONE = 1 << 0
+EVENT_PACHAR_DONE = regmap.IRQ_PACHAR_DONE
 EVENT_ALIGN_FAIL = 1 << 17
 # capture done (window 12, byte 0 of IRQ_STATUS3)
-EVENT_CAPTURE_DONE = 1 << 0
-EVENT_CAPTURE_ABORT = 1 << 1
+EVENT_CAPTURE_DONE = regmap.IRQ_CAP_DONE
+EVENT_CAPTURE_ABORT = regmap.IRQ_CAP_ABORT
 
-PACHAR_BASE = 0x40000
-PACHAR_STATUS = PACHAR_BASE + 0x0000
-PACHAR_ERR_LO = PACHAR_BASE + 0x0010
-PACHAR_ERR_HI = PACHAR_BASE + 0x0014
-PACHAR_REF_LO = PACHAR_BASE + 0x0018
-PACHAR_REF_HI = PACHAR_BASE + 0x001C
+PACHAR_BASE = regmap.WIN_PACHAR
+PACHAR_STATUS = regmap.PACHAR_STATUS
+PACHAR_ERR_LO = regmap.PACHAR_ERR_LO
+PACHAR_ERR_HI = regmap.PACHAR_ERR_HI
+PACHAR_REF_LO = regmap.PACHAR_REF_LO
+PACHAR_REF_HI = regmap.PACHAR_REF_HI
 PACHAR_STEP = PACHAR_BASE + 0x2000
 LEARN_STEP = 0x50000 + 0x2000
 
@@ -204,13 +203,10 @@ def loop_stimulus(seed, lines):
     return segment.reshape(-1, LANES), lines
 
 
-def per_order_steps(samples, order, memory, alpha, low, high):
-    """Power-of-two steps 2^-k near alpha / (K E|x|^(2p+2)) per order p, K the model size."""
-    magnitude = np.abs(np.asarray(samples))
-    size = order * (memory + 1)
-    power = np.array([np.mean(magnitude ** (2 * p + 2)) for p in range(order)])
-    ideal = np.log2(size * power / alpha)
-    return tuple(int(k) for k in np.clip(np.round(ideal), low, high))
+def pa_steps(samples, order):
+    """Step exponents of a memoryless PA model per order, as the float twin sets them."""
+    steps = twin.normalized_steps(samples, twin.Structure(order, 0), 0.5, twin.PA_STEP_RANGE)
+    return tuple(int(k) for k in steps)
 
 
 def float_lms(h, phi, z, mu):
@@ -236,7 +232,7 @@ def mp_basis(x, order, memory):
 # -----------------------------------------------------------------------------
 # Case builder
 # -----------------------------------------------------------------------------
-class LoopCase:
+class LoopCase(CommandFile):
     """Commands over one long transmit stream of tiled OFDM segments.
 
     The output is compared line by line wherever the active set is known
@@ -245,11 +241,8 @@ class LoopCase:
     """
 
     def __init__(self, name, seed, description, settings):
-        self.name = name
-        self.seed = seed
-        self.description = description
+        super().__init__(name, seed, description)
         self.settings = settings
-        self.commands = ["# %s: %s" % (name, description), "# seed %d" % seed]
         self.checks = []
         self.figures = {}
         self.loop = {}
@@ -259,27 +252,6 @@ class LoopCase:
         self.max_cycles = 0
 
     # commands
-    def comment(self, text):
-        self.commands.append("# " + text)
-
-    def write(self, addr, data):
-        self.commands.append("write %05x %08x" % (addr, data & 0xFFFFFFFF))
-
-    def read(self, addr, data, mask=0xFFFFFFFF):
-        self.commands.append("read %05x %08x %08x" % (addr, data & mask, mask))
-
-    def poll(self, addr, data, mask, cycles):
-        self.commands.append("poll %05x %08x %08x %d" % (addr, data & mask, mask, int(cycles)))
-
-    def log(self, addr):
-        self.commands.append("log %05x" % addr)
-
-    def at(self, line):
-        self.commands.append("at %d" % line)
-
-    def wait(self, cycles):
-        self.commands.append("wait %d" % cycles)
-
     def obspath(self, settings):
         self.commands.extend(settings.commands())
 
@@ -453,7 +425,7 @@ def char_case(name, seed, description, pa, order, memory, within):
     settings = LoopSettings(pa=pa, pa_order=order, pa_memory=memory, pa_limit_db=-32.0)
     segment, _ = loop_stimulus(seed, 0)
     clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
-    settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, order, 0, 0.5, 3, 34)
+    settings.pa_steps = pa_steps(clipped / ofdm.FULL_SCALE, order)
 
     # the float LMS must reach the limit one block earlier than the case allows
     floats, e_ref = float_char(settings, seed, within)
@@ -527,7 +499,7 @@ def short_char_settings(seed, **changes):
                             window=2048, pa_limit_db=-25.0, retry=10000, **changes)
     segment, _ = loop_stimulus(seed, 0)
     clipped, _ = cfr.hard_clip(segment.ravel()[:200000], CLIP_LEVEL)
-    settings.pa_steps = per_order_steps(clipped / ofdm.FULL_SCALE, 5, 0, 0.5, 3, 34)
+    settings.pa_steps = pa_steps(clipped / ofdm.FULL_SCALE, 5)
     block = 1024 * settings.length_k - 528
     cycle = (capture_cycles(settings.length_k) + evaluate_cycles(block, settings.window)
              + char_pass_cycles(5, 0, block) + settings.retry)
@@ -681,7 +653,7 @@ RECHECK = 1 << 21
 OOB_FALL_DB = 10.0
 
 
-def learn_settings(seed):
+def learn_settings():
     act = ActConfig(order=13, memory=3)
     settings = LoopSettings(pa=obs.PA_WH, pa_order=13, pa_memory=3, act=act, window=2048,
                             pa_limit_db=-25.0)
@@ -726,7 +698,7 @@ def stop_verified(case, verify):
 
 
 def build_learn_wh(name, seed, peak_cancellation=False):
-    settings = learn_settings(seed)
+    settings = learn_settings()
     # The widest correlation window scatters the fractional delay least
     settings.window = 4096
     description = ("learn from a cold start, Wiener-Hammerstein PA, order 13, memory 3, "
@@ -783,7 +755,7 @@ def build_learn_wh(name, seed, peak_cancellation=False):
 
 
 def build_pa_step(name, seed):
-    settings = learn_settings(seed)
+    settings = learn_settings()
     settings.rollback_limit = 0
     case = LoopCase(name, seed, "PA gain and phase step in mid-learning, rollback and resume",
                     settings)
@@ -832,7 +804,7 @@ def build_pa_step(name, seed):
 
 
 def build_diverge(name, seed):
-    settings = learn_settings(seed)
+    settings = learn_settings()
     settings.rollback_limit = 0
     settings.window = 4096
     case = LoopCase(name, seed, "PA step during a learning pass, rollback at the first "

@@ -9,8 +9,8 @@ from tdpd_model.cfr import CfrConfig
 from tdpd_model.stat import StatConfig, carrier_field
 
 from .common import Entry
-from .stat_cases import (CONTROL, RAMP_CYCLES, TRIP_FLOOR, TRIP_STEP, StatCase, blind, carrier_range,
-                         clear_trip, expect_recovered, expect_trip, stepped_ofdm)
+from .stat_cases import (CONTROL, RAMP_CYCLES, TRIP_FLOOR, StatCase, blind, carrier_range, clear_trip,
+                         expect_recovered, expect_trip, stepped_ofdm, trip_setup)
 
 STATE = regmap.STAT_STATUS_HIST_STATE_MASK
 COUNTING = stat.COUNTING << 3
@@ -163,8 +163,6 @@ TRIP_LOG2 = 12
 NORMAL_DBFS = -18.0
 QUIET_DBFS = -34.0
 QUIET = (13000, 20000)
-# cycles from a trip to the gain at the floor, and from a clear to unity
-RAMP = (actuator.UNITY_GAIN - TRIP_FLOOR) // TRIP_STEP + 40
 
 
 def apply_trip(name, seed):
@@ -192,15 +190,7 @@ def apply_trip(name, seed):
 
     above = StatConfig(window_log2=TRIP_LOG2, trip_level=high, hist_tap=stat.TAP_OUTPUT)
     below = StatConfig(window_log2=TRIP_LOG2, trip_level=low, hist_tap=stat.TAP_OUTPUT)
-    case.set_stat(above)
-    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
-    case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
-    case.apply()
-    for word in (regmap.IRQ_STATUS0, regmap.IRQ_STATUS1, regmap.IRQ_STATUS2):
-        case.write(word, 0xFFFFFFFF)
-    case.write(regmap.IRQ_ENABLE2, regmap.IRQ_STAT_TRIP)
-    case.checks.append("stat_trip")
-    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": 16, "trips": 2}
+    trip_setup(case, 2, above)
     case.start_stream(valid, data)
     window = window_groups(TRIP_LOG2)
 
@@ -319,15 +309,8 @@ def apply_saturate(name, seed):
     short_trip = StatConfig(window_log2=SHORT_LOG2, trip_level=TRIP_BELOW_MAX, hist_tap=stat.TAP_OUTPUT)
     long_quiet = StatConfig(window_log2=LONG_LOG2, hist_tap=stat.TAP_OUTPUT)
     short_quiet = StatConfig(window_log2=SHORT_LOG2, hist_tap=stat.TAP_OUTPUT)
-    case.set_stat(long_trip)
-    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
-    case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
-    case.apply()
-    for word in (regmap.IRQ_STATUS0, regmap.IRQ_STATUS1, regmap.IRQ_STATUS2):
-        case.write(word, 0xFFFFFFFF)
-    case.write(regmap.IRQ_ENABLE2, regmap.IRQ_STAT_TRIP)
-    case.checks += ["stat_trip", "stat_straddle", "stat_saturated"]
-    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": 16, "trips": 1}
+    trip_setup(case, 1, long_trip)
+    case.checks += ["stat_straddle", "stat_saturated"]
     case.stat_straddle = 2
     case.stat_saturated = 2
     case.start_stream(valid, data)
@@ -564,15 +547,7 @@ def apply_edge(name, seed):
     data = stimulus.with_garbage(rng, valid, data)
 
     cfg = StatConfig(window_log2=10, hist_tap=stat.TAP_CFR)
-    case.set_stat(cfg)
-    case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
-    case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
-    case.apply()
-    for word in (regmap.IRQ_STATUS0, regmap.IRQ_STATUS1, regmap.IRQ_STATUS2):
-        case.write(word, 0xFFFFFFFF)
-    case.write(regmap.IRQ_ENABLE2, regmap.IRQ_STAT_TRIP)
-    case.checks.append("stat_trip")
-    case.stat_trip = {"floor": TRIP_FLOOR, "step": TRIP_STEP, "limit": 16, "trips": 1}
+    trip_setup(case, 1, cfg)
     case.start_stream(valid, data)
 
     case.comment("histogram tap to the input as the input resumes, the CFR output still empty")

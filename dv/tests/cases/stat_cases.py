@@ -57,12 +57,6 @@ class StatCase(Case):
             action()
         self.plans = []
 
-    def log(self, addr):
-        self.commands.append("log %05x" % addr)
-
-    def logw(self, addr, data):
-        self.commands.append("logw %05x %08x" % (addr, data & 0xFFFFFFFF))
-
     def set_stat(self, cfg, averages=None):
         """Shadow statistics fields, applied with the next apply."""
         for name, value in cfg.register_values():
@@ -443,8 +437,8 @@ TRIP_STEP = 0x100
 TRIP_FLOOR = 0x4000
 TRIP_NORMAL_DBFS = -18.0
 TRIP_HIGH_DBFS = -8.0
-# Cycles from the trip set to the first gain step, a limit of these cases
-# because the specification gives none.
+# Longest delay from a trip or a clear to the first gain step that the ramp
+# check tries. It must then find the delays of the Statistics section.
 TRIP_RAMP_LIMIT = 16
 RAMP_CYCLES = (actuator.UNITY_GAIN - TRIP_FLOOR) // TRIP_STEP
 # the output carries a power step at most two windows and its latency later
@@ -470,8 +464,10 @@ def blind(case, lo, hi, gain, note):
     case.regimes.append(transmit.Regime(coef=regime.coef, act=regime.act, cfr=regime.cfr, gain=gain))
 
 
-def trip_setup(case, trips):
-    cfg = StatConfig(window_log2=TRIP_WINDOW_LOG2, trip_level=TRIP_LEVEL, hist_tap=stat.TAP_OUTPUT)
+def trip_setup(case, trips, cfg=None):
+    """Trip settings, the gain ramp and cleared events, with the ramp check of the case."""
+    if cfg is None:
+        cfg = StatConfig(window_log2=TRIP_WINDOW_LOG2, trip_level=TRIP_LEVEL, hist_tap=stat.TAP_OUTPUT)
     case.set_stat(cfg)
     case.write(regmap.ACT_GAIN_STEP, TRIP_STEP)
     case.write(regmap.ACT_GAIN_FLOOR, TRIP_FLOOR)
@@ -645,6 +641,7 @@ def counters_reset(name, seed):
     case.logw(CONTROL, regmap.STAT_CONTROL_SPEC_START)
     case.log(regmap.STAT_STATUS)
     case.apply_at(11000, cfr=COUNTER_CLIP)
+    case.checks.append("switches")
     for line in range(11700, lines - 300, 700):
         case.at(line)
         case.read_counters()

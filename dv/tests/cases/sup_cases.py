@@ -77,7 +77,63 @@ def cold_reference(name, seed):
     return case
 
 
+def swap_reference(name, seed):
+    """Frozen mode: firmware swaps with a best NMSE held, each followed by a baseline.
+
+    A swap together with a cold start or a start in one write is taken with
+    it, and a swap and a start in two writes leave the start with no best
+    NMSE, so in every case the next usable capture is a baseline of the
+    swapped-in set.
+    """
+    case = Case(name, seed, "references after firmware swaps with a start or cold start")
+    lines = 90000
+    data = stimulus.ofdm_lines(case.rng, lines, DRIVE_DBFS)
+    valid = np.ones(lines, bool)
+    case.read(regmap.ID, regmap.ID_RESET)
+    supervisor_setup(case, regmap.MODE_FROZEN, 4, (5, 2))
+    case.write(regmap.CAP_OVERRANGE, OVERRANGE_LEVEL)
+    case.commands.append("obspath pa %d" % obs.PA_WH)
+    case.apply()
+    case.start_stream(valid, data)
+
+    case.comment("a best NMSE from a first baseline")
+    case.at(500)
+    case.write(regmap.COMMAND, regmap.COMMAND_START)
+    expect_baseline(case, 25000)
+    stop(case)
+
+    case.comment("swap with cold start in one write")
+    case.write(regmap.COMMAND, regmap.COMMAND_SWAP | regmap.COMMAND_COLD_START)
+    case.banks.swap()
+    expect_cleared(case)
+    case.read(regmap.BANK_STATUS, 0x7, 0x7)
+    expect_baseline(case, 25000)
+    stop(case)
+
+    case.comment("swap, then start in a second write")
+    case.write(regmap.COMMAND, regmap.COMMAND_SWAP)
+    case.banks.swap()
+    case.read(regmap.SUP_STATUS, 0, REFERENCES)
+    case.read(regmap.BANK_STATUS, 0x4, 0x7)
+    case.write(regmap.COMMAND, regmap.COMMAND_START)
+    expect_cleared(case)
+    expect_baseline(case, 25000)
+    stop(case)
+
+    case.comment("swap with start in one write")
+    case.write(regmap.COMMAND, regmap.COMMAND_SWAP | regmap.COMMAND_START)
+    case.banks.swap()
+    expect_cleared(case)
+    expect_baseline(case, 25000)
+    stop(case)
+
+    case.end_stream()
+    return case
+
+
 CASES = {
+    "sup_swap_reference": Entry(swap_reference, 8302,
+                                "references after firmware swaps with a start or cold start"),
     "sup_cold_reference": Entry(cold_reference, 8301,
                                 "references cleared by cold starts until the baseline capture"),
 }

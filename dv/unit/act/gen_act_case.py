@@ -309,7 +309,12 @@ def build(case, seed, cycles):
         stim.ramp_down[:ties_end] = False
         stim.valid[-40:] = False
         if case == "reset":
-            for start in (int(cycles * 0.4), int(cycles * 0.7)):
+            # the first reset lands where the tag is 1, so the tag is seen to clear
+            first = int(cycles * 0.4)
+            tagged = np.flatnonzero(stim.tag[first:int(cycles * 0.6)])
+            if tagged.size:
+                first += int(tagged[0])
+            for start in (first, int(cycles * 0.7)):
                 rst_n[start:start + int(rng.integers(1, 4))] = False
 
     lead_structure(stim)
@@ -333,6 +338,17 @@ def window_ops(rng, cycles, rst_n):
                       "wstrb": int(rng.random() < 0.85)}
         c += int(rng.integers(2, 30))
     return ops
+
+
+def status_reads(ops, rst_n):
+    """A status read every other cycle while the bank tag is young after a reset."""
+    releases = np.flatnonzero(~rst_n[:-1] & rst_n[1:]) + 1
+    for release in releases:
+        end = min(len(rst_n) - 2, release + actuator.OUT_TAG_AGE + 4)
+        for c in range(release - 1, end + 1):
+            ops.pop(int(c), None)
+        for c in range(release + 1, end, 2):
+            ops[int(c)] = {"write": False, "addr": 0x0, "wdata": 0, "wstrb": 1}
 
 
 def segment(stim, lo, hi):
@@ -397,13 +413,10 @@ def expect(stim, rst_n, sets, ops):
                     | int(at_floor and not floor_last and run["falling"][i]) << 1 \
                     | int(at_unity and not unity_last) << 2
 
-            # the tag register before the segment holds the tag of the last reset edge
-            tag_edge = edge - actuator.OUT_TAG_AGE
+            # the tag register reads bank 0 until the first group of the segment
             tag = 0
             if i >= actuator.OUT_TAG_AGE:
                 tag = int(run["out_tag"][i])
-            elif tag_edge == start - 1:
-                tag = int(stim.tag[max(tag_edge, 0)])
 
             group = i - actuator.COUNT_EDGE
             increment = int(run["saturated"][group]) if group >= 0 else 0
@@ -483,6 +496,8 @@ def main():
     args = parser.parse_args()
     stim, rst_n, sets = build(args.case, args.seed, args.cycles)
     ops = window_ops(np.random.default_rng(args.seed + 1000), args.cycles, rst_n)
+    if args.case == "reset":
+        status_reads(ops, rst_n)
     exp, saturated, ties = expect(stim, rst_n, sets, ops)
     minimum = TIE_MINIMUM.get(args.case, 0)
     if ties < minimum:

@@ -6,11 +6,8 @@
 set on air at the end, rounded to the 18-bit slot format, one slot a line."""
 
 import argparse
-import os
 import pathlib
 import sys
-
-import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))

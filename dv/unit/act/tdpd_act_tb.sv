@@ -126,7 +126,7 @@ module tdpd_act_tb;
                         input logic [127:0] wanted);
     errors++;
     if (errors <= 10) begin
-      $display("tdpd_act_tb: cycle %0d %s: seen %h expected %h", cycle, what, seen, wanted);
+      $error("tdpd_act_tb: cycle %0d %s: seen %h expected %h", cycle, what, seen, wanted);
     end
   endtask
 

@@ -1,4 +1,7 @@
 #!/usr/bin/env python3
+# =============================================================================
+# gen_cases.py : alignment unit test cases from the model
+# =============================================================================
 """Writes the alignment unit test cases and their expected results."""
 
 import argparse
@@ -171,6 +174,8 @@ def hold_plan(g1, g2, norm1, norm2):
         ('s15_up', 'noise', 2048, 15.60, g2, norm2, 0, 15, 0),
         ('s15_down', 'noise', 2048, 14.25, g2, norm2, 0, 15, 0),
         ('s15_stop', 'noise', 2048, 14.25, g2, norm2, 0, 15, 1),
+        # a stop in the cycle in which the checks end, with the phase hold released
+        ('s15_stop_acquire', 'noise', 2048, 14.40, g1, norm2, 0, 15, 2),
         ('s15_released', 'noise', 2048, 14.25, g2, norm2, 0, 15, 0),
         # a stop, then an apply, in the cycle in which the checks end
         ('s15_stop_end', 'noise', 2048, 14.40, g1, norm2, 0, 15, 2),
@@ -222,7 +227,7 @@ def run(out, rng, plan, accuracy):
             res = dict(last, fail=1, reason=align.ALIGN_STOPPED)
         else:
             apply_at = {3: 'late', 4: 'early', 5: 'middle', 6: 'late'}.get(stop)
-            res = evaluate(model, u, y, o, length, cfg, apply_at)
+            res = evaluate(model, u, o, length, cfg, apply_at)
             last = {key: res[key] for key in last}
         base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
@@ -244,8 +249,9 @@ def run(out, rng, plan, accuracy):
                   f'steps {res["steps"]:2d} nmse {nmse:6.1f} dB '
                   f'gain {res["gain"]} q {res["quality"]} kappa {res["curvature"]}')
         else:
+            # a failed or stopped pass keeps the applied factor N
             fields += [res['lag'], res['fraction'], res['quality'], res['curvature'],
-                       res['phase']] + [0] * 8 + [res['parabola']]
+                       res['phase'], model.norm[0], model.norm[1]] + [0] * 6 + [res['parabola']]
             print(f'{name:11s} delay {delay:8.3f} fails with reason {res["reason"]}')
         if not res['fail'] and (shift or res['jump'] or model.delay != 64 * res['lag'] + res['fraction']):
             print(f'{"":11s} applied delay {model.delay} refined {64 * res["lag"] + res["fraction"]} '
@@ -260,13 +266,13 @@ def run(out, rng, plan, accuracy):
         handle.write('\n'.join(lines) + '\n')
 
 
-def evaluate(model, u, y, o, length, cfg, apply_at):
+def evaluate(model, u, o, length, cfg, apply_at):
     """One pass of the model as the fields of a case line."""
     settings = align.AlignConfig(window=cfg['window'], quality=cfg['quality'],
                                  unique_ratio=cfg['unique_ratio'],
                                  min_curvature=cfg['min_curvature'], norm_re=cfg['norm'][0],
                                  norm_im=cfg['norm'][1], delay_shift=cfg['delay_shift'])
-    result = model.evaluate(u, y, o, length, settings, apply_at=apply_at)
+    result = model.evaluate(u, o, length, settings, apply_at=apply_at)
     res = dict(align.register_figures(result), fail=int(result.fail), reason=result.reason)
     if result.fail:
         return res

@@ -1,4 +1,7 @@
 #!/usr/bin/env python3
+# =============================================================================
+# gen_refine_vectors.py : delay refinement vectors from the model
+# =============================================================================
 """Writes random neighbour sets for the refinement and its expected results."""
 
 import argparse

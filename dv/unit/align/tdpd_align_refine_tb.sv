@@ -65,6 +65,19 @@ module tdpd_align_refine_tb;
   longint expect_im;
   longint expect_fraction_taps[Taps];
 
+  function automatic longint read_value();
+    longint number;
+    if ($fscanf(file, "%d", number) != 1) $fatal(1, "%s ends early or is malformed", path);
+    return number;
+  endfunction
+
+  function automatic void check_known(input string what);
+    if ($isunknown({fraction, taps, corr_re, corr_im})) begin
+      $error("%s: unknown output", what);
+      errors++;
+    end
+  endfunction
+
   initial begin
     errors         = 0;
     longest        = 0;
@@ -77,7 +90,8 @@ module tdpd_align_refine_tb;
     if (!$value$plusargs("VECTORS=%s", path)) path = "build/align/refine_vectors.txt";
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
-    void'($fscanf(file, "%d", count));
+    count = int'(read_value());
+    if (count < 1) $fatal(1, "no sets in %s", path);
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
@@ -86,23 +100,20 @@ module tdpd_align_refine_tb;
 
       // hold, start, neighbours, then the expected delay, taps and interpolated correlation,
       // then a fraction and its taps
-      void'($fscanf(file, "%d", value));
-      start_hold = value[0];
-      void'($fscanf(file, "%d", value));
-      start_fraction = (FracBits + 1)'(value);
+      value          = read_value();
+      start_hold     = value[0];
+      start_fraction = (FracBits + 1)'(read_value());
       for (int n = 0; n < Neighbours; n++) begin
         for (int part = 0; part < 2; part++) begin
-          void'($fscanf(file, "%d", value));
-          neighbours[n][part] = CorrWidth'(value);
+          neighbours[n][part] = CorrWidth'(read_value());
         end
       end
-      void'($fscanf(file, "%d", expect_fraction));
-      for (int t = 0; t < Taps; t++) void'($fscanf(file, "%d", expect_taps[t]));
-      void'($fscanf(file, "%d", expect_re));
-      void'($fscanf(file, "%d", expect_im));
-      void'($fscanf(file, "%d", value));
-      taps_fraction = FracBits'(value);
-      for (int t = 0; t < Taps; t++) void'($fscanf(file, "%d", expect_fraction_taps[t]));
+      expect_fraction = read_value();
+      for (int t = 0; t < Taps; t++) expect_taps[t] = read_value();
+      expect_re     = read_value();
+      expect_im     = read_value();
+      taps_fraction = FracBits'(read_value());
+      for (int t = 0; t < Taps; t++) expect_fraction_taps[t] = read_value();
 
       @(posedge clk);
       start <= 1'b1;
@@ -115,6 +126,7 @@ module tdpd_align_refine_tb;
       end
       if (!done) $fatal(1, "set %0d: no done within %0d cycles", v, MaxCycles);
       if (cycles > longest) longest = cycles;
+      check_known($sformatf("set %0d", v));
 
       check($sformatf("set %0d fraction", v), fraction, expect_fraction);
       for (int t = 0; t < Taps; t++) begin
@@ -134,6 +146,7 @@ module tdpd_align_refine_tb;
         cycles++;
       end
       if (!done) $fatal(1, "set %0d: no done of the taps within %0d cycles", v, MaxCycles);
+      check_known($sformatf("set %0d taps at fraction %0d", v, taps_fraction));
       for (int t = 0; t < Taps; t++) begin
         check($sformatf("set %0d tap %0d at fraction %0d", v, t, taps_fraction), signed'(taps[t]),
               expect_fraction_taps[t]);

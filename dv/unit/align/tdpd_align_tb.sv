@@ -8,6 +8,62 @@ module tdpd_align_tb;
   localparam int unsigned MaxLength = CapDepth;
   localparam int unsigned Fields = 32;
 
+  // window offsets
+  localparam logic [15:0] AddrControl   = 16'h0000;
+  localparam logic [15:0] AddrLength    = 16'h0004;
+  localparam logic [15:0] AddrStatus    = 16'h0008;
+  localparam logic [15:0] AddrLag       = 16'h000C;
+  localparam logic [15:0] AddrFraction  = 16'h0010;
+  localparam logic [15:0] AddrQuality   = 16'h0024;
+  localparam logic [15:0] AddrCurvature = 16'h0028;
+  localparam logic [15:0] AddrGain      = 16'h002C;
+  localparam logic [15:0] AddrPhase     = 16'h0030;
+  localparam logic [15:0] AddrNormRe    = 16'h0034;
+  localparam logic [15:0] AddrNormIm    = 16'h0038;
+  localparam logic [15:0] AddrCycles    = 16'h005C;
+  localparam logic [15:0] AddrParabola  = 16'h0060;
+  localparam logic [15:0] AddrDelay     = 16'h0064;
+  localparam logic [15:0] AddrUnmapped  = 16'h0068;
+
+  // status bits
+  localparam int unsigned StBusy      = 0;
+  localparam int unsigned StDone      = 1;
+  localparam int unsigned StPhaseHold = 8;
+  localparam int unsigned StDelayHold = 10;
+
+  // fields of a case line, settings first, then the model results
+  localparam int unsigned CaseLength       = 1;
+  localparam int unsigned CaseWindow       = 2;
+  localparam int unsigned CaseQuality      = 3;
+  localparam int unsigned CaseUniqueRatio  = 4;
+  localparam int unsigned CaseMinCurvature = 5;
+  localparam int unsigned CaseNormRe       = 6;
+  localparam int unsigned CaseNormIm       = 7;
+  localparam int unsigned CaseApply        = 8;
+  localparam int unsigned ExpFail          = 9;
+  localparam int unsigned ExpReason        = 10;
+  localparam int unsigned ExpLag           = 11;
+  localparam int unsigned ExpFraction      = 12;
+  localparam int unsigned ExpQuality       = 13;
+  localparam int unsigned ExpCurvature     = 14;
+  localparam int unsigned ExpPhase         = 15;
+  localparam int unsigned ExpFactorRe      = 16;
+  localparam int unsigned ExpFactorIm      = 17;
+  localparam int unsigned ExpBlock         = 18;
+  localparam int unsigned ExpErr           = 19;
+  localparam int unsigned ExpRef           = 20;
+  localparam int unsigned ExpObs           = 21;
+  localparam int unsigned ExpGainRe        = 22;
+  localparam int unsigned ExpGainIm        = 23;
+  localparam int unsigned ExpParabola      = 24;
+  localparam int unsigned TrueDelay        = 25;
+  localparam int unsigned CheckAccuracy    = 26;
+  localparam int unsigned CaseShift        = 27;
+  localparam int unsigned CaseInject       = 28;
+  localparam int unsigned ExpDelay         = 29;
+  localparam int unsigned ExpDelayHold     = 30;
+  localparam int unsigned ExpPhaseHold     = 31;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -165,14 +221,15 @@ module tdpd_align_tb;
     rdata = win.rdata;
   endtask
 
-  function automatic longint signed sign_extend(input logic [31:0] value, input int bits);
-    longint signed wide;
-    wide = longint'(value) <<< (64 - bits);
+  // Both stay 4-state so that an unknown output never compares equal to zero.
+  function automatic logic signed [63:0] sign_extend(input logic [31:0] value, input int bits);
+    logic signed [63:0] wide;
+    wide = {32'h0, value} <<< (64 - bits);
     return wide >>> (64 - bits);
   endfunction
 
-  task automatic check(input string what, input longint signed got, input longint signed want);
-    if (got != want) begin
+  task automatic check(input string what, input logic signed [63:0] got, input longint signed want);
+    if (got !== want) begin
       $error("%s: got %0d, expected %0d", what, got, want);
       errors++;
     end
@@ -246,31 +303,33 @@ module tdpd_align_tb;
     if (!$value$plusargs("CASES=%s", dir)) dir = "build/align/cases";
     plan = $fopen({dir, "/cases.txt"}, "r");
     if (plan == 0) $fatal(1, "cannot open %s/cases.txt", dir);
-    void'($fscanf(plan, "%d", count));
+    if ($fscanf(plan, "%d", count) != 1 || count < 1) $fatal(1, "no cases in %s/cases.txt", dir);
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
     // delay hold after reset
-    window_access(1'b0, 16'h0064, '0, value);
+    window_access(1'b0, AddrDelay, '0, value);
     check("delay after reset", sign_extend(value, 32), 0);
-    window_access(1'b0, 16'h0008, '0, value);
-    check("delay hold after reset", value[10], 0);
+    window_access(1'b0, AddrStatus, '0, value);
+    check("delay hold after reset", value[StDelayHold], 0);
 
     for (int c = 0; c < count; c++) begin
-      for (int f = 0; f < Fields; f++) void'($fscanf(plan, "%d", field[f]));
+      for (int f = 0; f < Fields; f++) begin
+        if ($fscanf(plan, "%d", field[f]) != 1) $fatal(1, "case %0d: field %0d missing", c, f);
+      end
       $readmemh($sformatf("%s/case%0d_u.hex", dir, c), mem_u);
       $readmemh($sformatf("%s/case%0d_y.hex", dir, c), mem_y);
       $readmemh($sformatf("%s/case%0d_o.hex", dir, c), mem_o);
-      if (field[9] == 0) $readmemh($sformatf("%s/case%0d_z.hex", dir, c), mem_z);
-      capture_length              = int'(field[1]);
-      cfg.cfg.align.window        = 13'(field[2]);
-      cfg.cfg.align.quality       = 16'(field[3]);
-      cfg.cfg.align.unique_ratio  = 8'(field[4]);
-      cfg.cfg.align.min_curvature = 16'(field[5]);
-      cfg.cfg.align.norm.re       = CoefWidth'(field[6]);
-      cfg.cfg.align.norm.im       = CoefWidth'(field[7]);
-      cfg.cfg.align.delay_shift   = 4'(field[27]);
-      if (field[8] != 0) begin
+      if (field[ExpFail] == 0) $readmemh($sformatf("%s/case%0d_z.hex", dir, c), mem_z);
+      capture_length              = int'(field[CaseLength]);
+      cfg.cfg.align.window        = 13'(field[CaseWindow]);
+      cfg.cfg.align.quality       = 16'(field[CaseQuality]);
+      cfg.cfg.align.unique_ratio  = 8'(field[CaseUniqueRatio]);
+      cfg.cfg.align.min_curvature = 16'(field[CaseMinCurvature]);
+      cfg.cfg.align.norm.re       = CoefWidth'(field[CaseNormRe]);
+      cfg.cfg.align.norm.im       = CoefWidth'(field[CaseNormIm]);
+      cfg.cfg.align.delay_shift   = 4'(field[CaseShift]);
+      if (field[CaseApply] != 0) begin
         @(posedge clk);
         apply_request <= 1'b1;
         @(posedge clk);
@@ -280,56 +339,58 @@ module tdpd_align_tb;
       // evaluate pass: 1 stops it in its correlation, 2 stops it in the cycle in
       // which its checks end, 3 to 6 apply inside the correlation
       received     = 0;
-      expect_block = (field[9] == 0) ? int'(field[18]) : 0;
+      expect_block = (field[ExpFail] == 0) ? int'(field[ExpBlock]) : 0;
       check_stream = 1'b1;
-      inject_stop  = (field[28] == 2);
-      inject_apply = (field[28] >= 3) ? 3'(field[28]) : '0;
+      inject_stop  = (field[CaseInject] == 2);
+      inject_apply = (field[CaseInject] >= 3) ? 3'(field[CaseInject]) : '0;
       injected     = 0;
-      if (field[28] == 1) begin
+      if (field[CaseInject] == 1) begin
         stop_pass(capture_length, fail, reason);
       end else begin
         run_pass(PASS_EVALUATE, capture_length, fail, reason);
       end
       inject_stop  = 1'b0;
       inject_apply = '0;
-      if (field[28] >= 3) check($sformatf("case %0d applies in the correlation", c), injected, 1);
-      check($sformatf("case %0d fail", c), fail, field[9]);
-      check($sformatf("case %0d reason", c), reason, field[10]);
-      if (field[9] == 0) begin
+      if (field[CaseInject] >= 3) begin
+        check($sformatf("case %0d applies in the correlation", c), injected, 1);
+      end
+      check($sformatf("case %0d fail", c), fail, field[ExpFail]);
+      check($sformatf("case %0d reason", c), reason, field[ExpReason]);
+      if (field[ExpFail] == 0) begin
         check($sformatf("case %0d tuples", c), received, expect_block);
-        check($sformatf("case %0d block", c), alignctl.block_length, field[18]);
-        check($sformatf("case %0d err", c), alignctl.err_energy, field[19]);
-        check($sformatf("case %0d ref", c), alignctl.ref_energy, field[20]);
-        check($sformatf("case %0d obs", c), alignctl.obs_energy, field[21]);
-        window_access(1'b0, 16'h000C, '0, value);
-        check($sformatf("case %0d lag", c), sign_extend(value, 32), field[11]);
-        window_access(1'b0, 16'h0010, '0, value);
-        check($sformatf("case %0d fraction", c), sign_extend(value, 32), field[12]);
-        window_access(1'b0, 16'h0024, '0, value);
-        check($sformatf("case %0d quality", c), value, field[13]);
-        window_access(1'b0, 16'h0028, '0, value);
-        check($sformatf("case %0d curvature", c), value, field[14]);
-        window_access(1'b0, 16'h0030, '0, value);
-        check($sformatf("case %0d phase", c), value, field[15]);
-        window_access(1'b0, 16'h0034, '0, value);
-        check($sformatf("case %0d norm re", c), sign_extend(value, 32), field[16]);
-        window_access(1'b0, 16'h0038, '0, value);
-        check($sformatf("case %0d norm im", c), sign_extend(value, 32), field[17]);
-        window_access(1'b0, 16'h002C, '0, value);
-        check($sformatf("case %0d gain re", c), sign_extend(value, 16), field[22]);
-        check($sformatf("case %0d gain im", c), sign_extend(value >> 16, 16), field[23]);
-        window_access(1'b0, 16'h0060, '0, value);
-        check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[24]);
-        window_access(1'b0, 16'h005C, '0, value);
-        $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks", c, field[11],
-                 field[12], value);
+        check($sformatf("case %0d block", c), alignctl.block_length, field[ExpBlock]);
+        check($sformatf("case %0d err", c), alignctl.err_energy, field[ExpErr]);
+        check($sformatf("case %0d ref", c), alignctl.ref_energy, field[ExpRef]);
+        check($sformatf("case %0d obs", c), alignctl.obs_energy, field[ExpObs]);
+        window_access(1'b0, AddrLag, '0, value);
+        check($sformatf("case %0d lag", c), sign_extend(value, 32), field[ExpLag]);
+        window_access(1'b0, AddrFraction, '0, value);
+        check($sformatf("case %0d fraction", c), sign_extend(value, 32), field[ExpFraction]);
+        window_access(1'b0, AddrQuality, '0, value);
+        check($sformatf("case %0d quality", c), value, field[ExpQuality]);
+        window_access(1'b0, AddrCurvature, '0, value);
+        check($sformatf("case %0d curvature", c), value, field[ExpCurvature]);
+        window_access(1'b0, AddrPhase, '0, value);
+        check($sformatf("case %0d phase", c), value, field[ExpPhase]);
+        window_access(1'b0, AddrNormRe, '0, value);
+        check($sformatf("case %0d norm re", c), sign_extend(value, 32), field[ExpFactorRe]);
+        window_access(1'b0, AddrNormIm, '0, value);
+        check($sformatf("case %0d norm im", c), sign_extend(value, 32), field[ExpFactorIm]);
+        window_access(1'b0, AddrGain, '0, value);
+        check($sformatf("case %0d gain re", c), sign_extend(value, 16), field[ExpGainRe]);
+        check($sformatf("case %0d gain im", c), sign_extend(value >> 16, 16), field[ExpGainIm]);
+        window_access(1'b0, AddrParabola, '0, value);
+        check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[ExpParabola]);
+        window_access(1'b0, AddrCycles, '0, value);
+        $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks", c, field[ExpLag],
+                 field[ExpFraction], value);
 
         // estimate against the true delay, both in 1/4096 sample
-        if (field[26] != 0) begin
+        if (field[CheckAccuracy] != 0) begin
           longint signed miss;
-          miss = 64 * (64 * field[11] + field[12]) - field[25];
+          miss = 64 * (64 * field[ExpLag] + field[ExpFraction]) - field[TrueDelay];
           $display("case %0d: delay error %0.2f/64, parabola %0.2f/64", c, real'(miss) / 64.0,
-                   real'(64 * (64 * field[11] + field[24]) - field[25]) / 64.0);
+                   real'(64 * (64 * field[ExpLag] + field[ExpParabola]) - field[TrueDelay]) / 64.0);
           if (miss > 64 || miss < -64) begin
             $error("case %0d: estimate misses the delay by more than 1/64 sample", c);
             errors++;
@@ -337,7 +398,7 @@ module tdpd_align_tb;
         end
 
         // cycle budget of one alignment at a 4K window
-        if (field[2] == 4096 && value > 80_000) begin
+        if (field[CaseWindow] == 4096 && value > 80_000) begin
           check($sformatf("case %0d cycles over the budget of 80000", c), value, 80_000);
         end
 
@@ -350,29 +411,33 @@ module tdpd_align_tb;
         engine_ready_percent = 100;
       end else begin
         check($sformatf("case %0d tuples", c), received, 0);
-        window_access(1'b0, 16'h000C, '0, value);
-        check($sformatf("case %0d lag", c), sign_extend(value, 32), field[11]);
-        window_access(1'b0, 16'h0010, '0, value);
-        check($sformatf("case %0d fraction", c), sign_extend(value, 32), field[12]);
-        window_access(1'b0, 16'h0024, '0, value);
-        check($sformatf("case %0d quality", c), value, field[13]);
-        window_access(1'b0, 16'h0028, '0, value);
-        check($sformatf("case %0d curvature", c), value, field[14]);
-        window_access(1'b0, 16'h0030, '0, value);
-        check($sformatf("case %0d phase", c), value, field[15]);
-        window_access(1'b0, 16'h0060, '0, value);
-        check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[24]);
-        $display("case %0d: fails with reason %0d as expected", c, field[10]);
+        window_access(1'b0, AddrLag, '0, value);
+        check($sformatf("case %0d lag", c), sign_extend(value, 32), field[ExpLag]);
+        window_access(1'b0, AddrFraction, '0, value);
+        check($sformatf("case %0d fraction", c), sign_extend(value, 32), field[ExpFraction]);
+        window_access(1'b0, AddrQuality, '0, value);
+        check($sformatf("case %0d quality", c), value, field[ExpQuality]);
+        window_access(1'b0, AddrCurvature, '0, value);
+        check($sformatf("case %0d curvature", c), value, field[ExpCurvature]);
+        window_access(1'b0, AddrPhase, '0, value);
+        check($sformatf("case %0d phase", c), value, field[ExpPhase]);
+        window_access(1'b0, AddrParabola, '0, value);
+        check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[ExpParabola]);
+        window_access(1'b0, AddrNormRe, '0, value);
+        check($sformatf("case %0d norm re kept", c), sign_extend(value, 32), field[ExpFactorRe]);
+        window_access(1'b0, AddrNormIm, '0, value);
+        check($sformatf("case %0d norm im kept", c), sign_extend(value, 32), field[ExpFactorIm]);
+        $display("case %0d: fails with reason %0d as expected", c, field[ExpReason]);
         run_pass(PASS_CHAR, capture_length, fail, reason);
         check($sformatf("case %0d char after failure", c), fail, 1);
       end
 
       // applied delay and both holds
-      window_access(1'b0, 16'h0064, '0, value);
-      check($sformatf("case %0d delay", c), sign_extend(value, 32), field[29]);
-      window_access(1'b0, 16'h0008, '0, value);
-      check($sformatf("case %0d delay hold", c), value[10], field[30]);
-      check($sformatf("case %0d phase hold", c), value[8], field[31]);
+      window_access(1'b0, AddrDelay, '0, value);
+      check($sformatf("case %0d delay", c), sign_extend(value, 32), field[ExpDelay]);
+      window_access(1'b0, AddrStatus, '0, value);
+      check($sformatf("case %0d delay hold", c), value[StDelayHold], field[ExpDelayHold]);
+      check($sformatf("case %0d phase hold", c), value[StPhaseHold], field[ExpPhaseHold]);
       check_stream = 1'b0;
     end
 
@@ -383,11 +448,11 @@ module tdpd_align_tb;
     check("stop busy", alignctl.busy, 0);
 
     // manual start through the window
-    window_access(1'b1, 16'h0004, 32'(capture_length), value);
-    window_access(1'b1, 16'h0000, 32'h1, value);
-    do window_access(1'b0, 16'h0008, '0, value); while (value[0]);
-    check("manual done", value[1], 1);
-    window_access(1'b0, 16'h0068, '0, value);
+    window_access(1'b1, AddrLength, 32'(capture_length), value);
+    window_access(1'b1, AddrControl, 32'h1, value);
+    do window_access(1'b0, AddrStatus, '0, value); while (value[StBusy]);
+    check("manual done", value[StDone], 1);
+    window_access(1'b0, AddrUnmapped, '0, value);
     check("unmapped error", win.err, 1);
 
     $fclose(plan);

@@ -11,4 +11,6 @@ rtl/cap/tdpd_cap_seq.sv
 rtl/cap/tdpd_cap_port.sv
 rtl/cap/tdpd_cap.sv
 rtl/sva/tdpd_cap_chk.sv
+dv/unit/cap/tdpd_cap_tb_pkg.sv
+dv/unit/cap/tdpd_cap_env.sv
 dv/unit/cap/tdpd_cap_tb.sv

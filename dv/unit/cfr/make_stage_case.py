@@ -14,7 +14,6 @@ import argparse
 import math
 import random
 import sys
-from dataclasses import replace
 from pathlib import Path
 
 import numpy as np

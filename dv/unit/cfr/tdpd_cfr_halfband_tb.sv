@@ -34,6 +34,7 @@ module tdpd_cfr_halfband_tb;
     int                            exp_file;
     int                            fields;
     int unsigned                   loaded;
+    int unsigned                   tail;
     int unsigned                   compared;
     int unsigned                   errors;
     logic        [  BeatWidth-1:0] word;
@@ -51,13 +52,22 @@ module tdpd_cfr_halfband_tb;
     current  = '0;
     next     = '0;
     loaded   = 0;
+    tail     = 0;
     compared = 0;
     errors   = 0;
     // One group per edge. The window set in iteration c holds group c - 1 as
     // current, and its interpolated samples are seen Depth iterations later.
+    // The last window is held for Depth more edges, so that the samples of the
+    // last windows are seen too.
     forever begin
-      fields = $fscanf(stim_file, "%h\n", word);
-      if (fields != 1) break;
+      if (tail == 0) begin
+        fields = $fscanf(stim_file, "%h\n", word);
+        if (fields != -1 && fields != 1) $fatal(1, "stimulus line %0d is malformed", loaded + 1);
+        if (fields == -1) tail = 1;
+      end else begin
+        tail++;
+      end
+      if (tail > Depth) break;
       @(negedge clk);
 
       if (loaded >= Depth + 1) begin
@@ -73,20 +83,24 @@ module tdpd_cfr_halfband_tb;
           errors++;
           if (errors <= MaxReports) begin
             for (int p = 0; p < Phases; p++) begin
-              $display("group %0d phase %0d: got %h %h exp %h %h", compared, p, interp[p].i,
-                       interp[p].q, expect_i[p], expect_q[p]);
+              $error("group %0d phase %0d: got %h %h exp %h %h", compared, p, interp[p].i,
+                     interp[p].q, expect_i[p], expect_q[p]);
             end
           end
         end
         compared++;
       end
 
-      previous = current;
-      current  = next;
-      next     = group_t'(word);
-      loaded++;
+      if (tail == 0) begin
+        previous = current;
+        current  = next;
+        next     = group_t'(word);
+        loaded++;
+      end
     end
 
+    if ($fscanf(exp_file, "%h", expect_i[0]) != -1)
+      $fatal(1, "expected file continues past group %0d", compared);
     if (compared == 0) $fatal(1, "no group was compared");
     if (errors != 0) $fatal(1, "halfband FAIL: %0d of %0d groups differ", errors, compared);
     $display("halfband PASS: %0d groups compared", compared);

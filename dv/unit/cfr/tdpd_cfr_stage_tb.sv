@@ -118,7 +118,8 @@ module tdpd_cfr_stage_tb;
           s_wdata,
           s_wstrb
       );
-      if (fields != 17) break;
+      if (fields == -1) break;
+      if (fields != 17) $fatal(1, "stimulus line %0d is malformed", cycle + 1);
 
       rst_n                           = s_rst_n;
       tx_in.valid                     = s_valid;
@@ -158,15 +159,17 @@ module tdpd_cfr_stage_tb;
       if (bad) begin
         errors++;
         if (errors <= MaxReports) begin
-          $display("cycle %0d: got stage A %h stage B %h out %b %h", cycle, got_a, got_b,
-                   tx_out.valid, BeatWidth'(tx_out.data));
-          $display("cycle %0d: exp stage A %h stage B %h out %b %h (check %h)", cycle, e_stage_a,
-                   e_stage_b, e_valid, e_data, e_check);
+          $error({"cycle %0d: got stage A %h stage B %h out %b %h\n",
+                  "  expected stage A %h stage B %h out %b %h (check %h)"}, cycle, got_a, got_b,
+                 tx_out.valid, BeatWidth'(tx_out.data), e_stage_a, e_stage_b, e_valid, e_data,
+                 e_check);
         end
       end
       cycle++;
     end
 
+    if ($fscanf(exp_file, "%h", e_check) != -1)
+      $fatal(1, "expected file continues past the %0d stimulus cycles", cycle);
     if (compared == 0) $fatal(1, "no cycle was compared");
     if (nonzero_idle == 0) $fatal(1, "no pulse reached a stage A beat that is not valid");
     if (errors != 0) $fatal(1, "CFR stage FAIL: %0d of %0d cycles differ", errors, compared);

@@ -111,7 +111,8 @@ module tdpd_cfr_tb;
           s_wdata,
           s_wstrb
       );
-      if (fields != 17) break;
+      if (fields == -1) break;
+      if (fields != 17) $fatal(1, "stimulus line %0d is malformed", cycle + 1);
 
       rst_n                           = s_rst_n;
       tx_in.valid                     = s_valid;
@@ -153,17 +154,19 @@ module tdpd_cfr_tb;
           win.events !== e_events || cfg.drained !== e_drained) begin
         errors++;
         if (errors <= MaxReports) begin
-          $display("cycle %0d: got ready %b valid %b data %h ack %b err %b rdata %h events %h %b",
-                   cycle, tx_ready, tx_out.valid, BeatWidth'(tx_out.data), win.ack, win.err,
-                   win.rdata, win.events, cfg.drained);
-          $display("cycle %0d: exp ready %b valid %b data %h ack %b err %b rdata %h events %h %b",
-                   cycle, e_ready, e_valid, e_data, e_ack, e_err, e_rdata, e_events, e_drained);
+          $error({"cycle %0d: got ready %b valid %b data %h ack %b err %b rdata %h events %h %b\n",
+                  "  expected ready %b valid %b data %h ack %b err %b rdata %h events %h %b"},
+                 cycle, tx_ready, tx_out.valid, BeatWidth'(tx_out.data), win.ack, win.err,
+                 win.rdata, win.events, cfg.drained, e_ready, e_valid, e_data, e_ack, e_err,
+                 e_rdata, e_events, e_drained);
         end
       end
       compared++;
       cycle++;
     end
 
+    if ($fscanf(exp_file, "%h", e_ready) != -1)
+      $fatal(1, "expected file continues past the %0d stimulus cycles", cycle);
     if (compared == 0) $fatal(1, "no cycle was compared");
     if (errors != 0) $fatal(1, "CFR unit FAIL: %0d of %0d cycles differ", errors, compared);
     $display("CFR unit PASS: %0d cycles compared", compared);

@@ -4,28 +4,9 @@
 
 module tdpd_coef_tb;
   import tdpd_pkg::*;
+  import tdpd_coef_tb_pkg::*;
 
   localparam int unsigned Actions = 4000;
-  localparam logic [15:0] NmseUnknown = 16'h7FFF;
-  localparam logic [15:0] AddrControl = 16'h8000;
-  localparam logic [15:0] AddrStatus = 16'h8004;
-  localparam logic [15:0] AddrFlags = 16'h8008;
-
-  typedef enum int {
-    OP_NONE,
-    OP_ROLLBACK,
-    OP_COMMIT,
-    OP_SWAP,
-    OP_COPY,
-    OP_CONFIRM,
-    OP_BASELINE
-  } op_e;
-
-  // flag bits of BANK_FLAGS
-  localparam int unsigned FlagActive = 0;
-  localparam int unsigned FlagProtected = 1;
-  localparam int unsigned FlagRunning = 2;
-  localparam int unsigned FlagWriteback = 3;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -53,193 +34,22 @@ module tdpd_coef_tb;
       .win    (win.dev)
   );
 
-  // ---------------------------------------------------------------------------
-  // Reference model
-  // ---------------------------------------------------------------------------
-  coef_t        m_bank                  [2] [Slots];
-  logic         m_active;
-  logic         m_last_good;
-  logic  [15:0] m_nmse;
-  logic         m_known;
-  logic  [ 1:0] m_learned;
-  op_e          m_held;
-  logic  [ 3:0] m_flags;
-  logic         m_wb_clean;
-  logic  [ 7:0] exp_events;
-  logic         exp_refused;
+  tdpd_coef_model model (
+      .cfg    (cfg),
+      .ctl    (ctl),
+      .bankctl(bankctl),
+      .bankwr (bankwr)
+  );
 
-  int           errors = 0;
-  int           cycles = 0;
-  int           count_op                [7];
-  int           count_held = 0;
-  int           count_dropped = 0;
-  int           count_wb_beats = 0;
-  int           count_wb_refused = 0;
-  int           count_win_refused = 0;
-  int           count_structure = 0;
-  int           count_learned_close = 0;
-
-  function automatic void model_reset();
-    for (int b = 0; b < 2; b++) begin
-      for (int s = 0; s < Slots; s++) begin
-        m_bank[b][s] = '0;
-      end
-      m_bank[b][0].re = 18'sd32768;
-    end
-    m_active    = 1'b0;
-    m_last_good = 1'b0;
-    m_nmse      = NmseUnknown;
-    m_known     = 1'b0;
-    m_learned   = '0;
-    m_held      = OP_NONE;
-    m_flags     = '0;
-    m_wb_clean  = 1'b1;
-    exp_events  = '0;
-    exp_refused = 1'b0;
-  endfunction
-
-  function automatic op_e pulse_op();
-    if (bankctl.rollback) return OP_ROLLBACK;
-    if (bankctl.commit) return OP_COMMIT;
-    if (bankctl.swap) return OP_SWAP;
-    if (bankctl.copy) return OP_COPY;
-    if (bankctl.confirm) return OP_CONFIRM;
-    if (bankctl.baseline) return OP_BASELINE;
-    return OP_NONE;
-  endfunction
-
-  // one clock edge of the bank unit as the specification describes it
-  function automatic void model_step();
-    op_e  op_new;
-    op_e  exec;
-    logic structure;
-    logic protect;
-    logic shadow;
-    logic accept;
-    logic refused;
-    logic close_ok;
-    logic old_active;
-
-    op_new     = pulse_op();
-    structure  = cfg.apply && cfg.structure_change;
-    shadow     = ~m_active;
-    protect    = (m_last_good == shadow);
-    old_active = m_active;
-    exec       = OP_NONE;
-    exp_events = '0;
-
-    if (structure) begin
-      if (m_held != OP_NONE || op_new != OP_NONE) count_dropped++;
-      m_held = OP_NONE;
-    end else if (m_held != OP_NONE) begin
-      if (op_new != OP_NONE) count_dropped++;
-      if (!bankwr.open) begin
-        exec   = m_held;
-        m_held = OP_NONE;
-        count_held++;
-      end
-    end else if (op_new == OP_CONFIRM || op_new == OP_BASELINE ||
-                 (op_new != OP_NONE && !bankwr.open)) begin
-      exec = op_new;
-    end else begin
-      m_held = op_new;
-    end
-
-    // write-back beat
-    accept  = bankwr.valid && bankwr.open && !protect && !structure && bankwr.slot < Slots;
-    refused = bankwr.valid && !accept;
-    if (accept) begin
-      m_bank[shadow][bankwr.slot] = bankwr.value;
-      m_learned[shadow] = 1'b0;
-      count_wb_beats++;
-    end
-    if (refused) begin
-      m_flags[FlagWriteback] = 1'b1;
-      exp_events[0] = 1'b1;
-      count_wb_refused++;
-    end
-    exp_refused = refused;
-    close_ok = bankwr.close && bankwr.open && !bankwr.abort && !protect && m_wb_clean &&
-        !refused && !structure;
-    if (bankwr.close || bankwr.abort || !bankwr.open) begin
-      m_wb_clean = 1'b1;
-    end else if (refused) begin
-      m_wb_clean = 1'b0;
-    end
-
-    // operations
-    if (structure) begin
-      for (int s = 0; s < Slots; s++) begin
-        m_bank[shadow][s] = '0;
-      end
-      m_bank[shadow][0].re = 18'sd32768;
-      m_learned[shadow] = 1'b0;
-      m_active = shadow;
-      m_last_good = shadow;
-      m_nmse = NmseUnknown;
-      m_known = 1'b0;
-      count_structure++;
-    end else begin
-      if (exec != OP_NONE) count_op[int'(exec)]++;
-      case (exec)
-        OP_SWAP: begin
-          m_active = shadow;
-          m_last_good = shadow;
-          m_nmse = NmseUnknown;
-          m_known = 1'b0;
-        end
-        OP_COMMIT:   m_active = shadow;
-        OP_ROLLBACK: m_active = m_last_good;
-        OP_COPY: begin
-          if (protect) begin
-            m_flags[FlagProtected] = 1'b1;
-            exp_events[0] = 1'b1;
-          end else begin
-            m_bank[shadow] = m_bank[m_active];
-            m_learned[shadow] = 1'b0;
-          end
-        end
-        OP_CONFIRM: begin
-          m_last_good = m_active;
-          m_nmse = bankctl.nmse;
-          m_known = 1'b1;
-          exp_events[3] = 1'b1;
-        end
-        OP_BASELINE: begin
-          m_nmse  = bankctl.nmse;
-          m_known = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-    end
-    if (close_ok) begin
-      m_learned[shadow] = 1'b1;
-      count_learned_close++;
-    end
-    exp_events[1] = (m_active != old_active);
-    exp_events[2] = (exec == OP_ROLLBACK) && (m_active != old_active);
-  endfunction
-
+  // the model takes every edge out of reset
   always @(posedge clk) begin
     if (rst_n) begin
-      model_step();
+      model.model_step();
     end
   end
 
-  function automatic logic [31:0] model_status();
-    logic [31:0] s;
-    s        = '0;
-    s[0]     = m_active;
-    s[1]     = m_last_good;
-    s[2]     = (m_active == m_last_good);
-    s[3]     = m_learned[m_active];
-    s[4]     = (m_held != OP_NONE);
-    s[5]     = m_known;
-    s[6]     = m_learned[~m_active];
-    s[31:16] = m_nmse;
-    return s;
-  endfunction
+  int          errors = 0;
+  int          cycles = 0;
 
   // ---------------------------------------------------------------------------
   // Window transaction in flight
@@ -252,67 +62,6 @@ module tdpd_coef_tb;
   logic        t_err;
   int          t_cycles;
 
-  // the outcome of a window access, taken from the model at completion
-  function automatic void window_complete(output logic [31:0] rdata, output logic err);
-    logic        blocked;
-    logic        protect;
-    logic        is_slot;
-    logic        bank;
-    int          slot;
-    coef_t       value;
-    logic  [3:0] refuse;
-
-    blocked = ctl.running || bankwr.open || (m_held != OP_NONE);
-    protect = (m_last_good == ~m_active);
-    slot    = int'(t_addr[10:3]);
-    bank    = t_addr[12];
-    is_slot = (t_addr[15:13] == 3'b000) && !t_addr[11] && (slot < Slots);
-    rdata   = '0;
-    err     = 1'b0;
-    refuse  = '0;
-    if (is_slot) begin
-      value = m_bank[bank][slot];
-      if (!t_write) begin
-        rdata = t_addr[2] ? 32'(value.im) : 32'(value.re);
-      end else if (blocked) begin
-        refuse[FlagRunning] = 1'b1;
-      end else if (bank == m_active) begin
-        refuse[FlagActive] = 1'b1;
-      end else if (protect) begin
-        refuse[FlagProtected] = 1'b1;
-      end else begin
-        if (t_addr[2]) m_bank[bank][slot].im = t_wdata[17:0];
-        else m_bank[bank][slot].re = t_wdata[17:0];
-        m_learned[bank] = 1'b0;
-      end
-    end else if (t_addr == AddrControl) begin
-      if (t_write && t_wdata[0]) begin
-        if (blocked) begin
-          refuse[FlagRunning] = 1'b1;
-        end else if (protect) begin
-          refuse[FlagProtected] = 1'b1;
-        end else begin
-          m_bank[~m_active] = m_bank[m_active];
-          m_learned[~m_active] = 1'b0;
-        end
-      end
-    end else if (t_addr == AddrStatus) begin
-      if (t_write) err = 1'b1;
-      else rdata = model_status();
-    end else if (t_addr == AddrFlags) begin
-      if (t_write) m_flags = m_flags & ~t_wdata[3:0];
-      else rdata = 32'(m_flags);
-    end else begin
-      err = 1'b1;
-    end
-    if (refuse != '0) begin
-      err = 1'b1;
-      m_flags = m_flags | refuse;
-      exp_events[0] = 1'b1;
-      count_win_refused++;
-    end
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Checks, once a cycle at the falling edge
   // ---------------------------------------------------------------------------
@@ -324,7 +73,7 @@ module tdpd_coef_tb;
         $error("%s: window ack without a request", where);
         errors++;
       end
-      window_complete(rdata, err);
+      model.window_complete(t_write, t_addr, t_wdata, rdata, err);
       if (win.err !== err || win.rdata !== rdata) begin
         $error("%s: window %s 0x%04h: got err %0b data 0x%08h, expected err %0b data 0x%08h",
                where, t_write ? "write" : "read", t_addr, win.err, win.rdata, err, rdata);
@@ -334,34 +83,35 @@ module tdpd_coef_tb;
       t_err   = win.err;
       t_open  = 1'b0;
     end
-    if (coef.tag !== m_active || coef.learned !== m_learned[m_active]) begin
-      $error("%s: tag %0b learned %0b, expected %0b %0b", where, coef.tag, coef.learned, m_active,
-             m_learned[m_active]);
+    if (coef.tag !== model.m_active || coef.learned !== model.m_learned[model.m_active]) begin
+      $error("%s: tag %0b learned %0b, expected %0b %0b", where, coef.tag, coef.learned,
+             model.m_active, model.m_learned[model.m_active]);
       errors++;
     end
     for (int s = 0; s < Slots; s++) begin
-      if (coef.coef[s] !== m_bank[m_active][s]) begin
+      if (coef.coef[s] !== model.m_bank[model.m_active][s]) begin
         $error("%s: active slot %0d is (%0d, %0d), expected (%0d, %0d)", where, s, coef.coef[s].re,
-               coef.coef[s].im, m_bank[m_active][s].re, m_bank[m_active][s].im);
+               coef.coef[s].im, model.m_bank[model.m_active][s].re,
+               model.m_bank[model.m_active][s].im);
         errors++;
         break;
       end
     end
-    if (bankctl.busy !== (m_held != OP_NONE) || bankctl.active !== m_active ||
-        bankctl.last_good !== m_last_good || bankctl.last_good_nmse !== m_nmse ||
-        bankctl.verified !== (m_active == m_last_good) ||
-        bankctl.learned_active !== m_learned[m_active]) begin
+    if (bankctl.busy !== (model.m_held != OP_NONE) || bankctl.active !== model.m_active ||
+        bankctl.last_good !== model.m_last_good || bankctl.last_good_nmse !== model.m_nmse ||
+        bankctl.verified !== (model.m_active == model.m_last_good) ||
+        bankctl.learned_active !== model.m_learned[model.m_active]) begin
       $error("%s: bank state busy %0b active %0b last good %0b nmse %04h verified %0b learned %0b",
              where, bankctl.busy, bankctl.active, bankctl.last_good, bankctl.last_good_nmse,
              bankctl.verified, bankctl.learned_active);
       errors++;
     end
-    if (bankwr.refused !== exp_refused) begin
-      $error("%s: refused %0b, expected %0b", where, bankwr.refused, exp_refused);
+    if (bankwr.refused !== model.exp_refused) begin
+      $error("%s: refused %0b, expected %0b", where, bankwr.refused, model.exp_refused);
       errors++;
     end
-    if (win.events !== exp_events) begin
-      $error("%s: events %08b, expected %08b", where, win.events, exp_events);
+    if (win.events !== model.exp_events) begin
+      $error("%s: events %08b, expected %08b", where, win.events, model.exp_events);
       errors++;
     end
   endtask
@@ -487,6 +237,8 @@ module tdpd_coef_tb;
 
   task automatic check_banks(string where, int samples);
     logic [31:0] rdata;
+    int          errors_at_start;
+    errors_at_start = errors;
     for (int i = 0; i < samples; i++) begin
       int b;
       int s;
@@ -495,7 +247,9 @@ module tdpd_coef_tb;
       win_read(slot_addr(b, s, 0), rdata);
       win_read(slot_addr(b, s, 1), rdata);
     end
-    if (errors != 0) $error("%s: bank contents differ from the model", where);
+    if (errors != errors_at_start) begin
+      $error("%s: %0d errors while reading the banks back", where, errors - errors_at_start);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -583,7 +337,7 @@ module tdpd_coef_tb;
 
     // a running adaptation refuses APB writes
     ctl.running = 1'b1;
-    win_write(slot_addr(~m_active, 7, 0), 32'h5, err);
+    win_write(slot_addr(~model.m_active, 7, 0), 32'h5, err);
     expect_value("write while running", 32'(err), 32'h1);
     ctl.running = 1'b0;
 
@@ -594,7 +348,7 @@ module tdpd_coef_tb;
     idle(1);
     win_read(AddrStatus, rdata);
     expect_value("status after structure change", {rdata[31:16], 10'h0, rdata[5:0]}, {
-                 16'h7FFF, 10'h0, 4'b0001, m_active, m_active});
+                 16'h7FFF, 10'h0, 4'b0001, model.m_active, model.m_active});
     check_banks("directed", 2 * Slots);
   endtask
 
@@ -650,7 +404,7 @@ module tdpd_coef_tb;
         5, 6: random_window();
         7: begin
           // structure change only at the safe point
-          if (m_active == m_last_good) begin
+          if (model.m_active == model.m_last_good) begin
             cfg.apply = 1'b1;
             cfg.structure_change = $urandom_range(0, 1);
             tick("apply");
@@ -692,8 +446,7 @@ module tdpd_coef_tb;
     win.wdata          = '0;
     win.wstrb          = '0;
     clear_pulses();
-    model_reset();
-    for (int i = 0; i < 7; i++) count_op[i] = 0;
+    model.model_reset();
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -704,17 +457,19 @@ module tdpd_coef_tb;
     check_banks("final", 2 * Slots);
 
     $display("coverage: swap %0d commit %0d rollback %0d copy %0d confirm %0d baseline %0d",
-             count_op[int'(OP_SWAP)], count_op[int'(OP_COMMIT)], count_op[int'(OP_ROLLBACK)],
-             count_op[int'(OP_COPY)], count_op[int'(OP_CONFIRM)], count_op[int'(OP_BASELINE)]);
+             model.count_op[int'(OP_SWAP)], model.count_op[int'(OP_COMMIT)],
+             model.count_op[int'(OP_ROLLBACK)], model.count_op[int'(OP_COPY)],
+             model.count_op[int'(OP_CONFIRM)], model.count_op[int'(OP_BASELINE)]);
     $display("coverage: held %0d dropped %0d beats %0d refused beats %0d window refusals %0d",
-             count_held, count_dropped, count_wb_beats, count_wb_refused, count_win_refused);
-    $display("coverage: structure changes %0d learned closes %0d cycles %0d", count_structure,
-             count_learned_close, cycles);
-    if (count_op[int'(OP_SWAP)] < 10 || count_op[int'(OP_COMMIT)] < 10 ||
-        count_op[int'(OP_ROLLBACK)] < 10 || count_op[int'(OP_COPY)] < 10 ||
-        count_op[int'(OP_CONFIRM)] < 10 || count_op[int'(OP_BASELINE)] < 10 ||
-        count_held < 10 || count_dropped < 5 || count_wb_refused < 10 ||
-        count_win_refused < 10 || count_structure < 5 || count_learned_close < 5) begin
+             model.count_held, model.count_dropped, model.count_wb_beats, model.count_wb_refused,
+             model.count_win_refused);
+    $display("coverage: structure changes %0d learned closes %0d cycles %0d",
+             model.count_structure, model.count_learned_close, cycles);
+    if (model.count_op[int'(OP_SWAP)] < 10 || model.count_op[int'(OP_COMMIT)] < 10 ||
+        model.count_op[int'(OP_ROLLBACK)] < 10 || model.count_op[int'(OP_COPY)] < 10 ||
+        model.count_op[int'(OP_CONFIRM)] < 10 || model.count_op[int'(OP_BASELINE)] < 10 ||
+        model.count_held < 10 || model.count_dropped < 5 || model.count_wb_refused < 10 ||
+        model.count_win_refused < 10 || model.count_structure < 5 || model.count_learned_close < 5) begin
       $error("a scenario was not reached often enough");
       errors++;
     end

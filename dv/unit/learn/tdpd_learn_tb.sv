@@ -63,7 +63,7 @@ module tdpd_learn_tb;
 
   task automatic fail(input string message);
     errors++;
-    if (errors < 30) $display("learn tb: ERROR %s", message);
+    if (errors < 30) $error("learn tb: %s", message);
   endtask
 
   task automatic scan(input int got, input int wanted);
@@ -140,8 +140,8 @@ module tdpd_learn_tb;
   // Window access
   // ---------------------------------------------------------------------------
   // pulse 1 raises reset_model and pulse 2 raises start in the cycle after req
-  task automatic win_access(input bit write, input int addr, input int data, output int rdata,
-                            output bit err, input int pulse = 0);
+  task automatic win_access(input bit write, input int addr, input int data,
+                            output logic [31:0] rdata, output logic err, input int pulse = 0);
     @(negedge clk);
     win.req   = 1'b1;
     win.write = write;
@@ -161,18 +161,18 @@ module tdpd_learn_tb;
 
   task automatic expect_access(input bit write, input int addr, input int data,
                                input bit expect_err, input string what, input int pulse = 0);
-    int rdata;
-    bit err;
+    logic [31:0] rdata;
+    logic        err;
     win_access(write, addr, data, rdata, err, pulse);
-    if (err != expect_err) fail($sformatf("%s: pslverr %0d, expected %0d", what, err, expect_err));
+    if (err !== expect_err) fail($sformatf("%s: pslverr %b, expected %0d", what, err, expect_err));
   endtask
 
   task automatic expect_read(input int addr, input int value, input string what);
-    int rdata;
-    bit err;
+    logic [31:0] rdata;
+    logic        err;
     win_access(1'b0, addr, 0, rdata, err);
-    if (err) fail($sformatf("%s: read refused", what));
-    if (rdata != value) fail($sformatf("%s: read %0d, expected %0d", what, rdata, value));
+    if (err !== 1'b0) fail($sformatf("%s: pslverr %b on a read", what, err));
+    if (rdata !== 32'(value)) fail($sformatf("%s: read %0d, expected %0d", what, rdata, value));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -256,6 +256,9 @@ module tdpd_learn_tb;
         taken <= taken + 1;
         index <= index + 1;
       end
+      if (bankwr.valid && $isunknown({bankwr.slot, bankwr.value})) begin
+        fail($sformatf("write-back beat with slot %0h value %h", bankwr.slot, bankwr.value));
+      end
       if (bankwr.valid) begin
         got_re[int'(bankwr.slot)%Slots] <= int'(bankwr.value.re);
         got_im[int'(bankwr.slot)%Slots] <= int'(bankwr.value.im);
@@ -313,8 +316,8 @@ module tdpd_learn_tb;
   endtask
 
   task automatic check_steps_idle();
-    int rdata;
-    bit err;
+    logic [31:0] rdata;
+    logic        err;
     ctl.running = 1'b1;
     expect_access(1'b1, AddrStep + 4 * 5, 7, 1'b1, "STEP write while running");
     ctl.running = 1'b0;
@@ -325,10 +328,10 @@ module tdpd_learn_tb;
     expect_read(AddrStep + 4 * 5, step[5], "STEP after refused writes");
     expect_access(1'b1, AddrStep + 4 * Slots, 5, 1'b1, "STEP write above slot 159");
     win_access(1'b0, AddrStep + 4 * Slots, 0, rdata, err);
-    if (!err || rdata != 0) fail("read above slot 159 not refused");
+    if (err !== 1'b1 || rdata !== '0) fail("read above slot 159 not refused");
     expect_access(1'b1, AddrStatus, 1, 1'b1, "STATUS write");
     win_access(1'b0, 32'h0020, 0, rdata, err);
-    if (!err || rdata != 0) fail("read of an unlisted offset not refused");
+    if (err !== 1'b1 || rdata !== '0) fail("read of an unlisted offset not refused");
     expect_access(1'b1, AddrStep + 4 * 7, 40, 1'b0, "STEP write of 40");
     expect_read(AddrStep + 4 * 7, 40, "STEP of 40");
     expect_access(1'b1, AddrStep + 4 * 7, 1, 1'b0, "STEP write of 1");
@@ -346,11 +349,11 @@ module tdpd_learn_tb;
   endtask
 
   task automatic run_block(input int b);
-    int wait_cycles;
-    bit stopped;
-    int status;
-    int rdata;
-    bit err;
+    int          wait_cycles;
+    bit          stopped;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    logic        err;
 
     for (int s = 0; s < Slots; s++) begin
       coef_link.coef[s].re = CoefWidth'(coef_re[b][s]);
@@ -364,7 +367,9 @@ module tdpd_learn_tb;
       @(negedge clk);
       engctl.reset_model = 1'b0;
       win_access(1'b0, AddrStatus, 0, status, err);
-      if (status[3]) fail($sformatf("block %0d: kept set after reset_model", b));
+      if (status[3] !== 1'b0) begin
+        fail($sformatf("block %0d: kept bit %b after reset_model", b, status[3]));
+      end
     end
 
     pulse_start(b);
@@ -410,7 +415,7 @@ module tdpd_learn_tb;
              ));
       end
       win_access(1'b0, AddrStatus, 0, status, err);
-      if (status[2] || status[3]) fail($sformatf("block %0d: STATUS %0h after stop", b, status));
+      if (status[3:2] !== 2'b00) fail($sformatf("block %0d: STATUS %0h after stop", b, status));
       return;
     end
 
@@ -458,11 +463,11 @@ module tdpd_learn_tb;
         end
       end
     end
-    if (longint'(engctl.err_energy) != expect_err[b]) begin
+    if ($isunknown(engctl.err_energy) || longint'(engctl.err_energy) != expect_err[b]) begin
       fail($sformatf("block %0d: err_energy %0d, expected %0d", b, engctl.err_energy, expect_err[b]
            ));
     end
-    if (longint'(engctl.ref_energy) != expect_ref[b]) begin
+    if ($isunknown(engctl.ref_energy) || longint'(engctl.ref_energy) != expect_ref[b]) begin
       fail($sformatf("block %0d: ref_energy %0d, expected %0d", b, engctl.ref_energy, expect_ref[b]
            ));
     end
@@ -481,20 +486,37 @@ module tdpd_learn_tb;
       fail($sformatf("block %0d: %0d refusals, %0d refusal events", b, refusals, refuse_events));
     end
     win_access(1'b0, AddrStatus, 0, status, err);
-    if (status[4:0] != {1'(refuse_slot[b] >= 0), 1'(expect_kept[b]), 1'b1, 1'(expect_sat[b]), 1'b0})
-    begin
+    if (status[4:0] !==
+        {1'(refuse_slot[b] >= 0), 1'(expect_kept[b]), 1'b1, 1'(expect_sat[b]), 1'b0}) begin
       fail($sformatf("block %0d: STATUS %0h", b, status));
     end
     expect_read(AddrTuples, count[b], "TUPLES");
     win_access(1'b0, AddrPeriod, 0, rdata, err);
     $display("learn tb: block %0d, %0d tuples, PERIOD register %0d cycles", b, count[b], rdata);
+    if (err !== 1'b0 || $isunknown(rdata)) begin
+      fail($sformatf("block %0d: PERIOD read %0h with pslverr %b", b, rdata, err));
+    end
+    if (count[b] == 1 && rdata !== '0) begin
+      fail($sformatf("block %0d: PERIOD %0d for a block of one sample", b, rdata));
+    end
     if (gaps == 0 && count[b] > 20) begin
       real per_sample;
       real budget;
+      bit  budget_given;
       per_sample = real'(take_time[count[b]-1] - take_time[9]) / real'(count[b] - 10);
       $display("learn tb: block %0d, stream measured %0.2f cycles per sample", b, per_sample);
-      if ($value$plusargs("MAX_PERIOD=%f", budget) && per_sample > budget) begin
+      budget_given = $value$plusargs("MAX_PERIOD=%f", budget);
+      if (budget_given && per_sample > budget) begin
         fail($sformatf("block %0d: %0.2f cycles per sample, budget %0.2f", b, per_sample, budget));
+      end
+      if (budget_given && real'(rdata) > budget) begin
+        fail($sformatf("block %0d: PERIOD %0d above the budget %0.2f", b, rdata, budget));
+      end
+
+      // The stream follows the sample periods, so the longest period is at
+      // least its mean spacing. One cycle is allowed for the ends of the span.
+      if (real'(rdata) < per_sample - 1.0) begin
+        fail($sformatf("block %0d: PERIOD %0d below the spacing %0.2f", b, rdata, per_sample));
       end
     end
   endtask
@@ -503,9 +525,9 @@ module tdpd_learn_tb;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    string path;
-    int rdata;
-    bit err;
+    string        path;
+    logic  [31:0] rdata;
+    logic         err;
     errors       = 0;
     cycle        = 0;
     streaming    = 1'b0;
@@ -550,7 +572,7 @@ module tdpd_learn_tb;
 
     for (int s = 0; s < Slots; s++) begin
       win_access(1'b1, AddrStep + 4 * s, step[s], rdata, err);
-      if (err) fail($sformatf("STEP write refused at slot %0d", s));
+      if (err !== 1'b0) fail($sformatf("STEP write refused at slot %0d", s));
     end
 
     for (int b = 0; b < blocks; b++) begin
@@ -566,5 +588,7 @@ module tdpd_learn_tb;
     $display("learn tb: PASS");
     $finish;
   end
+
+  tdpd_unit_watchdog u_watchdog (.clk(clk));
 
 endmodule

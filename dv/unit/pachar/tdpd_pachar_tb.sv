@@ -136,6 +136,8 @@ module tdpd_pachar_tb;
 
   int  file;
   int  block_index;
+  int  model_re   [Slots];
+  int  model_im   [Slots];
   int  saturated_blocks;
   real worst_full;
   real worst_mid;
@@ -147,6 +149,8 @@ module tdpd_pachar_tb;
     for (int slot = 0; slot < Slots; slot++) begin
       code = $fscanf(file, "%d %d\n", re, im);
       if (code != 2) $fatal(1, "case file: model line");
+      model_re[slot] = re;
+      model_im[slot] = im;
       if (hmodel.h[slot].re !== CoefWidth'(re) || hmodel.h[slot].im !== CoefWidth'(im)) begin
         if (errors < 20) begin
           $error("%s block %0d slot %0d: h = (%0d, %0d), expected (%0d, %0d)", what, block_index,
@@ -451,14 +455,17 @@ module tdpd_pachar_tb;
       case (tag)
         "C": begin
           code = $fscanf(file, "%d %d\n", x, y);
+          if (code != 2) $fatal(1, "case file: configuration line");
           configure(x, y);
         end
         "S": begin
           code = $fscanf(file, "%d %d\n", x, y);
+          if (code != 2) $fatal(1, "case file: step line");
           expect_write(AddrStep + 16'(4 * x), 32'(y), 1'b0, "STEP");
         end
         "W": begin
           code = $fscanf(file, "%d %d %d\n", x, y, z);
+          if (code != 3) $fatal(1, "case file: model write line");
           expect_write(AddrModel + 16'(8 * x), 32'(y), 1'b0, "H_RE");
           expect_write(AddrModel + 16'(8 * x + 4), 32'(z), 1'b0, "H_IM");
         end
@@ -467,16 +474,19 @@ module tdpd_pachar_tb;
         end
         "B": begin
           code = $fscanf(file, "%d %d %d %d %d\n", x, y, z, v, blocks);
+          if (code != 5) $fatal(1, "case file: block line");
           run_block(x, y, z, v, blocks, path);
           code = $fscanf(file, "%s\n", tag);
-          if (tag != "H") $fatal(1, "case file: H expected");
+          if (code != 1 || tag != "H") $fatal(1, "case file: H expected");
           check_model(path);
           check_sums(path);
           for (int probe = 0; probe < 2; probe++) begin
             int slot;
             slot = (probe == 0) ? 0 : int'($urandom_range(Slots - 1));
-            expect_read(AddrModel + 16'(8 * slot), extend(hmodel.h[slot].re), 1'b0, "H_RE");
-            expect_read(AddrModel + 16'(8 * slot + 4), extend(hmodel.h[slot].im), 1'b0, "H_IM");
+            expect_read(AddrModel + 16'(8 * slot), extend(CoefWidth'(model_re[slot])), 1'b0,
+                        "H_RE");
+            expect_read(AddrModel + 16'(8 * slot + 4), extend(CoefWidth'(model_im[slot])), 1'b0,
+                        "H_IM");
           end
           block_index++;
         end

@@ -60,6 +60,8 @@ module tdpd_regs_tb;
       .win_cap    (wins[12].host)
   );
 
+  int model_errors[Windows];
+
   for (genvar w = 1; w < Windows; w++) begin : g_model
     tdpd_regs_win_model #(
         .Window(4'(w))
@@ -69,6 +71,7 @@ module tdpd_regs_tb;
         .win   (wins[w].dev),
         .events(events[w])
     );
+    assign model_errors[w] = u_model.errors;
   end
 
   // ---------------------------------------------------------------------------
@@ -81,6 +84,7 @@ module tdpd_regs_tb;
     int          low;
     int          high;
     bit          is_signed;
+    logic [31:0] written;
   } field_t;
 
   field_t fields[$];
@@ -94,8 +98,16 @@ module tdpd_regs_tb;
     f.low       = low;
     f.high      = high;
     f.is_signed = is_signed;
+    f.written   = reset;
     fields.push_back(f);
   endtask
+
+  // value held by the register at offset after a write the testbench made
+  function automatic void note(logic [15:0] offset, logic [31:0] value);
+    foreach (fields[i]) begin
+      if (fields[i].offset == offset) fields[i].written = field_value(fields[i], value);
+    end
+  endfunction
 
   task automatic build_map();
     add(16'h100, 4, 1, 1, 13);
@@ -308,12 +320,14 @@ module tdpd_regs_tb;
         wr(20'(f.offset), 32'(f.high + 1), 1'b1);
         rd(20'(f.offset), field_value(f, value));
       end
+      note(f.offset, value);
     end
 
     // byte strobes
     wr(20'h00148, 32'h1122_3344);
     wr(20'h00148, 32'hAABB_CCDD, 1'b0, 4'b0101);
     rd(20'h00148, 32'h11BB_33DD);
+    note(16'h0148, 32'h11BB_33DD);
   endtask
 
   task automatic test_apply();
@@ -323,6 +337,7 @@ module tdpd_regs_tb;
     ctl.safe    = 1'b0;
     cfg.drained = 1'b0;
     wr(20'h00100, 7);
+    note(16'h0100, 7);
     previous = apply_count;
     wr(20'h0000C, 32'h20);
     rd(20'h00010, 32'h0000_0401);
@@ -350,11 +365,8 @@ module tdpd_regs_tb;
     rd(20'h00010, 32'h0000_0404);
     rd(20'h00300, 7);
     foreach (fields[i]) begin
-      logic [31:0] rdata;
-      logic        err;
-      int          waits;
-      apb(1'b0, 20'(fields[i].offset), 0, 0, rdata, err, waits);
-      rd(20'(fields[i].offset) + 20'h200, rdata);
+      rd(20'(fields[i].offset), fields[i].written);
+      rd(20'(fields[i].offset) + 20'h200, fields[i].written);
     end
     rd(20'h00020, 32'h0000_0001);
 
@@ -470,6 +482,7 @@ module tdpd_regs_tb;
     test_commands();
     test_windows();
     test_interrupts();
+    for (int w = 1; w < Windows; w++) errors += model_errors[w];
     if (errors == 0) begin
       $display("tdpd_regs_tb: 1 passed, 0 failed");
     end else begin

@@ -17,6 +17,7 @@ module tdpd_regs_win_model #(
   logic        write;
   logic [15:0] addr;
   int          requests = 0;
+  int          errors = 0;
 
   assign win.events = events;
 
@@ -26,8 +27,14 @@ module tdpd_regs_win_model #(
     win.err   <= 1'b0;
     if (!rst_n) begin
       busy <= 1'b0;
+    end else if ($isunknown(win.req)) begin
+      $error("window %0d: req is %b", Window, win.req);
+      errors++;
     end else if (win.req) begin
-      if (busy) $error("window %0d: request while busy", Window);
+      if (busy) begin
+        $error("window %0d: request while busy", Window);
+        errors++;
+      end
       busy     <= 1'b1;
       write    <= win.write;
       addr     <= win.addr;

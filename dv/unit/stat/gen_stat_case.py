@@ -15,12 +15,11 @@ import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
-from tdpd_model.statunit import (AVERAGES, CARRIER, CLEARING, COUNT, COUNTER_CLEAR,  # noqa: E402
-                                 COUNTING, CONTROL, FULL, HIST, HIST_CLEAR, HIST_REFERENCE,
-                                 HIST_START, HIST_STOP, HIST_TOTAL, MASK32, OOB, POWER,
-                                 PUBLISH, RESULT_HIGH, RESULT_START, SNAP_GROUPS, SNAP_PERIOD,
-                                 SPEC_START, SPEC_STOP, SPECTRUM, SPECTRUM_COUNT, STATUS,
-                                 STOPPED, TAPS, WAITING, Config, Streams, run_model)
+from tdpd_model.statunit import (AVERAGES, CARRIER, CONTROL, COUNT, COUNTER_CLEAR,  # noqa: E402
+                                 FULL, HIST, HIST_CLEAR, HIST_REFERENCE, HIST_START, HIST_STOP,
+                                 HIST_TOTAL, MASK32, OOB, POWER, PUBLISH, RESULT_HIGH,
+                                 RESULT_START, SNAP_PERIOD, SPEC_START, SPEC_STOP, SPECTRUM,
+                                 SPECTRUM_COUNT, STATUS, TAPS, Config, Streams, run_model)
 
 
 def write_streams(streams, path):

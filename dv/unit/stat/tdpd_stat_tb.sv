@@ -147,6 +147,11 @@ module tdpd_stat_tb;
      events.cfr_clipped, events.act_saturated} = '0;
   endtask
 
+  function automatic void args(input string op, input int got, input int wanted);
+    if (got != wanted)
+      $fatal(1, "operation %s at %0d: %0d of %0d arguments read", op, now, got, wanted);
+  endfunction
+
   task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                         input logic [3:0] wstrb, output logic [31:0] rdata, output logic err);
     int waited;
@@ -208,14 +213,14 @@ module tdpd_stat_tb;
       // one-cycle pulses end at the next falling edge
       case (op)
         "reset": begin
-          void'($fscanf(op_file, "%d\n", a));
+          args(op, $fscanf(op_file, "%d\n", a), 1);
           rst_n = 1'b0;
           repeat (a) next_cycle();
           rst_n = 1'b1;
         end
         // a reset driven just after a rising edge, as a synchronous source drives it
         "reset_late": begin
-          void'($fscanf(op_file, "%d\n", a));
+          args(op, $fscanf(op_file, "%d\n", a), 1);
           @(posedge clk);
           rst_n <= 1'b0;
           repeat (a) @(posedge clk);
@@ -223,8 +228,8 @@ module tdpd_stat_tb;
           next_cycle();
         end
         "cfg": begin
-          void'($fscanf(op_file, "%h %h %h %h %h %h %h %h %h\n", field[0], field[1], field[2],
-                        field[3], field[4], field[5], field[6], field[7], field[8]));
+          args(op, $fscanf(op_file, "%h %h %h %h %h %h %h %h %h\n", field[0], field[1], field[2],
+                           field[3], field[4], field[5], field[6], field[7], field[8]), 9);
           stat.power_window_log2 = field[0][3:0];
           stat.trip_level        = field[1];
           stat.fft_tap           = field[2][1:0];
@@ -237,37 +242,37 @@ module tdpd_stat_tb;
           trip.clear = 1'b1;
         end
         "event": begin
-          void'($fscanf(op_file, "%h\n", a));
+          args(op, $fscanf(op_file, "%h\n", a), 1);
           {events.frozen, events.rollback, events.commit, events.eng_saturated,
            events.cfr_dropped, events.cfr_clipped, events.act_saturated} = a[6:0];
         end
         "read": begin
-          void'($fscanf(op_file, "%h %h %h\n", a, b, c));
+          args(op, $fscanf(op_file, "%h %h %h\n", a, b, c), 3);
           access(1'b0, a[15:0], '0, '0, rdata, err);
           check(err === 1'b0 && (rdata & c) === (b & c),
                 $sformatf("read %h: %h err %b, expected %h mask %h", a, rdata, err, b, c));
         end
         "read_err": begin
-          void'($fscanf(op_file, "%h\n", a));
+          args(op, $fscanf(op_file, "%h\n", a), 1);
           access(1'b0, a[15:0], '0, '0, rdata, err);
           check(err === 1'b1 && rdata === '0, $sformatf("read %h: no error", a));
         end
         "write": begin
-          void'($fscanf(op_file, "%h %h %h\n", a, b, c));
+          args(op, $fscanf(op_file, "%h %h %h\n", a, b, c), 3);
           access(1'b1, a[15:0], b, c[3:0], rdata, err);
           check(err === 1'b0, $sformatf("write %h: error", a));
         end
         "write_err": begin
-          void'($fscanf(op_file, "%h %h %h\n", a, b, c));
+          args(op, $fscanf(op_file, "%h %h %h\n", a, b, c), 3);
           access(1'b1, a[15:0], b, c[3:0], rdata, err);
           check(err === 1'b1, $sformatf("write %h: no error", a));
         end
         "trip": begin
-          void'($fscanf(op_file, "%d\n", a));
+          args(op, $fscanf(op_file, "%d\n", a), 1);
           check(trip.trip === a[0], $sformatf("trip %b, expected %0d", trip.trip, a));
         end
         "events": begin
-          void'($fscanf(op_file, "%d %d %d %d\n", n[0], n[1], n[2], n[3]));
+          args(op, $fscanf(op_file, "%d %d %d %d\n", n[0], n[1], n[2], n[3]), 4);
           for (int e = 0; e < 4; e++) begin
             check(event_count[e] == n[e], $sformatf("event %0d: %0d pulses, expected %0d", e,
                                                     event_count[e], n[e]));
@@ -278,7 +283,7 @@ module tdpd_stat_tb;
         end
         "end": begin
           if (failures == 0 && checks > 0) $display("PASS: %0d checks passed, 0 failed", checks);
-          else $display("FAIL: %0d checks, %0d failed", checks, failures);
+          else $error("FAIL: %0d checks, %0d failed", checks, failures);
           $finish;
         end
         default: $fatal(1, "unknown operation %s", op);

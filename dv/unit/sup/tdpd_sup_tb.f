@@ -21,4 +21,6 @@ rtl/sup/tdpd_sup.sv
 rtl/sva/tdpd_sup_chk.sv
 dv/unit/sup/tdpd_sup_bank_model.sv
 dv/unit/sup/tdpd_sup_unit_model.sv
+dv/unit/sup/tdpd_sup_tb_pkg.sv
+dv/unit/sup/tdpd_sup_env.sv
 dv/unit/sup/tdpd_sup_tb.sv
