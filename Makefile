@@ -68,7 +68,8 @@ synth-%: FORCE
 # Layout at the slow and fast corners (outside CI)
 # -----------------------------------------------------------------------------
 # Each unit is synthesized with setup margin for layout and taken to a routed
-# netlist under build/pnr/NAME by the stock flow (syn/README.rst).
+# netlist under build/pnr/NAME by the stock flow ("Synthesis", section
+# "Flow").
 include tools/pnr.mk
 
 PNR_UNITS := tdpd_sup tdpd_regs tdpd_cap tdpd_coef tdpd_stat tdpd_pachar tdpd_align tdpd_cfr
@@ -79,21 +80,54 @@ pnr: $(PNR_UNITS:%=pnr-%)
 	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_DIRS) > $(BUILD)/pnr/summary.rpt; \
 	  status=$$?; cat $(BUILD)/pnr/summary.rpt; exit $$status
 
-# The actuator and the learning engine are too large for one run each, so
-# they are laid out by sub-block (syn/README.rst, "Actuator and learning
-# engine"). tdpd_pow runs at the actuator's parameters.
-PNR_BLOCKS := tdpd_act_lane tdpd_act_coef tdpd_act_gain tdpd_act_win tdpd_pow \
-              tdpd_learn_array tdpd_learn_grad tdpd_learn_input tdpd_learn_output tdpd_learn_win
+# The actuator and the learning engine are laid out by hierarchy. Each of
+# their sub-blocks is laid out alone and leaves an abstract (LEF and a timing
+# model at each corner), and the unit's run places those as hard blocks and
+# lays out the logic of its own body around them ("Synthesis", section
+# "Actuator and learning engine"). pnr-tdpd_act and pnr-tdpd_learn run their sub-blocks
+# first. PNR_KEEP_BLOCKS=1 takes the sub-blocks from their last runs instead.
+# tdpd_pow runs at the actuator's parameters.
+PNR_ACT_BLOCKS   := tdpd_act_lane tdpd_pow tdpd_act_coef tdpd_act_gain tdpd_act_win
+PNR_LEARN_BLOCKS := tdpd_learn_array tdpd_learn_grad tdpd_learn_input tdpd_learn_output \
+                    tdpd_learn_win
+PNR_BLOCKS       := $(PNR_ACT_BLOCKS) $(PNR_LEARN_BLOCKS)
+PNR_HIER         := tdpd_act tdpd_learn
 
 pnr-tdpd_pow: PNR_PARAMETERS = Width=22 RegisterOutput=0
 pnr-tdpd_act_lane pnr-tdpd_learn_array: PNR_SDC = syn/pnr/tdpd_block.sdc
+pnr-tdpd_act pnr-tdpd_learn: private PNR_SDC = syn/pnr/tdpd_block.sdc
+$(PNR_BLOCKS:%=pnr-%): PNR_TARGETS = finish generate_abstract
 
-.PHONY: pnr-blocks
+# private, so that the sub-blocks run first do not take the unit's settings
+pnr-tdpd_act: private PNR_HARD = $(PNR_ACT_BLOCKS)
+pnr-tdpd_act: $(if $(PNR_KEEP_BLOCKS),,$(PNR_ACT_BLOCKS:%=pnr-%))
+pnr-tdpd_learn: private PNR_HARD = $(PNR_LEARN_BLOCKS)
+pnr-tdpd_learn: $(if $(PNR_KEEP_BLOCKS),,$(PNR_LEARN_BLOCKS:%=pnr-%))
+
+# pnr-body-NAME lays out the body logic of unit NAME alone, in
+# build/pnr/NAME_body, with every wire to a hard block as a port of the run.
+pnr-body-tdpd_act: PNR_HARD = $(PNR_ACT_BLOCKS)
+pnr-body-tdpd_learn: PNR_HARD = $(PNR_LEARN_BLOCKS)
+pnr-body-%: PNR_SDC = syn/pnr/tdpd_block.sdc
+pnr-body-%: PNR_BODY = 1
+
+pnr-body-%: FORCE
+	@$(foreach b,$(PNR_HARD),$(call pnr_hard_check,$(b));)
+	@$(call pnr_synth,$*,$(BUILD)/pnr/$*_body)
+	@$(call pnr_flow,$*,$(BUILD)/pnr/$*_body)
+	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*_body
+
+.PHONY: pnr-blocks pnr-hier
 pnr-blocks: $(PNR_BLOCKS:%=pnr-%)
 	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(BUILD)/pnr/%) > $(BUILD)/pnr/blocks.rpt; \
 	  status=$$?; cat $(BUILD)/pnr/blocks.rpt; exit $$status
 
+pnr-hier: $(PNR_HIER:%=pnr-%)
+	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_HIER:%=$(BUILD)/pnr/%) > $(BUILD)/pnr/hier.rpt; \
+	  status=$$?; cat $(BUILD)/pnr/hier.rpt; exit $$status
+
 pnr-%: FORCE
+	@$(foreach b,$(PNR_HARD),$(call pnr_hard_check,$(b));)
 	@$(call pnr_synth,$*,$(BUILD)/pnr/$*)
 	@$(call pnr_flow,$*,$(BUILD)/pnr/$*)
 	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*
@@ -134,7 +168,9 @@ eq-fault-%: FORCE
 # synth/synth.rpt) and ROUTED_ROOT the tree whose rtl/ it was built from.
 # Both are copied first. Sources newer than the netlist that synthesis wrote
 # are listed in newer.txt. Where they belong to the unit, the proof fails and
-# the layout must be run again.
+# the layout must be run again. A unit laid out by hierarchy is proved with
+# its hard blocks as boxes, compared at their pins, and each block has a
+# proof of its own (eq-routed-BLOCK).
 ROUTED_ROOT ?= $(CURDIR)
 ROUTED_RUN  ?= $(BUILD)/pnr/$*
 
@@ -152,8 +188,10 @@ eq-routed-%: FORCE
 	@cp -r $(ROUTED_RUN)/synth/stages $(EQ_DIR)/routed-$*/in/stages
 	@cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/routed-$*/src/
 	@parameters=$$(sed -n 's/^parameters //p' $(ROUTED_RUN)/synth/synth.rpt | tr -d ','); \
+	 hard=$$(sed -n 's/^hard blocks //p' $(ROUTED_RUN)/synth/synth.rpt | tr -d ','); \
 	 test -z "$$parameters" || echo "eq-routed-$*: parameters $$parameters"; \
-	 $(call eq_reference,$*,$(EQ_DIR)/routed-$*/src,$(EQ_DIR)/routed-$*/in,$$parameters)
+	 test -z "$$hard" || echo "eq-routed-$*: hard blocks compared at their pins: $$hard"; \
+	 $(call eq_reference,$*,$(EQ_DIR)/routed-$*/src,$(EQ_DIR)/routed-$*/in,$$parameters,$$hard)
 	@$(call eq_job,$(EQ_DIR)/routed-$*,$*,$*.v,stages)
 	@sha256sum $(EQ_DIR)/routed-$*/in/$*.v > $(EQ_DIR)/routed-$*/netlist.sha256
 	@$(call eq_run,$(EQ_DIR)/routed-$*); status=$$?; \
@@ -182,7 +220,7 @@ gate: $(GATE_DIR)/netlist.f
 	@$(PYTHON) dv/model/make_case.py $(GATE_CASE) $(GATE_DIR)/$(GATE_CASE) > $(GATE_DIR)/$(GATE_CASE)/prep.log 2>&1 \
 	  || { echo "gate: $(GATE_CASE) FAIL prep"; exit 1; }
 	@$(call gate_sim_run,$(GATE_FILES) $(TB_F),tdpd_tb,+case=$(abspath $(GATE_DIR)/$(GATE_CASE)),$(GATE_DIR)/$(GATE_CASE)/sim.log) \
-	  && grep -q "CASE .* PASS" $(GATE_DIR)/$(GATE_CASE)/sim.log \
+	  && grep -Eq '$(CASE_PASS)' $(GATE_DIR)/$(GATE_CASE)/sim.log \
 	  || { tail -20 $(GATE_DIR)/$(GATE_CASE)/sim.log; echo "gate: $(GATE_CASE) FAIL sim"; exit 1; }
 	@$(PYTHON) dv/model/check_case.py $(GATE_CASE) $(GATE_DIR)/$(GATE_CASE) > $(GATE_DIR)/$(GATE_CASE)/check.log 2>&1 \
 	  || { cat $(GATE_DIR)/$(GATE_CASE)/check.log; echo "gate: $(GATE_CASE) FAIL check"; exit 1; }
@@ -207,14 +245,23 @@ include dv/tests.mk
 LONG_CASES := loop_learn_cfr loop_learn_wh loop_pa_step loop_diverge learn_mode_changes \
               learn_arctan learn_zero_tone learn_obs_faults loop_char_wh
 
+TEST_RESULTS := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) \
+                $(LONG_CASES:%=$(TEST_DIR)/%/result) $(UNIT_TESTS:%=$(TEST_DIR)/%/result) \
+                $(TEST_DIR)/learn_float/result $(TOP_CASES:%=$(TEST_DIR)/%/result) \
+                $(STATIC_CASES:%=$(TEST_DIR)/static_%/result) \
+                $(RANDOM_START_CASES:%=$(TEST_DIR)/random_start_%/result)
+
 .PHONY: long
 long: $(LONG_CASES:%=$(TEST_DIR)/%/result)
 
-test: long unit top
-	@$(PYTHON) dv/summary.py $(BUILD)/test
+# The summary is given every test by name, so that one without a result fails.
+test_names = $(sort $(patsubst $(TEST_DIR)/%/result,%,$(1)))
+
+test: selfcheck long unit top
+	@$(PYTHON) dv/summary.py $(TEST_DIR) $(call test_names,$(TEST_RESULTS))
 
 # -----------------------------------------------------------------------------
-# Line and branch coverage (after make test, whose case folders it reuses)
+# Line and branch coverage (the runs prepare their own inputs)
 # -----------------------------------------------------------------------------
 include dv/coverage.mk
 
@@ -227,24 +274,101 @@ tools-check:
 # -----------------------------------------------------------------------------
 # Planted faults (deliberate test bugs, applied to copies under build/mutants)
 # -----------------------------------------------------------------------------
-.PHONY: mutants
-MUTANT_JOBS ?= 4
+# One target per row, the rows with an equivalence proof first because they
+# run longest.
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+MUTANT_PROOFS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]/ && $$8 ~ /^equivalent/ {print $$1}' $(MUTANT_TABLE))
+MUTANT_IDS    := $(MUTANT_PROOFS) \
+                 $(filter-out $(MUTANT_PROOFS),$(shell awk -F'\t' '$$1 ~ /^M[0-9]/ {print $$1}' $(MUTANT_TABLE)))
+MUTANT_TESTS  := $(sort $(shell awk -F'\t' '$$1 ~ /^M[0-9]/ {print $$7}' $(MUTANT_TABLE)))
+MUTANT_DIR    := $(BUILD)/mutants
 
-mutants:
-	@$(PYTHON) dv/mutants/mutate.py run --jobs $(MUTANT_JOBS)
+# A row counts only where its test passes on the unmutated tree. The report
+# reads that test's own result, which runs beside the rows.
+mutant_report = $(PYTHON) dv/mutants/mutate.py report $(MUTANT_DIR) --baseline $(TEST_DIR)
+
+.PHONY: mutants
+mutants: $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict) $(MUTANT_TESTS:%=$(TEST_DIR)/%/result)
+	@$(mutant_report)
+
+$(MUTANT_DIR)/%.verdict: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(PYTHON) dv/mutants/mutate.py one $* $@ \
+	   --build-error '$(SIM_BUILD_ERROR)' --run-failure '$(SIM_RUN_FAILURE)'
 
 # -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
 FORMAL_RUNS := tdpd_coef_exclusivity.prove tdpd_coef_swap.prove tdpd_coef_swap.cover \
                tdpd_sup_recovery.prove tdpd_sup_recovery.bmc tdpd_sup_recovery.cover
+FORMAL_DIR  := $(BUILD)/formal
+
+# Each run leaves PASS or FAIL in its result file, which formal_verdict reads.
+formal_verdict = failed=0; \
+  for r in $(FORMAL_RUNS); do \
+    grep -q '^PASS' $(FORMAL_DIR)/$$r.result 2>/dev/null || { echo "formal: FAILED $$r"; failed=1; }; \
+  done; \
+  if [ $$failed = 0 ]; then echo "formal: every proof passed"; else false; fi
 
 .PHONY: formal
-formal:
-	@mkdir -p $(BUILD)/formal
-	@$(foreach r,$(FORMAL_RUNS), \
-	  echo "formal: $(r)"; \
-	  sby -f -d $(BUILD)/formal/$(subst .,_,$(r)) formal/$(basename $(r)).sby \
-	    $(subst .,,$(suffix $(r))) > $(BUILD)/formal/$(subst .,_,$(r)).log 2>&1 \
-	    || { tail -20 $(BUILD)/formal/$(subst .,_,$(r)).log; exit 1; };)
-	@echo "formal: every proof passed"
+formal: $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result)
+	@$(formal_verdict)
+
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if sby -f -d $(FORMAL_DIR)/$(subst .,_,$*) formal/$(basename $*).sby $(subst .,,$(suffix $*)) \
+	      > $(FORMAL_DIR)/$(subst .,_,$*).log 2>&1; then \
+	   echo PASS > $@; \
+	 else \
+	   echo FAIL > $@; tail -20 $(FORMAL_DIR)/$(subst .,_,$*).log; \
+	 fi
+	@echo "formal $*: $$(cat $@)"
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+# The goal ci holds the tests, the coverage builds and runs, the proofs and
+# the planted faults, and reads every summary at the end. The heads of the
+# longest chains come first.
+#
+# In one pass over the list make starts every target that is ready, waiting
+# for a job slot at each, and takes up a target whose prerequisites were
+# still running only in the next pass. The short runs therefore wait for the
+# top-level coverage build, so that the long coverage runs start as soon as
+# it is done rather than after every short run has started.
+#
+# CI_SUBSET is for trials by hand. It keeps the named tests and their coverage
+# runs and leaves out the proofs and the planted faults.
+CI_SUBSET ?=
+
+CI_TESTS    := $(if $(CI_SUBSET),$(filter $(CI_SUBSET:%=$(TEST_DIR)/%/result),$(TEST_RESULTS)),$(TEST_RESULTS))
+CI_COV_RUNS := $(if $(CI_SUBSET),$(filter $(CI_SUBSET),$(COV_RUNS)),$(COV_RUNS))
+CI_BINARIES := $(sort $(foreach r,$(CI_COV_RUNS),$(if $(filter unit_%,$(r)),$($(r)_TOP),tdpd_tb)))
+CI_GATE     := $(filter $(COV_DIR)/bin/tdpd_tb/done,$(CI_BINARIES:%=$(COV_DIR)/bin/%/done))
+
+CI_FIRST := $(filter $(CHECK_TESTS:%=$(TEST_DIR)/%/result),$(CI_TESTS)) $(CI_GATE) \
+            $(filter $(LONG_CASES:%=$(TEST_DIR)/%/result),$(CI_TESTS)) \
+            $(if $(CI_SUBSET),,$(MUTANT_PROOFS:%=$(MUTANT_DIR)/%.verdict) \
+                               $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result)) \
+            $(patsubst %,$(COV_DIR)/run/%/result,$(filter $(COV_LONG),$(CI_COV_RUNS))) \
+            $(CI_BINARIES:%=$(COV_DIR)/bin/%/done)
+CI_LATER := $(filter-out $(CI_FIRST),$(CI_TESTS) $(CI_COV_RUNS:%=$(COV_DIR)/run/%/result) \
+                                     $(if $(CI_SUBSET),,$(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict)))
+
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+ifneq ($(CI_GATE),)
+$(CI_LATER): | $(CI_GATE)
+endif
+endif
+
+.PHONY: ci
+ci: case-list $(CI_FIRST) $(CI_LATER)
+	@status=0; \
+	 $(PYTHON) dv/summary.py $(TEST_DIR) $(call test_names,$(CI_TESTS)) || status=1; \
+	 $(PYTHON) dv/cov_summary.py $(COV_DIR) $(CI_COV_RUNS) || status=1; \
+	 $(if $(CI_SUBSET),echo "ci: a subset without the proofs and planted faults";, \
+	   { $(formal_verdict); } || status=1; \
+	   $(mutant_report) || status=1;) \
+	 exit $$status
