@@ -24,52 +24,52 @@ was shown, its severity, the change made, and the test or run that covers it.
      - A rollback swapped banks blindly, so a second fault put the rejected set back on air, and a half-written shadow could be rolled onto the air.
      - high
      - The bank unit keeps the last good bank and its NMSE. Rollback makes that bank active and is a no-op when it already is. The shadow is write-protected while it is the last good bank.
-     - unit_coef, unit_sup (divergence, second fault), bank_refusals
+     - ``unit_coef``, ``unit_sup`` (divergence, second fault), ``bank_refusals``
    * - DR-2
      - An unusable verify capture froze adaptation with an unverified set on air, which overranged every retry.
      - high
      - An unusable capture while the active set is unverified first rolls back, then freezes.
-     - unit_sup (unusable verify capture), loop_unusable, learn_obs_faults
+     - ``unit_sup`` (unusable verify capture), ``loop_unusable``, ``learn_obs_faults``
    * - DR-3
      - After a PA step or a mode change every new set looked diverged against the old NMSE, so learning restarted forever.
      - high
      - The first usable capture after a rollback, a cold start or an apply is a baseline with no verdict. A limit on consecutive rollbacks stops learning with a status.
-     - unit_sup (PA change, rollback limit), learn_mode_changes (baseline after every apply)
+     - ``unit_sup`` (PA change, rollback limit), ``learn_mode_changes`` (baseline after every apply)
    * - DR-4
      - An apply between a commit and its verification judged the new set under another mode.
      - medium
      - The apply waits until no swap awaits verification, and the next usable capture is a baseline.
-     - unit_sup (apply pending), static_apply_pending
+     - ``unit_sup`` (apply pending), ``static_apply_pending``
    * - DR-5
      - Saturation during write-back swapped in a shadow that mixed old and new slots.
      - medium
      - A saturating weight aborts the pass and the active bank stays. Only a failed verification rolls back.
-     - unit_learn_saturate, unit_sup (saturation during write-back)
+     - ``unit_learn_saturate``, ``unit_sup`` (saturation during write-back)
    * - DR-6
      - The observation buffer ended before the aligned block, so the last samples of a 16K capture read stale data.
      - high
      - The observation is written from the coarse delay minus 260, and the aligned block uses only indices whose lags and Farrow taps lie in data of this capture.
-     - align_stale_1k, align_stale_16k
+     - ``align_stale_1k``, ``align_stale_16k``
    * - DR-7
      - A true delay of 256 peaked at the end of the range and always failed alignment.
      - medium
      - Correlate at -257 to +257 and accept peaks within plus or minus 256.
-     - align_lag_edges, align_lag_257, unit_align
+     - ``align_lag_edges``, ``align_lag_257``, ``unit_align``
    * - DR-8
      - A full-scale tone aligned at a random lag.
      - medium
      - A peak-uniqueness ratio and a minimum parabola curvature fail the alignment.
-     - align_tone, unit_align, learn_zero_tone
+     - ``align_tone``, ``unit_align``, ``learn_zero_tone``
    * - DR-9
      - Per-order table scales weighted the two halves of the learning update differently.
      - high
      - Every product with a coefficient of order k carries that coefficient's own exponent s_k in the actuator and in both engines, so the A sum pairs h_kr at its own weight with v_(k-2).
-     - unit_learn_* (bit-exact), learn_float
+     - ``unit_learn_*`` (bit-exact), ``learn_float``
    * - DR-10
      - The k = 1 term needed the reciprocal of the magnitude of y, unbounded near zero.
      - medium
      - The k = 1 term uses the unit phasor of y, taken as zero at y = 0.
-     - unit_learn_* (bit-exact phasor path)
+     - ``unit_learn_*`` (bit-exact phasor path)
    * - DR-11
      - One shared pulse table could not serve eight generators.
      - high
@@ -79,17 +79,17 @@ was shown, its severity, the change made, and the test or run that covers it.
      - Pulse tables and FFT arrays exceed 4,096 bits.
      - low
      - They are wrapper RAMs mapped to macros.
-     - make lint, macro build (capture buffers and pulse tables), ``unit_cap_macros``, ``unit_cfr_macros``
+     - make lint, macro build (capture buffers, pulse tables and FFT arrays), ``unit_cap_macros``, ``unit_cfr_macros``, ``unit_stat_macros`` (FFT arrays)
    * - DR-13
      - The learning engine missed its cycle budget per sample.
      - low
      - Budget of 48 cycles per sample at full size and 24 at order 13, memory 3, with own multipliers for the beta, basis and phasor products.
-     - unit_learn_full, unit_learn_order13 (budget asserted)
+     - ``unit_learn_full``, ``unit_learn_order13`` (budget asserted)
    * - DR-14
      - The convergence targets needed more simulated cycles than a CI run allows.
      - medium
      - One closed-loop run of about 15 million cycles measures both NMSE and adjacent-channel power.
-     - loop_learn_wh
+     - ``loop_learn_wh``
    * - DR-15
      - Disabling a CFR stage cut pulses in flight.
      - low
@@ -116,29 +116,29 @@ and what covers it.
      - In steady learning every idle point has an unverified swap, so an apply never takes effect.
      - high
      - With an apply pending, the supervisor verifies or rolls back the active set, skips the engine pass and commit, and goes idle. Stop resolves an unverified set by rollback.
-     - unit_sup (apply pending in steady learning), learn_mode_changes
+     - ``unit_sup`` (apply pending in steady learning), ``learn_mode_changes``
    * - SR-2
      - CFR stopped allocating peaks for the whole time an apply was pending, which can be milliseconds.
      - medium
      - Peak allocation stops only once the supervisor is at the safe point, and the supervisor holds idle while the generators drain.
-     - static_apply_pending, cfr_apply_capture, cfr_drain
+     - ``static_apply_pending``, ``cfr_apply_capture``, ``cfr_drain``
    * - SR-3
      - An order or memory change transmitted a truncated or stale coefficient set.
      - high
      - An apply that changes the structure loads the identity into the shadow and swaps it in so that it reaches the actuator with the new structure.
-     - mode_change_traffic, static_apply_pending, learn_mode_changes
+     - ``mode_change_traffic``, ``static_apply_pending``, ``learn_mode_changes``
    * - SR-4
      - Slow divergence was accepted step by step and overwrote the good set.
      - high
      - A new set is accepted only when its NMSE is within the margin of a level that follows the accepted sets and within twice the margin of the best accepted NMSE. After a rollback the baseline raises the references only when the restored set itself measures beyond the margin.
-     - unit_sup (slow divergence, verdict level)
+     - ``unit_sup`` (slow divergence, verdict level)
    * - SR-5
      - A wrong programmed observation phase made learning fade the transmitter.
      - high
      - The alignment unit measures the residual phase at the first alignment and after an unusable one, and applies its conjugate on chip.
-     - align_hold, align_hold_path, unit_align
+     - ``align_hold``, ``align_hold_path``, ``unit_align``
    * - SR-6
      - The parabola misses the fractional delay by 2/64 on wideband signals.
      - medium
      - After the parabola the delay is refined by balancing correlations at equal Farrow offsets either side.
-     - unit_align_refine, unit_align_balance, unit_align
+     - ``unit_align_refine``, ``unit_align_balance``, ``unit_align``

@@ -160,7 +160,7 @@ a_recovery_exit_safe        A fault path ends with the last good bank active and
 a_recovery_exit_units_idle  A fault path ends with every unit idle
 a_recovery_no_start         No capture, stream pass, engine start, copy or commit is issued
                             on the path
-a_recovery_bounded          A fault path ends within 2,314 cycles
+a_recovery_bounded          A fault path ends within 2,312 cycles
 a_recheck_hold_once         A set is never held for a recheck while the recheck flag is set
 a_recheck_unverified        While the recheck flag is set, the active set is not the last good
                             bank
@@ -186,7 +186,7 @@ the properties.
   unit wait and 522 in the rollback and the bank wait.
 
 Under the interface rules the safe state is therefore reached within 523
-cycles of the latest fault, well inside the 2,314 cycles of the
+cycles of the latest fault, well inside the 2,312 cycles of the
 specification, and the exit with ``TIMEOUT`` = 5 never occurs. The cover
 task reaches, from reset, the end of a fault path in the frozen idle state
 (7 cycles), a ready PA model (19), a learned commit (38), an unverified set
@@ -197,7 +197,8 @@ What is left out
 ----------------
 
 The proof says nothing about a unit or a learning engine that breaks the
-rules above, so the 2,314-cycle figure, which counts bank waits that run
-out, is not proved for that case. The NMSE arithmetic, the verdict's comparisons, the
-baseline logic, the counters and the window registers are outside the
-proof. Of the verdict only the rules of the recheck flag are proved.
+rules above, so the 2,312-cycle figure, which counts bank waits that run
+out, is not proved for that case. The NMSE arithmetic, the verdict's
+comparisons, the baseline logic, the counters and the window registers are
+outside the proof. Of the verdict only the rules of the recheck flag are
+proved.

@@ -4,6 +4,14 @@ Tamarisk-DPD verification
 
 .. sectnum::
 
+The block is verified by self-checking simulation at two levels. Unit
+testbenches check single units, and top-level cases drive the whole block
+through its ports. The expected values come from the transaction-level
+reference model, which is written from the interface specification alone,
+and for the static cases from the register tables of the specification.
+The proofs of bank exclusivity, swap atomicity and supervisor recovery are
+described in the document "Tamarisk-DPD formal proofs".
+
 Top-level cases
 ===============
 
@@ -12,7 +20,8 @@ A top-level case is a folder made by the case generator
 and run by the SystemVerilog testbench with the plusarg ``+case=OUTDIR``.
 Figures measured from the output dump are checked afterwards by
 ``python3 dv/model/check_case.py CASE OUTDIR``, which prints the figure and
-exits with 0 on a pass and 1 on a failure. Case definitions live under
+exits with 0 on a pass and 1 on a failure. A case that lists no check, and an
+expect file that compares no line, fail. Case definitions live under
 ``dv/tests/cases/``. Case folders are written under ``build/`` and are never
 committed.
 
@@ -59,7 +68,13 @@ A case passes when every check passed, every expected line was compared and
 no assertion fired. The testbench has a cycle watchdog (plusarg
 ``+max_cycles=N``, default 2,000,000). It prints one line,
 ``CASE <name> PASS`` or ``CASE <name> FAIL <count>``, and a failing case ends
-with ``$fatal`` so that the simulator exits with a non-zero status.
+with ``$fatal`` so that the simulator exits with a non-zero status. ``make
+test`` passes a case only when the simulator exits with 0 and the log holds
+the line ``CASE <name> PASS`` whole. A unit test passes in the same way on
+the closing line of its testbench, which ``dv/tests.mk`` gives for each
+testbench top as an anchored pattern (``tdpd_coef_tb: 1 passed, 0 failed``,
+``CFR unit PASS: N cycles compared`` and so on). A top without a pattern
+fails.
 
 Testbench
 =========
@@ -245,44 +260,57 @@ The static cases need no model and are committed as folders under
 follow the Ports and Registers sections and the register tables of the unit
 sections, and are listed in the table below.
 
-======================  ==============================================================
-Case                    Checks
-======================  ==============================================================
-``reg_reset_values``    Identification, command, status, interrupt, shadow and active
-                        configuration, bank and supervisor status after reset, and a
-                        first transfer one wait state late
-``reg_config_rw``       Every shadow register at its limits, out-of-range writes
-                        refused with the old value kept, byte strobes and partial
-                        writes, writes to read-only registers refused, active values
-                        unchanged without an apply
-``reg_access_errors``   Unmapped windows and words, unaligned addresses, read data
-                        zero, no effect on neighbouring registers, the access-error
-                        status bit
-``irq_status_enable``   Status without enable, irq timing on enable, clear and
-                        disable, write one to clear with and without strobes,
-                        ``IRQ_PENDING``, refused start and cold start in byte 3 of
-                        ``IRQ_STATUS1``, stop and clear trip without effect
-``apply_pending``       Pending bit in the cycle after the command, copy to the
-                        active registers, apply-done event, identity swap on a
-                        structure change, empty apply, apply without structure
-                        change
-``bank_window``         Identity banks, refused write to the active bank with its
-                        flag and event, 18-bit sign extension, ``pstrb`` ignored,
-                        firmware swap, copy
-``reset_first_access``  Reads, writes and errors with their setup phase in the first
-                        cycle after resets of 1 to 4 cycles, one wait state late
-``reset_traffic``       Resets by command and in the background under stream and APB
-                        traffic, transfers cut in their setup phase and in their wait
-                        states, beats offered in reset and in the first cycle after
-                        it never transmitted, gap beats with random data
-``apply_modes``         Every change of ``SUP_MODE`` by an apply while stopped, a swap
-                        refused while adaptation runs with its sticky bit and event, a
-                        swap taken after the stop, resets while adaptation runs and two
-                        cycles after an apply command
-``reg_window_errors``   Unlisted words of the actuator, CFR, engine, alignment,
-                        statistics and capture windows, writes to their read-only
-                        registers, and writes to the three capture buffers
-======================  ==============================================================
+==========================  ==============================================================
+Case                        Checks
+==========================  ==============================================================
+``reg_reset_values``        Every readable register and table word of every window after
+                            reset except the capture buffers, whose contents are
+                            undefined, the statistics status also while the histogram
+                            clears, and a first transfer one wait state late
+``reg_config_rw``           Every shadow register at its limits, out-of-range writes
+                            refused with the old value kept, byte strobes and partial
+                            writes, writes to read-only registers refused, active values
+                            unchanged without an apply
+``reg_access_errors``       Unmapped windows and words, unaligned addresses, read data
+                            zero, no effect on neighbouring registers, the access-error
+                            status bit
+``irq_status_enable``       Status without enable, irq timing on enable, clear and
+                            disable, write one to clear with and without strobes,
+                            ``IRQ_PENDING``, refused start and cold start in byte 3 of
+                            ``IRQ_STATUS1``, stop and clear trip without effect
+``apply_pending``           Pending bit in the cycle after the command, copy to the
+                            active registers, apply-done event, identity swap on a
+                            structure change, empty apply, apply without structure
+                            change
+``bank_window``             Identity banks, refused write to the active bank with its
+                            flag and event, 18-bit sign extension, ``pstrb`` ignored,
+                            firmware swap, copy
+``reset_first_access``      Reads, writes and errors with their setup phase in the first
+                            cycle after resets of 1 to 4 cycles, one wait state late
+``reset_traffic``           Resets by command and in the background under stream and APB
+                            traffic, transfers cut in their setup phase and in their wait
+                            states, beats offered in reset and in the first cycle after
+                            it never transmitted, gap beats with random data
+``apply_modes``             Every change of ``SUP_MODE`` by an apply while stopped, a swap
+                            refused while adaptation runs with its sticky bit and event, a
+                            swap taken after the stop, resets while adaptation runs and two
+                            cycles after an apply command
+``reg_window_errors``       Unlisted words of the actuator, CFR, engine, alignment,
+                            statistics and capture windows, writes to their read-only
+                            registers, and writes to the three capture buffers
+``command_combinations``    Two or more ``COMMAND`` bits in one write while stopped and
+                            while running: start with stop, start with cold start, swap
+                            with stop, refusals with one event, clear trip without a trip,
+                            apply with stop, with start and with swap
+``bank_swap_order``         Slot writes and copies at once after a firmware swap, on the
+                            swapped roles, two swaps back to back, three wait states
+``bank_structure_edge``     A read, a write to either bank and a copy that meet the
+                            identity load of a structure change, taken one edge late on
+                            the new roles
+``reset_cut_transfer``      A bank slot write cut by reset at each of its edges, global
+                            writes, a start and an apply cut in their access phase, and a
+                            unit read cut in its wait states, none with an effect
+==========================  ==============================================================
 
 The stream of ``reset_traffic`` carries zero beats, so the output is zero and
 only its valid pattern is predicted. The beats offered in reset and in the
@@ -298,11 +326,12 @@ and both banks hold the identity set. The actuator input u and the block
 output y then both equal the gap-zeroed transmit input, so the expected
 buffer contents follow from the stimulus alone. The reference model is
 ``dv/model/tdpd_model/obs.py`` (observation path, PA models and capture
-unit) and ``dv/model/tdpd_model/align.py`` (correlation, checks, delay
-hold, Farrow interpolator, CORDIC, normalization and evaluate sums). Both follow the
-Capture and Alignment sections of the interface specification bit for bit.
-The cases are built by ``dv/model/tdpd_model/obscase.py`` and defined in
-``dv/tests/cases/capture_cases.py`` and ``dv/tests/cases/align_cases.py``.
+unit) and ``dv/model/tdpd_model/align.py`` (correlation, checks, delay hold,
+Farrow interpolator, CORDIC, normalization and evaluate sums). Both follow
+the Capture and Alignment sections of the interface specification bit for
+bit. The cases are built by ``dv/model/tdpd_model/obscase.py`` and defined
+in ``dv/tests/cases/capture_cases.py`` and
+``dv/tests/cases/align_cases.py``.
 
 Observation path
 ----------------
@@ -377,8 +406,9 @@ simulator and the model draw the same sequence from the same seed. The model
 ``obs.observe`` computes the same path with the same operations in the same
 order and matches the testbench path bit for bit.
 
-The testbench instance and the command that controls it at run time are
-given below. The observation file driver keeps the observation input when
+The testbench instance is given below. The ``obspath`` command calls
+``u_obs_path.set_param(KEY, VALUE)`` at once, with VALUE read as a decimal
+real number. The observation file driver keeps the observation input when
 the path is not enabled, so cases that use ``obs FILE`` are unaffected.
 
 .. code-block:: systemverilog
@@ -402,13 +432,6 @@ the path is not enabled, so cases that use ``obs FILE`` are unaffected.
    // observation input: path when enabled, else the file driver
    assign s_axis_obs_tvalid = path_active ? path_tvalid : file_obs_tvalid;
    assign s_axis_obs_tdata  = path_active ? path_tdata : file_obs_tdata;
-
-==========================  ====================================================
-Command                     Action
-==========================  ====================================================
-``obspath KEY VALUE``       Call ``u_obs_path.set_param(KEY, VALUE)`` at once,
-                            with VALUE read as a decimal real number.
-==========================  ====================================================
 
 The file driver then writes ``file_obs_tvalid`` and ``file_obs_tdata`` in
 place of the block inputs. The PA file is a package (``tdpd_pa_model``) and
@@ -443,8 +466,8 @@ Cases
 -----
 
 The capture and alignment cases are listed in the table below. Every case
-except ``capture_reset`` checks the transmit output against the input as
-well.
+checks the transmit output against the input as well, except for the lines
+within 100 of a reset.
 
 ======================  =============================================================
 Case                    Checks
@@ -482,6 +505,9 @@ Case                    Checks
 ``align_stale_16k``     L = 16K after another 16K capture
 ``align_bad_length``    L of 1020, 1026 and 16388 fail at once
 ``align_stop``          A stopped pass fails with ``ALIGN_STOPPED`` and releases the hold
+``align_start_busy``    A manual start with another ``LENGTH`` while a pass runs is
+                        ignored, and ``CONTROL`` with both bits stops a running pass
+                        and starts a pass when idle
 ``align_pa``            Both PA models with gain and phase, without noise
 ``align_hold_track``    Shift 4, path delay moved by a few 1/64 sample between five
                         captures with up to three passes each. ``DELAY``, the hold bits
@@ -523,8 +549,9 @@ and -60 for steps of 3 and -4, and +64 and -65 at the jump limit. The
 generator refuses a hold case in which these values do not occur, or in
 which the stream at d_a, the phase at d_r, a kept factor or a shift with one
 bit flipped would read the same as the alternative. Each hold case takes 20
-to 70 s on a shared machine (generator, simulation and check). The clamp of d_a cannot be
-reached, because d_r stays within -16416 to +16416 and d_a never passes it.
+to 70 s on a shared machine (generator, simulation and check). The clamp of
+d_a cannot be reached, because d_r stays within -16416 to +16416 and d_a
+never passes it.
 
 The specification does not say in which cycle a correlation reads the holds,
 so the update of a pass that meets an apply can go either way. The model
@@ -534,11 +561,10 @@ the check falls on the hold bits after it and on the next pass, which must
 take d_r and measure N afresh. The hold bits between the apply and the end
 of that pass are not specified, so only busy is read there.
 
-A jump releases the phase hold at every shift, so the expected factor and
-sums of ``align_lag_edges`` and of ``align_sweep_0``, ``align_sweep_1``,
-``align_sweep_3`` and ``align_sweep_4`` changed with the delay hold. Their
-lag moves by more than one sample between captures, and N is then measured
-afresh. The other capture and alignment cases kept every expected value.
+In ``align_lag_edges`` and in ``align_sweep_0``, ``align_sweep_1``,
+``align_sweep_3`` and ``align_sweep_4`` the lag moves by more than one
+sample between captures. Each such move is a jump of the delay hold, which
+releases the phase hold, so N is measured afresh at every capture.
 
 Statistics
 ==========
@@ -560,18 +586,19 @@ the testbench recorded with ``obsrecord``, in the same way, so the noise of
 the observation path needs no model. A run or a histogram that reads the
 observation tap at an edge that was not recorded fails the check. An apply
 logged under traffic is replayed at the apply edge that the Registers
-section gives. With the supervisor stopped and both CFR stages disabled,
-the applied values are first used three edges after the edge that completes
-the apply command, and every run uses the configuration at its snapshots. A
-case that logs an apply with the supervisor running or a CFR stage enabled
-fails the check, because a drain or a supervisor cycle moves that edge. A window mean of
-2^32 or more, which a lowered meter window can close, is replayed as
-2^32 - 1 for both the trip and ``STAT_POWER``. A read is compared only when the
-specification fixes its value. Some values depend on a latency that the
+section gives. With the supervisor stopped and both CFR stages disabled, the
+applied values are first used three edges after the edge that completes the
+apply command, and every run uses the configuration at its snapshots. A case
+that logs an apply with the supervisor running or a CFR stage enabled fails
+the check, because a drain or a supervisor cycle moves that edge. A window
+mean of 2^32 or more, which a lowered meter window can close, is replayed as
+2^32 - 1 for both the trip and ``STAT_POWER``. A read is compared only when
+the specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
 reaches a counter (two cycles of spread for the actuator saturation) and a
-stop between the transform of a run's last snapshot and its publication. A read whose value changes within that spread is counted as
-open and is not compared. Every case must compare at least one read.
+stop between the transform of a run's last snapshot and its publication. A
+read whose value changes within that spread is counted as open and is not
+compared. Every case must compare at least one read.
 
 The post-checks are listed in the table below.
 
@@ -724,7 +751,8 @@ set a floor that no predistorter lowers (-59.8 dB below the carrier for an
 ideal PA, from the model of the path and the estimator on the same
 stimulus, against -31.4 dB with the identity set). Its fall is therefore a
 check that the block's own estimator sees learning work, and not the
-adjacent-channel figure, whose 15 dB target ``loop_acpr`` measures.
+adjacent-channel figure, whose 15 dB target the post-check ``loop_acpr``
+measures.
 
 Reference model
 ===============
@@ -737,9 +765,9 @@ sampled 94 cycles after each input beat.
 
 The unit testbenches of the actuator, the CFR, the alignment unit, the
 statistics unit and the supervisor take their expected values from the same
-package, so each datapath is modelled once. The unit-level entry points are listed in the
-table below. They add the units' own edge offsets, ports and windows to the
-package's arithmetic.
+package, so each datapath is modelled once. The unit-level entry points are
+listed in the table below. They add the units' own edge offsets, ports and
+windows to the package's arithmetic.
 
 =======================  =====================================================
 Unit                     Entry point
@@ -829,6 +857,33 @@ Actuator error, realistic set, 4 x 100 MHz     -86.1 dBc (target -70 dBc)
 PA NMSE without and with the realistic set     -37.9 dB and -85.7 dB
 =============================================  ==============================
 
+The self-check is the test ``model_selftest`` of ``make test`` and of the
+goal ``ci``. The checks of the model's neighbours run beside it as tests of
+their own, listed in the table below. Each passes when its command exits
+with 0 and leaves a result file like the other tests. ``make test`` and the
+goal ``ci`` start these tests ahead of the design's tests, which do not wait
+for them, because a failure fails the run either way and waiting would add
+the self-check's minute to every run.
+
+==================  ==========================================================
+Test                Check
+==================  ==========================================================
+``model_selftest``  ``python3 dv/model/selftest.py``, as described above
+``twin_check``      ``python3 dv/model/run_twin.py --check``, the float twin's
+                    self-checks (section "Float twin")
+``regs_header``     ``python3 sw/gen_regs.py --check``, the register header
+                    against the register map
+``table_pow``       ``rtl/common/gen_pow_table.py`` writes the table again into
+                    the test folder, which must equal ``tdpd_pow_table.sv``
+                    byte for byte
+``table_rsqrt``     The same for ``gen_rsqrt_table.py`` and
+                    ``tdpd_rsqrt_table.sv``
+``table_stat``      The same for ``rtl/stat/gen_stat_tables.py`` and
+                    ``tdpd_stat_tables.sv``
+``table_sup_log``   The same for ``rtl/sup/gen_sup_log_table.py`` and
+                    ``tdpd_sup_log_table.sv``
+==================  ==========================================================
+
 Transitions
 -----------
 
@@ -840,13 +895,17 @@ expected lines from 100 lines before the command to 60 lines after it with
 searches the dump for one switch point per window, one beat for the CFR
 settings and one line for the set and the actuator modes, that explains
 every line of the window. It also checks that every output group equals the
-output of one of the sets of the case.
+output of one of the sets of the case. The statistics cases mark their
+trips and resets in the same way and judge those lines by their own checks,
+so a statistics case that applies under traffic runs the search on the
+windows of its applies and swaps only (``switches``).
 
 Cases
 -----
 
-The cases defined in ``dv/tests/cases`` are listed below. The command
-``python3 dv/model/make_case.py list`` prints them, and
+The datapath cases defined in ``dv/tests/cases`` are listed below. The
+command ``python3 dv/model/make_case.py list`` prints every top-level case,
+and
 ``python3 dv/model/make_case.py all OUTDIR`` builds every one.
 
 =========================  ==========================================================
@@ -876,6 +935,9 @@ Case                       Purpose
                            and interrupt, also under traffic, unmapped and misaligned
                            bank words, out-of-range configuration values, copy, and
                            the identity load at a structure change
+``sup_swap_reference``     Frozen mode with a best NMSE held: a swap with a cold
+                           start in one write, and a swap and a start in two writes,
+                           each followed by a baseline of the swapped-in set
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the
@@ -884,11 +946,12 @@ The cases that enable a CFR stage without being CFR cases leave the pulse
 tables at their reset value of zero, so their stages count peaks and cancel
 none. The structure is applied before a set is loaded,
 because an apply that changes the structure puts the identity set on air.
-The write refusals for a protected shadow and for running adaptation can not
-be reached while adaptation is not built, so no case covers them.
+No top-level case provokes the bank write refusals for a protected shadow
+or for running adaptation (``PROTECTED`` and ``RUNNING`` in ``BANK_FLAGS``),
+and ``unit_coef`` alone covers them.
 
 Closed loop
------------
+===========
 
 The closed-loop cases run adaptation at the top level with the observation
 path of the testbench in the loop. They are defined in
@@ -1061,217 +1124,12 @@ Case                     Figure
                          rollback event, because the set is accepted
 =======================  ===============================================================
 
-The figures of the learn cases are from the make targets
-``$(BUILD)/test/NAME/result``, run five at a time on the shared machine.
-The simulations of ``loop_learn_wh`` and ``loop_learn_cfr`` (21.7 million
-cycles each) passed every read of their cases in about 29 minutes, but
-their post-checks stopped because SciPy was not installed. With SciPy
-installed, a second run of both targets passed in full with the same
-figures, in 24 and 26 minutes with four other cases running.
+The figures are those of the make targets ``$(BUILD)/test/NAME/result``,
+run five at a time on the shared machine, where ``loop_learn_wh`` and
+``loop_learn_cfr`` took 24 and 26 minutes with four other cases running.
 The capture cycles, acceptances, rollbacks and rechecks are read from the
-counters that the cases log after the stop. With the earlier verdict, a
-level and the best accepted NMSE alone, ``loop_learn_wh`` ended at
--56.48 dB with fewer than 8 rollbacks and ``loop_learn_cfr`` failed with
-33 commits in the budget, 8 rollbacks and -55.01 dB, 1.82 dB short of its
-twin (-56.83 dB).
-
-Convergence of ``loop_learn_wh``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The gap of ``loop_learn_wh`` to the float twin was traced by one run per
-hypothesis. A frozen-mode probe put the final set of the twin (seed 14,
--57.35 dB against G u over 8 fresh blocks) on air in the block and read
-``SUP_SYSTEM_NMSE`` and the alignment results after each of 30 captures.
-The twin runs use the settings of the case, seed 14 unless a seed is given,
-and the verdict against the best accepted NMSE, which the supervisor used
-when they were made. The hypotheses, their runs and the results are listed
-below.
-
-=============================  ===========================================  ==============================
-Hypothesis                     Run                                          Result
-=============================  ===========================================  ==============================
-The NMSE of one capture        Twin: final set on 40 further captures.      Twin: 0.33 dB standard
-scatters more than the         Each rollback judged by 8 fresh captures     deviation, 1.04 dB for a set
-divergence margin, so good     of the rejected and of the last good set.    in mid-run. 3 of the 5
-sets are rolled back           Block: the probe with a 2048-sample          rollbacks rejected a set at
-                               correlation window                           most 0.91 dB worse than the
-                                                                            last good one. Block: 3.33
-                                                                            dB, from -56.17 to -44.64 dB
-Working weights lose           Twin with every learning block started       -57.02 against -57.35 dB
-precision when rounded to      from the 18-bit set (``--round-working``),   (seed 14), -56.36 against
-the 18-bit bank                seeds 14 and 21                              -56.41 dB (seed 21). Not the
-                                                                            cause
-Fractional-delay error of      Fraction read after each probe capture,      Fraction 13 to 17 (units of
-the correlation parabola       the path being 16/64 of a sample. The        1/64) with W = 2048, and NMSE
-                               twin with a per-capture delay error drawn    -55.6, -52.2, -51.8, -47.8 and
-                               from the fractions read                      -44.7 dB at 16, 15, 17, 14 and
-                               (``--fraction-errors``)                      13. The twin with that error
-                                                                            and the verdict against the
-                                                                            best rolls back 17 times and
-                                                                            ends at -50.91 dB, against 3
-                                                                            and -57.66 dB without it. The
-                                                                            cause
-Rounding in the fixed-point    The bit-exact models of both engines and     Learning: the updates differ
-engines                        the twin on the same converged block of      by 0.3 to 2.2 %, and the sets
-                               the twin (learn passes 12 and 30)            measure -56.78 (bit-exact) and
-                                                                            -56.53 dB (float). PA model:
-                                                                            -44.51 dB in both. Not the
-                                                                            cause
-=============================  ===========================================  ==============================
-
-The alignment error accounts for both symptoms. A capture whose fraction is
-one step off reads 3.5 to 4 dB worse, so the verdict rejects sets that are
-as good as the last one, and a learning pass on that capture learns toward
-a shifted observation. With the window at its largest (4096 samples) the
-fraction of the probe still ranged over 15 to 17, and the system NMSE
-scattered by 2.19 dB. The twin runs of the alignment row are
-``run_twin.py --seed 14`` with the steps, block and rollback limit of the
-case, and the others use the observation seed of the case check.
-
-The verdict itself was also unsound with a clean observation, because the
-best accepted NMSE is the least of many scattered measurements. The
-supervisor now judges against a level that follows the accepted NMSEs and
-against twice the margin over the best (Supervisor section). In the twin,
-with the observation seed of the case check, this took the rollbacks from
-5, 5, 5 and 6 (the last stopped by the rollback limit at 412,256 updates) to
-2, 4, 4 and 3 on seeds 14, 21, 31 and 32.
-``run_twin.py --seed 14`` ends at -57.86 dB with one rollback. With the
-alignment errors of the probe it ends at -56.11 dB with 10 rollbacks
-(W = 2048) and at -57.27 dB with 8 rollbacks (W = 4096), so the level makes
-the loop far less sensitive to a scattered measurement, though it does not
-remove the rollbacks that the alignment causes.
-
-Delay hold and the measured NMSE
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The alignment row above suggested that the loop takes on a fractional delay
-which the next capture measures away, so the alignment gained the delay hold
-(Alignment section, "Delay hold"). The runs below tested it with the full
-``loop_learn_wh`` at its earlier correlation window of 2048 samples (make
-target ``$(BUILD)/test/loop_learn_wh/result``, with ``ALIGN_DELAY_SHIFT``
-edited in the case for each run) and with twin runs of
-the case's settings at seed 1, whose path shifts the observation by a
-delay error (``delay_errors`` of the twin's observation path), measured
-over 8 fresh blocks. Figures are against G u with the phase fitted, then with the
-delay fitted as well, and the fitted delay of u.
-
-=============================  ===================================================
-Run                            Result
-=============================  ===================================================
-Twin, no delay error           -54.75 dB, -56.13 dB with the delay fitted
-Twin, error of 3/64 on every   -44.75 dB, -56.32 dB with the delay fitted
-capture
-Twin, error drawn from 2/64,   -42.43 dB, -55.00 dB with the delay fitted
-3/64 and 4/64 per capture
-Block, shift 0 (every          34 commits, fewer than 8 rollbacks, -42.08 dB,
-correlation taken)             -55.13 dB fitted at -0.064 sample
-Block, shift 1                 33 commits in the budget, 9 rollbacks, -31.17 dB,
-                               -51.16 dB fitted at -0.228 sample
-Block, shift 2                 33 commits, 10 rollbacks, -30.55 dB, -50.61 dB
-                               fitted at -0.244 sample
-Block, shift 4                 34 commits, -31.11 dB, -52.30 dB fitted at -0.230
-                               sample
-Block, shift 15 (first         34 commits, 9 rollbacks, -31.06 dB, -50.91 dB
-estimate held)                 fitted at -0.231 sample
-=============================  ===================================================
-
-A fixed delay error costs the twin nothing once the delay is fitted, and a
-scattered one about 1 dB. Every hold made the block worse. With a hold the
-learning is pulled toward the delay of the first captures after the cold
-start, which were aligned through the unlinearized PA, whose apparent delay
-differs from that of the linearized one by about a fifth of a sample. The
-predistorter then spends its memory terms on that delay. With every
-correlation taken, each block is aligned to itself and the learning is not
-pulled at all. The closed-loop cases therefore keep the reset value of the
-shift (0). With the correlation window at 2048 samples the gap that
-remained with the delay fitted was 1.6 dB. With the window at 4096 samples,
-which scatters the fraction less, the same case ends at -56.48 dB, 0.27 dB
-from the twin, and the case now uses that window.
-
-The peak-cancellation run ``loop_learn_cfr`` (shift 0) ended at -37.92 dB
-against G u and -54.05 dB with the delay fitted, 2.78 dB short of its twin
-(-56.83 dB), with 33 commits in the budget and 10 rollbacks, at the window
-of 2048 samples. At 4096 samples it ended at -55.01 dB with the delay
-fitted, 1.82 dB short, with 33 commits and 8 rollbacks. Its adjacent channel
-improves by 17.05 and 16.20 dB in the two runs.
-
-Rollbacks with peak cancellation
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``loop_learn_cfr`` failed with the verdict of a level and the best accepted
-NMSE alone, by 8 rollbacks and a commit outside its budget. Each hypothesis
-below was tested by one run of the float twin or of the bit-exact models
-with the settings of the case. "Chain" means the capture through the
-testbench path model and the bit-exact alignment model
-(``run_scatter.py``, or ``run_twin.py --aligned-path``), seeds 16 (CFR) and
-14 (clip only) as in the two cases. The results are listed below.
-
-=============================  ===========================================  ==============================
-Hypothesis                     Run                                          Result
-=============================  ===========================================  ==============================
-The system NMSE of one         Twin: final set on 40 further captures       Twin: 0.71 dB standard
-capture scatters more at the   (``--spread 40``), with CFR and with the     deviation with CFR, 1.87 dB
-lower PAPR of the CFR output   clip only. Chain: ``run_scatter.py`` on      with the clip only. Chain:
-                               40 captures of each                          2.11 dB (-55.85 to -46.87 dB)
-                                                                            and 2.15 dB (-55.99 to
-                                                                            -47.40 dB). Not the cause
-The power-window trigger       The capture settings of the case, and the    ``CAP_POWER_LOW`` is 0 and
-picks captures of other        power and peak of the 40 chain captures      ``CAP_POWER_HIGH`` at reset,
-statistics                                                                  so the first window always
-                                                                            triggers. Block power 0.119
-                                                                            and 0.112 dB standard
-                                                                            deviation, peaks 7.15 to 7.72
-                                                                            and 8.05 to 9.23 dB. Not the
-                                                                            cause
-The distortion of the peak     Twin with the bit-exact CFR against the      -56.95 dB with CFR and
-cancellation enters the        twin with the clip only                      -55.48 dB with the clip, 2
-learning error                                                              rollbacks each. Not the cause
-The fraction of the            Fraction error of each of the 40 chain       0, +1 and +2/64 in 34, 4 and 2
-alignment scatters more with   captures, and the NMSE at each error         captures with CFR, 26, 13 and
-CFR                                                                         1 with the clip. NMSE -53.37,
-                                                                            -50.86 and -47.14 dB (CFR).
-                                                                            1.58 dB standard deviation at
-                                                                            error 0 with either input. Not
-                                                                            larger with CFR
-The verdict's margin is too    Chain twin (``--aligned-path``) with the     CFR: 5 rollbacks, -55.66 dB
-small for the scatter of one   verdict of the level alone                   fitted, against 1 rollback and
-capture                        (``--recheck 0``), then with the recheck     1 recheck, -55.59 dB. Clip: 7
-                               and an acceptance level of -48 dB. With      rollbacks, -52.36 dB, against
-                               CFR also observation seeds 17 and 18, with   none and 1 recheck, -55.70 dB.
-                               the recheck alone and with the level         Seeds 16 to 18 with CFR: 4, 3
-                                                                            and 5 rollbacks (-56.39,
-                                                                            -55.33, -55.97 dB) with the
-                                                                            recheck alone, 1, 1 and 0
-                                                                            (-55.59, -56.24, -57.42 dB)
-                                                                            with the level as well. The
-                                                                            cause of the rollbacks
-=============================  ===========================================  ==============================
-
-Peak cancellation does not make the loop worse. Through the measurement
-chain the system NMSE of a fixed converged set scatters by about 2.1 dB
-(standard deviation) with or without it, three times the 0.71 dB of the
-twin's exact alignment with CFR, and with a 1 dB divergence margin the chain
-twin rolled back 5 to 7 of its 34 sets. The Supervisor section asks for a
-margin of at least three times that scatter. A one-step fraction error costs
-2.5 to 3.1 dB and gives about 45 % of the variance, and the captures at the
-right step scatter by 1.6 dB on their own. The two cases differ by chance,
-as the chain twin gave 5 rollbacks with CFR and 7 with the clip only.
-
-The supervisor therefore keeps a set that reads at or below an acceptance
-level and judges a set that fails by less than a recheck margin again on a
-second capture (Supervisor section, "Verification and baseline"). The
-closed-loop learn cases set the level to -48 dB, which 5 of the 80 chain
-captures of a converged set read worse than (at most -46.87 dB), and leave
-the recheck margin at 6 dB. A PA step or a diverged set reads far above both
-and is rolled back at its first verifying capture (``loop_diverge``). The
-new verdict also changes the twin of the case, which now ends at -57.80 dB
-with CFR (1 rollback) and at -57.25 dB with the clip only (none), against
--56.83 and -56.75 dB before. The chain twin with CFR ends 0.38 to 2.21 dB
-below it on the three seeds, so the measurement chain of the alignment, not
-the verdict, sets the gap that remains.
-
-The block's cases with the new verdict gave the rollbacks and rechecks
-below, against those of the twin of each case's check.
+counters that the cases log after the stop. The rollbacks and rechecks of
+the block and of the float twin of each case's check are listed below.
 
 ======================  ============================  ============================
 Case                    Block                         Twin
@@ -1281,8 +1139,66 @@ Case                    Block                         Twin
 ``learn_arctan``        No rollback, 1 recheck        No rollback, 1 recheck
 ======================  ============================  ============================
 
-Both closed-loop cases now end within 0.30 dB of their twins, so on these
-runs the chain's gap stayed well inside the 1.5 dB allowed.
+Capture scatter and case settings
+---------------------------------
+
+The system NMSE of one capture scatters around the NMSE of the set on air,
+and the verdict and alignment settings of the closed-loop cases follow from
+that scatter. The figures below were measured with the float twin and the
+bit-exact models at the settings of the cases. The measurement chain is the
+testbench path model followed by the bit-exact alignment model
+(``run_scatter.py``, or ``run_twin.py --aligned-path``).
+
+==========================================  =====================================
+Figure                                      Value
+==========================================  =====================================
+System NMSE of a converged set over 40      2.11 dB with peak cancellation
+captures through the chain, standard        (-55.85 to -46.87 dB), 2.15 dB with
+deviation                                   the clip only (-55.99 to -47.40 dB)
+The same with the twin's exact alignment,   0.71 dB
+peak cancellation on
+Cost of a fractional delay one step         2.5 to 4 dB, about 45 % of the
+(1/64 sample) off                           variance of the chain
+Scatter of the captures at the right step   1.6 dB
+Block power of the 40 captures, standard    About 0.12 dB
+deviation
+==========================================  =====================================
+
+The scatter comes from the alignment and not from the trigger or the peak
+cancellation. With ``CAP_POWER_LOW`` at 0 and ``CAP_POWER_HIGH`` at its
+reset value the first power window always triggers. The case settings and
+their reasons are listed below.
+
+===========================  ============  ==================================================
+Setting                      Value         Reason
+===========================  ============  ==================================================
+Correlation window           4096 samples  The fraction of the captures of a converged set
+                                           ranges over 15 to 17 (1/64 sample, path at 16/64)
+                                           at 4096 samples, against 13 to 17 at 2048
+``ALIGN_DELAY_SHIFT``        0 (reset)     A held delay pulls the learning toward the delay
+                                           of the first captures after the cold start,
+                                           which are aligned through the unlinearized PA
+                                           and are about a fifth of a sample off. At a
+                                           window of 2048 samples, shifts of 1, 2, 4 and 15
+                                           ended at -50.61 to -52.30 dB with the delay
+                                           fitted, against -55.13 dB at shift 0
+``SUP_DIVERGENCE_MARGIN``    1 dB          Below the least margin that the Supervisor
+                                           section recommends, three times the scatter of
+                                           about 2.1 dB. The acceptance level and the
+                                           recheck keep good sets on air instead
+``SUP_ACCEPT_LEVEL``         -48 dB        5 of 80 chain captures of a converged set read
+                                           worse (at most -46.87 dB), while a PA step or a
+                                           diverged set reads far above it
+                                           (``loop_diverge``)
+``SUP_RECHECK_MARGIN``       6 dB (reset)  Larger than the cost of a one-step fraction error
+===========================  ============  ==================================================
+
+The chain also limits the margin of the comparison with the twin. On
+observation seeds 16 to 18 with peak cancellation, the twin with the chain
+in its loop ended 0.38 to 2.21 dB worse than the twin with exact alignment
+(-55.59, -56.24 and -57.42 dB against -57.80 dB). The 1.5 dB limit of
+``loop_nmse`` therefore holds for the seeds of the cases and is not
+guaranteed for every seed.
 
 Learning through mode changes
 -----------------------------
@@ -1396,7 +1312,7 @@ Float twin
 ----------
 
 The float twin runs the adaptation loop in float64 and is the reference for
-the convergence target: on the Wiener-Hammerstein PA at order 13 and memory
+the convergence target. On the Wiener-Hammerstein PA at order 13 and memory
 3, the NMSE against G u must reach -40 dB or better after 2^19 learning
 updates from a cold start, and the block must come within 1.5 dB of the
 twin with the same settings. The loop is ``dv/model/tdpd_model/twin.py``,
@@ -1551,43 +1467,36 @@ oversampling, so large steps turn unstable on the peaks. Smaller steps
 Results
 ~~~~~~~
 
-The figures of the twin with the settings above are listed below. The
-NMSE after a number of commits is measured on the capture that follows the
-commit, and the final figures are for the seeds 1, 2 and 3.
+The figures of the twin with the settings above and its default verdict
+(divergence margin 1 dB, recheck margin 6 dB, acceptance level -128 dB) are
+listed below. They come from the commands at the end of this section, with
+``--seed`` for seeds 2 and 3. The NMSE after a number of commits is measured
+on the capture that follows the commit, and the final figures are for the
+seeds 1, 2 and 3.
 
 =============================================  ======================  ======================
 Figure                                         Wiener-Hammerstein      Arctangent
 =============================================  ======================  ======================
 Order and memory (actuator and PA model)       13 and 3                13 and 0
 Uncorrected NMSE                               -13.8 dB                -10.6 dB
-After 1, 2, 4 and 8 commits (seed 1)           -39.3, -44.9, -48.4,    -31.5, -33.6, -33.5,
-                                               -52.2 dB                -34.2 dB
-Final NMSE after 539,104 updates               -55.4, -54.9, -55.2 dB  -42.5, -42.2, -42.3 dB
-Rollbacks before the end (seed 1)              2                       7
-The same with the recheck (seed 1)             -54.4 dB, 1 rollback,   -42.7 dB, 2 rollbacks,
-                                               no recheck              3 rechecks
+After 1, 2, 4 and 8 commits (seed 1)           -39.3, -44.9, -48.4,    -31.5, -33.6, -32.9,
+                                               -52.2 dB                -36.9 dB
+Final NMSE after 539,104 updates               -54.4, -53.9, -55.3 dB  -42.7, -43.0, -42.3 dB
+Rollbacks and rechecks (seeds 1, 2 and 3)      1 and 0, 1 and 1,       2 and 3, 1 and 2,
+                                               1 and 1                 1 and 0
 =============================================  ======================  ======================
-
-The rows above the last were measured before the twin had the recheck. The
-last row is the default verdict of the twin, with the recheck margin of
-6 dB.
 
 The drifting PA with the step at capture 12 is rolled back at the capture
 after the step, re-characterized and relearned, and ends at -45.5 dB. The
-system NMSE against the observation lies 1.3 dB above the figure against
-G u at an SNR of 60 dB, and stops near -40 dB at an SNR of 40 dB while the
-figure against G u still reaches -52.5 dB.
+system NMSE against the observation lies about 1 dB above the figure
+against G u at an SNR of 60 dB (-53.3 against -54.4 dB on seed 1). At an
+SNR of 40 dB (``--snr 40``) it stops near -40 dB while the figure against
+G u still reaches -55.1 dB.
 
-Without the recheck the verification rolled back sets that are good. The
-best accepted NMSE keeps the lowest value ever measured, and the NMSE of one
-set varies by about 1.5 dB from block to block, so with the margin of 1 dB
-every run above had 2 to 10 rollbacks in 34 commits, and the arctangent runs
-reached 3 in a row. The twin therefore disables the rollback limit unless
-``--rollback-limit`` is given. With the register default of 4 every run
-above still reaches 2^19 updates. Rolled-back passes count their updates,
-as ``SUP_COMMITS`` counts their commits. NMSE against G u is read as
-against the actuator input u, after the hard clip, as the evaluate pass
-forms it.
+The twin disables the rollback limit unless ``--rollback-limit`` is given.
+Rolled-back passes count their updates, as ``SUP_COMMITS`` counts their
+commits. NMSE against G u is read as against the actuator input u, after
+the hard clip, as the evaluate pass forms it.
 
 The commands of the figures are listed below. ``--expect -40`` makes a run
 exit with 1 when its final figure is above -40 dB. Other options set the
@@ -1668,7 +1577,9 @@ the reset to the first taken line are empty, and every segment starts with
 zero history, the reset settings and zero pulse tables. Each
 segment is run after 20 lines without ``tvalid``, because stage A subtracts
 the pre-cursors of the first pulses from the zero samples ahead of the
-segment, and stage B interpolates across them.
+segment, and stage B interpolates across them. Both stages also run over 64
+lines of zeros after the stream, so the tails of the last stage A pulses
+reach stage B, which interpolates and searches them.
 
 Settings
 --------
@@ -1707,10 +1618,9 @@ The one allocation per beat of the specification therefore has no
 measurable effect on the PAPR at 1e-4, which is set by about 100 samples
 of each run.
 
-The pulse keeps the
-cancellation noise inside the carriers. A pulse wider than the carriers
-lowers the EVM but spreads noise into the adjacent channels, and a narrower
-one raises the EVM by 0.1 to 0.3 %.
+The pulse keeps the cancellation noise inside the carriers. A pulse wider
+than the carriers lowers the EVM but spreads noise into the adjacent
+channels, and a narrower one raises the EVM by 0.1 to 0.3 %.
 
 Cases
 -----
@@ -1773,11 +1683,7 @@ Results
 -------
 
 Every CFR case passes against the design, with every output line equal to
-the model. ``cfr_papr_100m_s11`` first failed in its last 16 lines, because
-the model ended stage A at the last line of the stream and left out the
-tails of the stage A pulses after it, which stage B interpolates and
-searches. The model now runs both stages on over 64 lines of zeros after the
-stream, as the specification gives, and the case passes.
+the model.
 
 The figures of the last run are listed below. The run times are those of
 the make target ``$(BUILD)/test/CASE/result`` (generator, simulation and
@@ -1834,14 +1740,18 @@ Line and branch coverage
 ========================
 
 ``make coverage`` runs the unit tests and the top-level cases a second time
-under Verilator with line and covergroup coverage on, after ``make test`` has
-prepared their inputs. Verilator counts a point for every line and every branch of an
+under Verilator with line and covergroup coverage on. Each run prepares its
+inputs in its own folder under ``$(BUILD)/cov/run`` with the generator and
+seed of its test, so it does not wait for ``make test`` and can run beside
+it. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
 and summed per unit folder of ``rtl/``. The merged report can list one
 point several times, once for each testbench build that compiled its file,
 and a point counts as hit when any of them was hit. The target is 90 % of lines and 90 %
-of branches in every unit. A run that fails under Verilator fails the target,
-as does a missing input.
+of branches in every unit. A unit without branches is reported with "no
+branches" in place of a figure, and the same holds for lines. A run that
+fails under Verilator fails the target, as does a missing input. A unit run
+passes only on the closing line of its testbench, as in ``make test``.
 
 The runs in the table below are left out, for the reason given.
 
@@ -1866,7 +1776,12 @@ Run                  Reason
 The files below are left out of the figures. The checker modules hold
 assertions, whose properties run in every test. The generated tables hold
 data, one line per entry. Their values are checked through the units that
-read them. The list is kept in ``dv/cov_exclusions.txt``, one reason a line.
+read them and against their generators (section "Self-check"). The list is
+kept in ``dv/cov_exclusions.txt``, one reason a line. Every entry must match
+a file or a unit folder of the merged data, and an entry ``FILE:FUNCTION``
+must name a function of that file that holds a ``coverage_off`` region. An
+entry that matches nothing fails the summary. Verilator gives the power
+table package (``tdpd_pow_table.sv``) no point, so it has no entry.
 Two functions of the configuration registers are excluded in the RTL by
 Verilator's ``coverage_off`` comments, each with its reason. The reset values
 are evaluated once at elaboration for a constant, and the range check is
@@ -1877,7 +1792,6 @@ count.
 File                                       Content
 =========================================  ==================================
 ``rtl/sva/*``                              Bound checker modules
-``rtl/common/tdpd_pow_table.sv``           Generated power table
 ``rtl/common/tdpd_rsqrt_table.sv``         Generated reciprocal square root
 ``rtl/sup/tdpd_sup_log_table.sv``          Generated logarithm table
 =========================================  ==================================
@@ -2066,12 +1980,43 @@ Planted faults
 
 The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults (deliberate
 test bugs) planted in the RTL, each with the test that must find it.
-``python3 dv/mutants/mutate.py run [ID ...]`` (``make mutants`` for every
-row) copies the tree to ``build/mutants/ID``, applies the row to the copy and
-runs the row's test there. A row is killed when its test fails by a check,
-an assertion or the testbench's cycle watchdog. A copy that does not build,
-a test stopped by the wall-clock limit of 900 s and a row whose line cannot
-be found fail the target and are never counted as kills.
+``make mutants`` runs every row, and ``make build/mutants/ID.verdict`` one
+row. Each copies the tree to ``build/mutants/ID``, applies the row to the
+copy, checks that the copy builds with slang, and makes the result file of
+the row's test there. The verdict is read from that result and the test's
+logs, as the table below gives. A row is killed only when its test fails by
+a check, an assertion or the testbench's cycle watchdog. The log lines of a
+compile error and of a run-time failure are given by the simulator's make
+include, and make passes them to ``mutate.py``.
+
+=====================  ======================================================
+Verdict                Condition
+=====================  ======================================================
+``KILLED``             ``FAIL check`` with a post-check log free of a Python
+                       traceback, or ``FAIL sim`` with an error or fatal
+                       line of the run in the simulator log
+``SURVIVED``           ``PASS``
+``PREP_FAILED``        ``FAIL prep``, the inputs could not be prepared
+``SIM_BUILD_ERROR``    ``FAIL sim`` with a compile or elaboration error in
+                       the simulator log
+``NO_FAILURE_IN_LOG``  ``FAIL sim`` with neither, such as a crash of the
+                       simulator or a missing closing line
+``CHECK_ERROR``        ``FAIL check`` with a traceback or without a log
+``NOT_RUN``            No result file, or no verdict file at the report
+``NO_BUILD``           The copy fails the build check with slang
+``TIMEOUT``            Stopped by the wall-clock limit of 900 s
+``LINE_GONE``,         The row's line cannot be found (section "Finding a
+``AMBIGUOUS``          row's line")
+=====================  ======================================================
+
+Every verdict other than ``KILLED`` and ``EQUIVALENT`` fails the target,
+except ``SURVIVED`` on a waived row. A verdict counts only where the row's
+test passes on the unmutated tree. The report reads that test's result as
+the same make graph ran it (``build/test/TEST/result``), so the unmutated
+tree is not run a second time, and ``make mutants`` names those results as
+prerequisites. A row whose test fails or did not run there fails the target,
+whatever its verdict. ``mutate.py run`` reads the same folder, which ``make
+test`` must have filled from the same tree.
 
 A row whose waiver begins with "equivalent" names an eqy proof under
 ``formal/mutants/``. When its test passes, the proof is run on the same copy
@@ -2100,7 +2045,7 @@ Drawing rows
 that the script's fixed operator list can change, shuffles the list with
 ``shuf`` and takes N lines, half of them control and half datapath by the
 script's rule. The random source of ``shuf`` is a SHA-256 hash chain of the
-seed, because the seed string repeated as text made ``shuf`` draw
+seed, because a seed string repeated as text makes ``shuf`` draw
 neighbouring lines. ``--only FILE=REGEX`` and ``--exclude FILE=REGEX`` limit
 the lines of one file, and a line that is already in the table, by its number
 or by its text, is never drawn again.
@@ -2144,23 +2089,16 @@ without running a test, which is the check to make after a merge.
 Results
 -------
 
-The rows M35 to M44 were run with ``python3 dv/mutants/mutate.py run M35
-... M44``, which gave 6 killed and 4 proved equivalent, and M45 and M46 with
-a second run, which killed both. Their results are listed in the table
-below. The target reads only the test's pass or fail, so
-a test that fails to compile in the simulator after the build check with
-slang passed would count as a kill. Each kill below was therefore confirmed
-in the test's log as a failed check or assertion.
-
-The earlier rows were run again with the same script, M04, M06 and M27 in
-one run and the other 27 in a second. With the rows M35 to M46 the table
-then gave 33 killed, 7 proved equivalent, 2 waived and none failed.
-
-Row M37 (``tdpd_cfr_gen.sv``, the extra pass of the tap loop, proved
-equivalent) left the table afterwards, because its line is gone: the slot
-read of the generator now takes its index modulo eight, so that it stays in
-range by construction. The table then holds 41 rows, of which 6 are proved
-equivalent.
+The table holds 41 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
+its line is gone, since the slot read of the generator takes its index
+modulo eight. The last runs of ``python3 dv/mutants/mutate.py run`` over
+every row gave 33 killed, 6 proved equivalent (M04, M06, M27, M36, M39 and
+M42), 2 waived (M05 and M14) and none failed. The rows M35 to M46 and their
+results are listed below. These runs counted any failure of the test as a
+kill, and each kill below was confirmed by hand in the test's log as a
+failed check or assertion. Since the verdict reads the log, only row M08 has
+been run again, and its assertions in the coefficient checker killed it. The
+table as a whole has not been run again.
 
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
@@ -2182,9 +2120,9 @@ M35 resets the flag that holds the cancellation sum at zero in the first
 cycle after a reset. After a reset of one cycle with pulses playing, the
 products left in the generators' last registers are then subtracted from a
 beat that the reset cleared. The clip sets the samples of that beat to zero,
-so the fault is seen only at the stage outputs, which Section "Pulse playback
-and subtraction" of the specification defines for every beat. No existing
-test read them, so ``unit_cfr_stage_reset`` was written for it. It drives
+so the fault is seen only at the stage outputs, which the interface
+specification defines for every beat (Crest factor reduction, "Pulse
+playback and subtraction"). ``unit_cfr_stage_reset`` covers it. It drives
 the CFR unit through resets of one to three cycles with both stages
 cancelling peaks, some of them with the pulse tables written again after the
 reset and some with the zero tables that the reset leaves. It compares the
@@ -2197,15 +2135,109 @@ its build.
 
 M45 leaves ``BEST_KNOWN`` set at a cold start. The baseline capture that
 follows a cold start sets both references either way, so the fault is seen
-mainly in the status between the cold start and that capture, and
-``unit_sup`` passed with it. ``sup_cold_reference`` was written for it.
-In frozen-mode cycles with short captures it issues a cold start from reset
+mainly in the status between the cold start and that capture, which
+``unit_sup`` does not read. ``sup_cold_reference`` covers it. In
+frozen-mode cycles with short captures it issues a cold start from reset
 and a second one with a best NMSE held. After each it reads ``SUP_STATUS``
 at once (``RUNNING`` and ``BASELINE`` set, ``BEST_KNOWN`` clear) and
-``SUP_BEST_NMSE`` (0x7FFF), as Sections "Commands" and "Verification and
-baseline" of the supervisor specification give, and then polls for the
+``SUP_BEST_NMSE`` (0x7FFF), as the interface specification gives
+(Supervisor, "Commands" and "Verification and baseline"), and then polls for the
 baseline capture, which must set ``BEST_KNOWN``, clear ``BASELINE`` and load
 a negative NMSE. The transmit output is compared with the model throughout.
 
 The proof of M42 black-boxes the meters, the spectrum, the histogram and the
 counters in both designs and compares the rest of the unit.
+
+Continuous integration
+======================
+
+``bash .ci/run`` is the CI entry point. It runs as root on a clean clone and
+installs what it uses. After ``apt-get update`` it installs make and
+python3, and then makes a virtual environment in ``build/venv`` with the
+``python3`` that ``PATH`` gives. Where that interpreter cannot make one,
+because Debian ships venv and ensurepip apart, the packages ``python3-venv``
+and ``pythonX.Y-venv`` are installed first. The Python packages of the table
+below go into the environment at fixed versions, so that a new release
+changes no figure and no document check. docutils 0.23 refuses the
+``\Big`` of the alignment formulas in the specification.
+
+==========  =======  ==================================================
+Package     Version  Used by
+==========  =======  ==================================================
+NumPy       2.4.6    Model, case generators and post-checks
+SciPy       1.17.1   Welch spectrum of the closed-loop post-checks
+docutils    0.19     Document check of ``make lint``
+Pygments    2.20.0   Code blocks of the documents
+==========  =======  ==================================================
+
+The environment's ``bin`` folder is put first on ``PATH`` and ``PYTHON``
+names its interpreter, so every Python step of make, of the coverage
+summary and of the planted faults runs from it. The proof tools start their
+own interpreters by absolute path, which the environment does not change.
+
+``.ci/run`` then runs ``make lint`` and ``make elab``, and makes the goal
+``ci`` with ``-k -j$(nproc)``. The goal holds every test of ``make test``,
+every coverage build and run of ``make coverage``, each proof of ``make
+formal`` and each row of ``make mutants``, one target each, and reads all
+four summaries at the end. The run fails when any summary fails. The heads
+of the longest chains are listed first, in the order below.
+
+#. The model self-check and the generated-file checks (section
+   "Self-check"), which are short.
+#. The coverage build of the top-level testbench.
+#. The long cases, in the order of ``LONG_CASES``.
+#. The planted faults with an equivalence proof, and the SymbiYosys proofs.
+#. The coverage runs of the long cases that coverage keeps.
+#. The coverage builds of the unit testbenches.
+
+The other tests, coverage runs and planted faults follow. In one pass over
+its list make starts every target that is ready, in the order listed and
+waiting for a free job slot at each, and it takes up a target whose
+prerequisites were still running only in its next pass. The other runs
+therefore wait for the coverage build of the top-level testbench. The first
+pass then ends once the heads have started, and the coverage runs of the
+long cases start as soon as their binary is built, ahead of the short runs,
+which fill the cores beside the long cases. The C++ compiles of a coverage
+build take their job slots from make. The test of a planted fault runs in a
+make of its own without the calling make's flags, because those would carry
+variables such as ``BUILD`` into the copy. At the end ``.ci/run`` prints the
+wall time of the run and its CPU time, user and system, with every child
+process included.
+
+The test summary, of ``make test`` and of the goal ``ci``, is given every
+test of the run by name. A test without a result file did not run and fails
+like a failed test. A test named in ``dv/known_issues.txt`` that fails is
+reported with its reason and does not fail the run. One that passes is
+reported, so that it can be taken off the list, and one that is no test of
+the run fails the summary. The entry ``coverage`` is the exception, because
+it holds the reason of a unit below the coverage target and the coverage
+summary reads it.
+
+``CI_SUBSET``, set by hand only, keeps the named tests and their coverage
+runs and leaves out the proofs and the planted faults. ``.ci/run`` always
+runs with it empty. The summary of a subset fails the coverage target,
+because the subset does not reach it, and the coverage exclusions that its
+runs do not reach fail as matching nothing.
+
+The set-up part of ``.ci/run``, ``make lint``, ``make elab``, ``unit_coef``
+and ``cfr_zero`` were run on a clean clone with an empty ``HOME``, once with
+the default ``PATH`` (pyenv's Python 3.11.7) and once with
+``PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin``
+(Debian's Python 3.13.5), and passed both times.
+
+``.ci/run`` was run whole twice, each time on a clean clone with an empty
+``HOME`` on a machine of eight cores, and passed both times. The first run,
+with the default ``PATH``, was on the tree before the layout scripts of the
+actuator and the learning engine as whole units were added. It took 1,473 s
+of wall time and 10,368 s of CPU time (user 9,750 s, system 618 s). The
+second run, on the released tree with Debian's Python from ``PATH``, took
+3,500 s of wall time and 25,360 s of CPU time (user 24,138 s, system
+1,222 s). No test changed between the two runs, and the figures of every
+closed-loop case were the same, so the 2.4 times more CPU time comes from the
+speed of the machine, which neither run measured. In the second run the
+longest case, ``loop_pa_step``, took 2,332 s from its first file to its
+result, ``loop_learn_cfr`` 1,819 s and ``loop_learn_wh`` 1,656 s, and the
+longest coverage run, ``learn_mode_changes``, 1,560 s. At the second run's
+speed, the CPU time alone would take about 211 minutes on two cores, more
+than the 120-minute limit of a CI run, and at the first run's speed about 86
+minutes. No run on two cores was made.

@@ -23,7 +23,7 @@ to the signed N-bit range, and a complex product is formed exactly as
 the port format.
 
 The unit derives three lengths from L and the programmed window
-(``cfg.align.window``) at the start of a correlation.
+(``ALIGN_WINDOW``) at the start of a correlation.
 
 ==========  ===========================================================
 Symbol      Value
@@ -51,9 +51,9 @@ exactly (each component is below 2^44 in magnitude), and reduces it to
    C(l) = \mathrm{sat}_{24}(\lfloor c(l) / 2^{18} \rfloor), \qquad
    P(l) = C_{re}(l)^2 + C_{im}(l)^2
 
-per component, so P is an unsigned 48-bit number. For the phase measurement
-below, C(l) is taken as zero for lags l beyond plus or minus 257. The unit also forms the two
-window energies
+per component, so P is an unsigned 48-bit number. For the phase
+measurement below, C(l) is taken as zero for lags beyond plus or minus 257.
+The unit also forms the two window energies
 
 .. math::
 
@@ -105,17 +105,18 @@ correlated observation). kappa is the curvature of the peak in units of
 from the vertex of the parabola through the peak and its two neighbours. It
 is the starting point of the refinement below.
 
-The checks are made in the order below, and the first that fails gives the
-reason. A failed alignment reports the reason with ``fail`` and does not
-stream.
+The checks are made in the order below against the limits ``ALIGN_QUALITY``,
+``ALIGN_UNIQUE_RATIO`` and ``ALIGN_MIN_CURVATURE`` of the configuration
+(Registers section), and the first that fails gives the reason. A failed
+alignment reports the reason with ``fail`` and does not stream.
 
 ========  ===================  ==================================================
 Order     Reason               Fails when
 ========  ===================  ==================================================
-1         ``ALIGN_QUALITY``    q < ``cfg.align.quality``
+1         ``ALIGN_QUALITY``    q is below the limit ``ALIGN_QUALITY``
 2         ``ALIGN_EDGE``       l_pk is -257 or +257
-3         ``ALIGN_UNIQUE``     16 P_pk <= ``cfg.align.unique_ratio`` P_side
-4         ``ALIGN_CURVATURE``  kappa < ``cfg.align.min_curvature``
+3         ``ALIGN_UNIQUE``     16 P_pk <= ``ALIGN_UNIQUE_RATIO`` P_side
+4         ``ALIGN_CURVATURE``  kappa < ``ALIGN_MIN_CURVATURE``
 ========  ===================  ==================================================
 
 The reason is coded on ``reason`` and in ``STATUS[6:4]`` as the table below
@@ -132,7 +133,7 @@ Code    Reason
 5       ``ALIGN_STOPPED``
 ======  ===================
 
-``unique_ratio`` is an unsigned 4.4 fixed-point power ratio. A tone or
+``ALIGN_UNIQUE_RATIO`` is an unsigned 4.4 fixed-point power ratio. A tone or
 other periodic input gives several lobes of nearly equal height and fails
 the uniqueness check, and a flat correlation fails the curvature check. A
 dead observation fails the quality check. For signals narrower than about
@@ -175,8 +176,8 @@ The refinement starts at d_0 = 64 l_pk + f and runs as follows.
 1. When l_pk is below -252 or above +252 the refined delay is d_r = d_0 and
    no balance is evaluated, because the balance would read lags beyond the
    correlated range.
-2. Otherwise the direction is s = sign(e(d_0)). When s is 0 the refined delay is
-   d_r = d_0 and no step is made.
+2. Otherwise the direction is s = sign(e(d_0)). When s is 0 the refined
+   delay is d_r = d_0 and no step is made.
 3. For n = 1 to 16 the unit evaluates e(d_n) at d_n = d_0 + n s, and stops at
    the first n at which s e(d_n) is 0 or less. It then takes d_r = d_n when
    s (e(d_(n-1)) + e(d_n)) is greater than 0, and d_r = d_(n-1) otherwise,
@@ -199,11 +200,11 @@ learning can take on part of the loop delay, and a delay measured afresh on
 every capture would measure that part away, so the delay the learning sees
 would drift from capture to capture.
 
-The delay hold is released by reset, by every configuration apply
-(``cfg.apply``), and by a correlation that fails for any reason,
-``ALIGN_STOPPED`` included, exactly as the phase hold below. A successful
+The delay hold is released by reset, by every configuration apply and by a
+correlation that fails for any reason, ``ALIGN_STOPPED`` included, exactly
+as the phase hold below. A successful
 correlation updates d_a from its d_r as the table below gives, with
-s = ``cfg.align.delay_shift`` (0 to 15) and D = d_r - d_a.
+s = ``ALIGN_DELAY_SHIFT`` (0 to 15) and D = d_r - d_a.
 
 ====================================  ======================================
 Condition                             New d_a
@@ -215,16 +216,16 @@ Hold set, \|D\| 64 or less, s > 0     d_a + floor((D + 2^(s-1)) / 2^s)
 ====================================  ======================================
 
 The new d_a is then clamped to -16448 to +16447, so the stream lag stays
-within -257 to +256. A jump of more than one sample is taken as a new loop delay. It sets d_a to
-the new estimate at once and releases the phase hold, so the phase and the
-factor N of the same correlation are measured afresh (below). After every
-update d_a is within 64 of d_r. With s = 0 the stream follows every
-correlation, which suits adaptation. A held delay keeps the alignment of
-the first capture after a release, and the apparent delay of a PA changes
-as the predistorter linearizes it. With s of 8 or more a step rounds to
-zero, so d_a keeps the first estimate until a jump or the next release. The
-field is applied with the rest of the configuration, so a new value always
-meets a released hold.
+within -257 to +256. A jump of more than one sample is taken as a new loop
+delay. It sets d_a to the new estimate at once and releases the phase hold,
+so the phase and the factor N of the same correlation are measured afresh
+(below). After every update d_a is within 64 of d_r. With s = 0 the stream
+follows every correlation, which suits adaptation. A held delay keeps the
+alignment of the first capture after a release, and the apparent delay of a
+PA changes as the predistorter linearizes it. With s of 8 or more a step
+rounds to zero, so d_a keeps the first estimate until a jump or the next
+release. The field is applied with the rest of the configuration, so a new
+value always meets a released hold.
 
 Two events can meet the update of d_a in one cycle. A ``stop`` pulse in the
 cycle in which the checks of a correlation end wins, so the correlation
@@ -240,11 +241,11 @@ the next correlation acquires afresh.
 Farrow interpolator
 -------------------
 
-The interpolator of the stream works with the integer lag
-l_i = floor(d_a / 64) and the fraction m = d_a - 64 l_i (0 to 63) of the
-applied delay, so l_i is between l_pk - 2 and l_pk + 1, and between -257
-and +256. Its eight real taps h(k),
-k = -3 to +4, are evaluated from the cubic coefficient table A_d(k) as
+The interpolator of the stream works with the integer lag l_i = floor(d_a /
+64) and the fraction m = d_a - 64 l_i (0 to 63) of the applied delay, so l_i
+is between l_pk - 2 and l_pk + 1, and between -257 and +256. Its eight real
+taps h(k), k = -3 to +4, are evaluated from the cubic coefficient table
+A_d(k) as
 
 .. math::
 
@@ -327,11 +328,12 @@ and the supervisor forms it.
 Normalization and phase
 -----------------------
 
-The programmed factor ``cfg.align.norm`` maps the target linear gain, as
-seen through the observation path, to unity. Its magnitude is used as
-programmed. Its phase is replaced on chip by the conjugate of the measured
-phase of the observation against u, so that a wrong programmed phase cannot
-rotate the learning target and fade the transmitter.
+The programmed factor norm (``ALIGN_NORM_RE`` and ``ALIGN_NORM_IM``) maps
+the target linear gain, as seen through the observation path, to unity. Its
+magnitude is used as programmed. Its phase is replaced on chip by the
+conjugate of the measured phase of the observation against u, so that a
+wrong programmed phase cannot rotate the learning target and fade the
+transmitter.
 
 At every successful correlation the unit measures the residual phase phi of
 the observation, after the programmed factor, against u, at the refined
@@ -345,7 +347,7 @@ product with the programmed factor,
 
 and phi = arg(v) by the vectoring CORDIC below. The applied factor N is
 recomputed from phi only when the phase hold is released. The hold is
-released by reset, by every configuration apply (``cfg.apply``), by a
+released by reset, by every configuration apply, by a
 correlation that fails for any reason, ``ALIGN_STOPPED`` included, and by a
 delay jump of the delay hold. An apply that meets a running correlation
 takes effect when the correlation ends, as the section "Delay hold" gives.
@@ -426,6 +428,16 @@ held in ``LENGTH``, updates the results and the status register, and
 leaves ``done`` on ``tdpd_alignctl_if`` low. Firmware should start it only
 while adaptation is stopped.
 
+A start bit of ``CONTROL`` is taken on the first edge after the edge that
+samples the setup phase of its write. It is ignored when ``busy`` is high at
+that edge, or when the supervisor's ``start`` is accepted on the same edge.
+An ignored start completes without ``pslverr`` and changes no result, status
+bit or event, and the running pass goes on. Software therefore reads
+``busy`` low in ``STATUS`` before a manual start, and bit 16 of ``STATUS``
+tells it whether the pass that runs is its own. A write with both bits of
+``CONTROL`` set starts a pass when ``busy`` is low and stops the running
+pass when it is high.
+
 Capture reads
 -------------
 
@@ -446,65 +458,65 @@ Stream          u, y      0 to B/4 - 1
 Stream          o         floor((257 + l_i) / 4) to floor((B + 263 + l_i) / 4)
 ==============  ========  ===========================================================
 
-With W = 4096 and a read port that accepts every request, a correlation
-with its checks, the refinement, the phase measurement and the tap
-evaluation ends within
-80,000 cycles of ``start``, and a stream of B tuples takes B plus about 40
-cycles. The correlation needs one accepted read every two cycles, so APB
-reads of the capture buffers can share the port without slowing it.
+With W = 4096 and a read port that accepts every request, a correlation with
+its checks, the refinement, the phase measurement and the tap evaluation
+ends within 80,000 cycles of ``start``, and a stream of B tuples takes B
+plus about 40 cycles. The correlation needs one accepted read every two
+cycles, so APB reads of the capture buffers can share the port without
+slowing it.
 
 Registers
 ---------
 
-The alignment window is at APB base 0x60000. Its registers are listed in
-the table below. Writes to read-only registers are ignored, and an access
-to an unlisted offset completes with ``pslverr``. LAG, FRACTION, PEAK,
-SIDE, QUALITY, CURVATURE, PHASE, WINDOW, CYCLES and PARABOLA are updated
-when the checks of an evaluate pass end, whether they pass or fail. DELAY
-changes only with d_a, so it keeps the last applied delay after a failure
-and reads zero after reset. BLOCK
-and the evaluate sums are updated when its stream ends, and GAIN after them.
-NORM_RE and NORM_IM show the applied factor N. All results hold until they
-are next updated, so a stopped pass, a stream pass or a correlation refused
-for its length changes none of them.
-After failed checks the figures that were not formed read zero. These are
-kappa after an ``ALIGN_QUALITY``, ``ALIGN_EDGE`` or ``ALIGN_UNIQUE``
-failure, and f, r and phi after every failure. Signed values are
-sign-extended to 32 bits.
+The alignment window is at APB base 0x60000. Its registers are listed in the
+table below. Writes to read-only registers are ignored, and an access to an
+unlisted offset completes with ``pslverr``. Writes ignore ``pstrb``. LENGTH
+reads 16384 after reset and every other register reads zero, because reset
+clears every result, the holds and N. LAG, FRACTION, PEAK, SIDE, QUALITY,
+CURVATURE, PHASE, WINDOW, CYCLES and PARABOLA are updated when the checks of
+an evaluate pass end, whether they pass or fail. DELAY changes only with
+d_a, so it keeps the last applied delay after a failure. BLOCK and the
+evaluate sums are updated when its stream ends, and GAIN after them. NORM_RE
+and NORM_IM show the applied factor N. All results hold until they are next
+updated, so a stopped pass, a stream pass or a correlation refused for its
+length changes none of them. After failed checks the figures that were not
+formed read zero. These are kappa after an ``ALIGN_QUALITY``, ``ALIGN_EDGE``
+or ``ALIGN_UNIQUE`` failure, and f, r and phi after every failure. Signed
+values are sign-extended to 32 bits.
 
-=======  ============  ====  =====================================================
-Offset   Name          Type  Content
-=======  ============  ====  =====================================================
-0x000    CONTROL       W     [0] start a manual pass, [1] stop the running pass
-0x004    LENGTH        RW    [14:0] capture length L of a manual pass, reset 16384
-0x008    STATUS        R     [0] busy, [1] done since the last start, [2] fail,
-                             [6:4] reason, [8] phase hold set, [9] block valid,
-                             [10] delay hold set, [13:12] pass,
-                             [16] last pass was manual
-0x00C    LAG           R     l_pk, signed
-0x010    FRACTION      R     r, signed
-0x014    PEAK_LO       R     P_pk [31:0]
-0x018    PEAK_HI       R     P_pk [47:32]
-0x01C    SIDE_LO       R     P_side [31:0]
-0x020    SIDE_HI       R     P_side [47:32]
-0x024    QUALITY       R     q
-0x028    CURVATURE     R     kappa
-0x02C    GAIN          R     [15:0] g_re, [31:16] g_im
-0x030    PHASE         R     [19:0] phi of the last correlation
-0x034    NORM_RE       R     N_re, signed
-0x038    NORM_IM       R     N_im, signed
-0x03C    BLOCK         R     B
-0x040    WINDOW        R     W
-0x044    ERR_LO        R     ``err_energy`` [31:0]
-0x048    ERR_HI        R     ``err_energy`` [47:32]
-0x04C    REF_LO        R     ``ref_energy`` [31:0]
-0x050    REF_HI        R     ``ref_energy`` [47:32]
-0x054    OBS_LO        R     ``obs_energy`` [31:0]
-0x058    OBS_HI        R     ``obs_energy`` [47:32]
-0x05C    CYCLES        R     Cycles from start to the end of the phase measurement
-0x060    PARABOLA      R     f, signed
-0x064    DELAY         R     d_a in 1/64 sample, signed
-=======  ============  ====  =====================================================
+=======  ============  ======  =====================================================
+Offset   Name          Access  Content
+=======  ============  ======  =====================================================
+0x000    CONTROL       WO      [0] start a manual pass, [1] stop the running pass
+0x004    LENGTH        RW      [14:0] capture length L of a manual pass, reset 16384
+0x008    STATUS        RO      [0] busy, [1] done since the last start, [2] fail,
+                               [6:4] reason, [8] phase hold set, [9] block valid,
+                               [10] delay hold set, [13:12] pass,
+                               [16] last pass was manual
+0x00C    LAG           RO      l_pk, signed
+0x010    FRACTION      RO      r, signed
+0x014    PEAK_LO       RO      P_pk [31:0]
+0x018    PEAK_HI       RO      P_pk [47:32]
+0x01C    SIDE_LO       RO      P_side [31:0]
+0x020    SIDE_HI       RO      P_side [47:32]
+0x024    QUALITY       RO      q
+0x028    CURVATURE     RO      kappa
+0x02C    GAIN          RO      [15:0] g_re, [31:16] g_im
+0x030    PHASE         RO      [19:0] phi of the last correlation
+0x034    NORM_RE       RO      N_re, signed
+0x038    NORM_IM       RO      N_im, signed
+0x03C    BLOCK         RO      B
+0x040    WINDOW        RO      W
+0x044    ERR_LO        RO      ``err_energy`` [31:0]
+0x048    ERR_HI        RO      ``err_energy`` [47:32]
+0x04C    REF_LO        RO      ``ref_energy`` [31:0]
+0x050    REF_HI        RO      ``ref_energy`` [47:32]
+0x054    OBS_LO        RO      ``obs_energy`` [31:0]
+0x058    OBS_HI        RO      ``obs_energy`` [47:32]
+0x05C    CYCLES        RO      Cycles from start to the end of the phase measurement
+0x060    PARABOLA      RO      f, signed
+0x064    DELAY         RO      d_a in 1/64 sample, signed
+=======  ============  ======  =====================================================
 
 The window raises two events for the interrupt logic: bit 0 pulses when any
 pass ends and bit 1 pulses when a pass ends with ``fail``.

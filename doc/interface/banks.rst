@@ -12,7 +12,7 @@ learning engine.
 
 Only the shadow is ever written. It is written by the learning write-back, by
 APB while adaptation is stopped, by a one-cycle copy of the active bank, and
-with the identity set at a structure change. The shadow can not be written
+with the identity set at a structure change. The shadow cannot be written
 while it is the last good bank, so a set that has not been verified never
 overwrites the only verified set.
 
@@ -60,16 +60,17 @@ When a configuration apply changes the actuator structure, the identity set
 is written into the shadow and the shadow becomes active on the edge after
 the apply edge, the first edge at which the bank unit sees the apply. The
 actuator takes the new structure one edge ahead of the set, so both reach
-the same output group (Actuator section).
-It becomes the last good bank, the last good NMSE becomes unknown, and an
-operation held at that edge or arriving in that cycle is dropped. The apply happens only at the safe
-point, where the active bank is the last good bank and no write-back is in
+the same output group (Actuator section). It becomes the last good bank, the
+last good NMSE becomes unknown, and an operation held at that edge or
+arriving in that cycle is dropped. The apply happens only at the safe point,
+where the active bank is the last good bank and no write-back is in
 progress, so the bank written with the identity is never the last good bank.
 
 A bank is marked as learned when an open write-back to it closes with none
 of its slot writes refused. A close without an open write-back, or into a
-shadow that is the last good bank, marks nothing. Every other write to a bank clears its mark, and a
-write-back that aborts leaves the bank unmarked if it wrote any slot.
+shadow that is the last good bank, marks nothing. Every other write to a
+bank clears its mark, and a write-back that aborts leaves the bank unmarked
+if it wrote any slot.
 
 Learning write-back
 -------------------
@@ -104,7 +105,8 @@ Offset           Name                 Access  Function
 Every other word of the window, including slot numbers 160 and above,
 completes with ``pslverr`` high. A slot word holds an 18-bit signed
 component. A read returns it sign-extended to 32 bits. A write takes bits
-[17:0] of ``pwdata`` and ignores bits [31:18] and ``pstrb``.
+[17:0] of ``pwdata`` and ignores bits [31:18] and ``pstrb``. Writes of
+``BANK_CONTROL`` and ``BANK_FLAGS`` ignore ``pstrb`` as well.
 
 Bank access rules
 -----------------
@@ -127,6 +129,30 @@ None of the above                                      none                 Writ
 
 The active-bank row does not apply to a copy command, whose target is always
 the shadow. A written slot word clears the learned mark of its bank.
+
+Bank access timing
+------------------
+
+The bank unit takes a transfer of its window on the second rising edge after
+the edge that samples the setup phase, and the transfer completes two edges
+later, with three wait states. A write or a copy takes effect on the edge at
+which it is taken, so it has taken effect when its transfer completes, and a
+read returns the values held just before that edge. A transfer is never
+taken on an edge at which a bank operation of the supervisor is executed or
+the identity load of a structure change takes effect. It is taken instead on
+the next edge at which neither does, and it completes one cycle later for
+each edge of delay. The access rules above are applied to the bank roles
+that hold when the transfer is taken, so a write or a copy never meets a
+change of the active bank on its own edge. A transfer that meets the
+identity load of a structure change therefore sees the identity set in the
+new active bank and the old active bank as the shadow.
+
+A firmware swap takes effect on the first edge after the edge that completes
+its ``COMMAND`` write, unless a bank operation is held or a write-back is
+open (Supervisor section, "Commands"). A bank window transfer that starts
+after that write has completed is taken on the swapped roles. While the swap
+waits, every slot write and copy is refused with the ``RUNNING`` flag, so
+none is taken on the roles before the swap.
 
 Bank registers
 --------------

@@ -22,12 +22,13 @@ Stream  Tap                          Relation to the ports
 ======  ===========================  ===============================================
 u       Actuator input               Transmit input beat of edge k - 72 after CFR
 y       Block output                 ``m_axis_tx`` as sampled downstream at edge k
-obs     Observation input            ``s_axis_obs`` as sampled at edge k
+obs     Observation input            The beat accepted on ``s_axis_obs`` at edge k
 ======  ===========================  ===============================================
 
-A u group sampled at edge k leaves as the y group of edge k + 22. The
-observation input is sampled on every edge, and ``s_axis_obs_tready`` is
-only an indication that the block is out of reset.
+A u group sampled at edge k leaves as the y group of edge k + 22. An
+observation beat counts as valid only when ``s_axis_obs_tvalid`` and
+``s_axis_obs_tready`` are both high. ``s_axis_obs_tready`` is high whenever
+the block is out of reset, so the block never stalls the observation.
 
 Configuration
 -------------
@@ -57,9 +58,10 @@ A capture is armed by either of two sources.
   cycle. The arm is taken at the edge that samples it if the unit is idle and
   is ignored otherwise.
 * Firmware writes one to ``CAP_CONTROL.ARM``. The write is taken if the unit
-  is idle, the active ``SUP_MODE`` is frozen (adaptation stopped) and the
-  supervisor does not arm at the same edge. Otherwise the write completes
-  with ``pslverr`` high and has no effect.
+  is idle, the active ``SUP_MODE`` is frozen (0) and the supervisor does not
+  arm at the same edge. Otherwise the write completes with ``pslverr`` high
+  and has no effect. Note that the check is on the mode alone, so a
+  firmware arm can also be taken while adaptation runs in frozen mode.
 
 The edge at which the arm is taken is called a. The unit is busy from the
 cycle after edge a until the capture ends. When it ends, the done signal is
@@ -191,16 +193,16 @@ The capture control and status registers are at APB base 0xC0000. Reads of
 the registers never fail, also during a capture. The registers are listed
 below. Every register is zero after reset.
 
-======  =====================  ======  ===============================================
-Offset  Name                   Access  Function
-======  =====================  ======  ===============================================
-0x00    ``CAP_CONTROL``        WO      Bit 0 ``ARM``, bit 1 ``STOP``
-0x04    ``CAP_STATUS``         RO      Busy, result and source
-0x08    ``CAP_LENGTH``         RO      Result length, bits [14:0]
-0x0C    ``CAP_OVERRANGE``      RO      Result overrange count, bits [15:0]
-0x10    ``CAP_WINDOW_POWER``   RO      Mean power of the last evaluated window
-0x14    ``CAP_START_CYCLE``    RO      Edge of u(0) in the last triggered capture
-======  =====================  ======  ===============================================
+======  =======================  ======  ===============================================
+Offset  Name                     Access  Function
+======  =======================  ======  ===============================================
+0x00    ``CAP_CONTROL``          WO      Bit 0 ``ARM``, bit 1 ``STOP``
+0x04    ``CAP_STATUS``           RO      Busy, result and source
+0x08    ``CAP_LENGTH``           RO      Result length, bits [14:0]
+0x0C    ``CAP_OVERRANGE_COUNT``  RO      Result overrange count, bits [15:0]
+0x10    ``CAP_WINDOW_POWER``     RO      Mean power of the last evaluated window
+0x14    ``CAP_START_CYCLE``      RO      Edge of u(0) in the last triggered capture
+======  =======================  ======  ===============================================
 
 ``CAP_CONTROL`` acts on the bits of byte 0 only when ``pstrb[0]`` is set.
 When ``STOP`` and ``ARM`` are both written as one, only the stop acts. The
@@ -285,7 +287,8 @@ Reset
 -----
 
 Reset clears every register of the unit and ends a capture in progress
-without a done pulse or an event. The buffer contents are kept undefined.
-No buffer is read or written while ``rst_n`` is low.
+without a done pulse or an event. Reset does not clear the buffers, and
+their contents are undefined after it. No buffer is read or written while
+``rst_n`` is low.
 The engine port refuses requests in the first cycle after reset, and an APB
 request in that cycle is served normally.

@@ -36,7 +36,7 @@ The input register takes a beat only when ``s_axis_tx_tvalid`` and
 beat that is not valid and carries four zero samples. The output valid is
 the input valid delayed by 72 cycles, and the output data are zero whenever
 the output valid is low. ``s_axis_tx_tready`` is low during reset and in the
-first cycle after reset, as Section "Reset" of the ports gives. Reset clears
+first cycle after reset, as the Reset section of the ports gives. Reset clears
 every sample held in the pipeline, so the first beats after reset see zero
 history.
 
@@ -94,7 +94,7 @@ Squared magnitude and threshold count
 
 The squared magnitude of every interpolated sample is
 p(m) = z_I(m)^2 + z_Q(m)^2, an exact unsigned 34-bit integer of weight
-2^-30. The stage threshold T (``threshold`` in the stage configuration) is
+2^-30. The stage threshold T (``CFR_A_THRESHOLD`` or ``CFR_B_THRESHOLD``) is
 an unsigned 16-bit magnitude of weight 2^-15. An interpolated sample exceeds
 the threshold when p(m) > T^2, so a sample exactly at the threshold does not.
 
@@ -136,8 +136,8 @@ conditions below hold, and is dropped otherwise:
 2. the drain request of Section "Configuration changes and drain" is low at
    the allocation edge,
 3. one of generators 0 to G - 1 is free at the allocation edge, where G is
-   the stage's ``generators`` value in the active configuration at that
-   edge.
+   the stage's ``CFR_A_GENERATORS`` or ``CFR_B_GENERATORS`` value in the
+   active configuration at that edge.
 
 The peak goes to the lowest-numbered free generator of 0 to G - 1. A
 generator allocated at edge A is busy at edges A + 1 to A + 32, and is free
@@ -256,8 +256,8 @@ Hard clip
 ---------
 
 The clip takes the samples x = (I, Q) leaving stage B. The clip level
-L is ``clip_level``, an unsigned magnitude of weight 2^-15, limited to
-32767 (a larger value acts as 32767). When ``clip_enable`` is set and the
+L is ``CLIP_LEVEL``, an unsigned magnitude of weight 2^-15, limited to
+32767 (a larger value acts as 32767). When ``CLIP_ENABLE`` is set and the
 sample's squared magnitude s = I^2 + Q^2 is greater than L^2, the sample is
 clipped. Otherwise it passes unchanged.
 
@@ -273,7 +273,7 @@ P = (I L) 2^e exactly and the output
 which is saturated to the signed 16-bit range. The magnitude of a clipped
 sample is at most L + 2 in units of 2^-15. A clipped sample of a valid beat
 adds one to the clip counter, which saturates at 2^32 - 1. When
-``clip_enable`` is clear the clip passes samples unchanged with the same
+``CLIP_ENABLE`` is clear the clip passes samples unchanged with the same
 latency and counts nothing.
 
 Reciprocal square root

@@ -28,8 +28,8 @@ The model predicts the observation from the actuator output as
    \hat z(n) = \sum_{m=0}^{M_{pa}} \sum_{p=0}^{P_{pa}-1} h_{pm}\, \phi_{pm}(n),
    \qquad \phi_{pm}(n) = y_c(n-m)\, |y_c(n-m)|^p
 
-with P_pa from 1 to 13 (``cfg.eng.pa_order``) and M_pa from 0 to 7
-(``cfg.eng.pa_memory``). Coefficient h_pm is held in slot s = 13 m + p, so
+with P_pa from 1 to 13 (``ENG_PA_ORDER``) and M_pa from 0 to 7
+(``ENG_PA_MEMORY``). Coefficient h_pm is held in slot s = 13 m + p, so
 the 104 slots match the a_kq slots 0 to 103 of the actuator with k = p and
 q = m. A slot is enabled when p < P_pa and m <= M_pa. The engine uses the
 applied configuration as it is at every moment, and the supervisor changes
@@ -138,12 +138,14 @@ Model state
 
 After reset, and after a ``reset_model`` pulse, every W_pm and h_pm is zero.
 The step exponents k_pm are 12 after reset and are changed only through the
-register window. At every accepted start the working and
-rounded coefficients of the slots that are disabled in the applied
-configuration are cleared, so that a slot enabled by a later apply starts
-from zero. The exported model ``hmodel.h`` holds h_pm in slot 13 m + p for
-every enabled slot and zero for every disabled slot. It changes only when a
-coefficient is updated, cleared or written.
+register window. At every accepted start the working and rounded
+coefficients of the slots that are disabled in the applied configuration
+are cleared, so that a slot enabled by a later apply starts from zero. A
+slot that is disabled and enabled again by two applies with no accepted
+start between them keeps its coefficients. The exported model ``hmodel.h`` holds h_pm in slot 13 m + p for
+every enabled slot and zero for every disabled slot. It changes when a
+coefficient is updated, cleared or written, and one edge after an apply
+edge that changes the enabled slots.
 
 Block control
 ~~~~~~~~~~~~~
@@ -226,28 +228,33 @@ unlisted offset, and a write to a read-only register, completes with
 ``pslverr`` and has no effect, and a read of an unlisted offset returns
 zero. Writes ignore ``pstrb``. Signed values are sign-extended to 32 bits.
 
-===============  ==========  ====  =====  ==================================================
-Offset           Name        Type  Reset  Content
-===============  ==========  ====  =====  ==================================================
-0x0000           STATUS      R     0      [0] busy, [1] saturated, [2] block done since
-                                          the last start
-0x0004           TUPLES      R     0      Samples of the last completed block
-0x0008           CYCLES      R     0      Cycles from start to ``done`` of the last
-                                          completed block
-0x0010           ERR_LO      R     0      E_err [31:0] of the last completed block
-0x0014           ERR_HI      R     0      E_err [47:32]
-0x0018           REF_LO      R     0      E_ref [31:0] of the last completed block
-0x001C           REF_HI      R     0      E_ref [47:32]
-0x1000 + 8 s     H_RE        RW    0      Re h of slot s (0 to 103), signed 18 bits
-0x1004 + 8 s     H_IM        RW    0      Im h of slot s (0 to 103), signed 18 bits
-0x2000 + 4 s     STEP        RW    12     [5:0] step exponent k of slot s (0 to 103)
-===============  ==========  ====  =====  ==================================================
+===============  ==========  ======  =====  ==================================================
+Offset           Name        Access  Reset  Content
+===============  ==========  ======  =====  ==================================================
+0x0000           STATUS      RO      0      [0] busy, [1] saturated, [2] block done since
+                                            the last start (a start in the cycle of
+                                            ``done`` leaves it set)
+0x0004           TUPLES      RO      0      Samples of the last completed block
+0x0008           CYCLES      RO      0      Cycles from start to ``done`` of the last
+                                            completed block
+0x0010           ERR_LO      RO      0      E_err [31:0] of the last completed block
+0x0014           ERR_HI      RO      0      E_err [47:32]
+0x0018           REF_LO      RO      0      E_ref [31:0] of the last completed block
+0x001C           REF_HI      RO      0      E_ref [47:32]
+0x1000 + 8 s     H_RE        RW      0      Re h of slot s (0 to 103), signed 18 bits
+0x1004 + 8 s     H_IM        RW      0      Im h of slot s (0 to 103), signed 18 bits
+0x2000 + 4 s     STEP        RW      12     [5:0] step exponent k of slot s (0 to 103)
+===============  ==========  ======  =====  ==================================================
 
-A read of H_RE or H_IM returns the component of ``hmodel.h`` at the time of
-the read, so a disabled slot reads as zero. A write of H_RE or H_IM takes
-bits [17:0] as the new h component and sets the working component to h
-times 2^20. A write of STEP accepts values 3 to 34 in bits [5:0]. Any other
-value is refused with ``pslverr`` and has no effect.
+A read of H_RE or H_IM returns the component of ``hmodel.h`` in the cycle
+after ``req``, so a disabled slot reads as zero. ``hmodel.h`` is masked with
+a copy of the slot enables registered one edge after the active
+configuration, so in the cycle after an apply edge a slot that the apply
+disables still shows its old value, to the learning engine and to a read of
+H_RE or H_IM, and a slot that the apply enables still reads as zero. A write
+of H_RE or H_IM takes bits [17:0] as the new h component and sets the
+working component to h times 2^20. A write of STEP accepts values 3 to 34 in
+bits [5:0]. Any other value is refused with ``pslverr`` and has no effect.
 
 The window answers every request in the second cycle after ``req``. Writes
 of H_RE, H_IM and STEP are allowed only while adaptation is stopped and no
@@ -315,12 +322,13 @@ Slots, blocks and formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The weights occupy the 160 slots of the Actuator section. A slot is enabled
-by the applied actuator structure (``cfg.act``) exactly as the actuator uses
-it, and a PA model slot 13 m + p is enabled by ``cfg.eng`` as in the PA
-characterization engine. A disabled weight slot contributes zero to y_w and
-is never updated. A disabled PA slot is read as zero. The snapshot of h is
-taken at the accepted start and does not follow the PA engine during the
-block.
+by the applied actuator structure (``ACT_ORDER``, ``ACT_MEMORY``,
+``ACT_LAG``, ``ACT_LEAD`` and ``ACT_CROSS_ORDER``) exactly as the actuator
+uses it, and a PA model slot 13 m + p is enabled by ``ENG_PA_ORDER`` and
+``ENG_PA_MEMORY`` as in the PA characterization engine. A disabled weight
+slot contributes zero to y_w and is never updated. A disabled PA slot is
+read as zero. The snapshot of h is taken at the accepted start and does not
+follow the PA engine during the block.
 
 Sample n of a block is the n-th tuple taken after the start, n = 0 to N - 1,
 with N the number of tuples up to and including the one with ``last``. Inside
@@ -570,23 +578,25 @@ table below, with offsets inside the window. Unlisted offsets, writes to
 read-only registers and refused writes behave as in the PA characterization
 window, and every request is answered in the second cycle after ``req``.
 
-===============  ============  ====  =====  ================================================
-Offset           Name          Type  Reset  Content
-===============  ============  ====  =====  ================================================
-0x0000           STATUS        R     0      [0] busy, [1] saturated, [2] block done since
-                                            the last start, [3] kept set held, [4] a
-                                            write-back beat of the last block was refused
-0x0004           TUPLES        R     0      Samples of the last completed block
-0x0008           CYCLES        R     0      Cycles from start to ``done`` of the last
-                                            completed block
-0x000C           PERIOD        R     0      Longest sample period of the last completed
-                                            block, in cycles, not counting the first
-0x0010           ERR_LO        R     0      E_err [31:0] of the last completed block
-0x0014           ERR_HI        R     0      E_err [47:32]
-0x0018           REF_LO        R     0      E_ref [31:0] of the last completed block
-0x001C           REF_HI        R     0      E_ref [47:32]
-0x2000 + 4 j     STEP          RW    12     [5:0] step exponent kappa of slot j (0 to 159)
-===============  ============  ====  =====  ================================================
+===============  ============  ======  =====  ================================================
+Offset           Name          Access  Reset  Content
+===============  ============  ======  =====  ================================================
+0x0000           STATUS        RO      0      [0] busy, [1] saturated, [2] block done since
+                                              the last start (a start in the cycle of
+                                              ``done`` leaves it set), [3] kept set held,
+                                              [4] a write-back beat of the last block was
+                                              refused
+0x0004           TUPLES        RO      0      Samples of the last completed block
+0x0008           CYCLES        RO      0      Cycles from start to ``done`` of the last
+                                              completed block
+0x000C           PERIOD        RO      0      Longest sample period of the last completed
+                                              block, in cycles, not counting the first
+0x0010           ERR_LO        RO      0      E_err [31:0] of the last completed block
+0x0014           ERR_HI        RO      0      E_err [47:32]
+0x0018           REF_LO        RO      0      E_ref [31:0] of the last completed block
+0x001C           REF_HI        RO      0      E_ref [47:32]
+0x2000 + 4 j     STEP          RW      12     [5:0] step exponent kappa of slot j (0 to 159)
+===============  ============  ======  =====  ================================================
 
 A sample period starts when the forward pass of a sample issues its first
 group. PERIOD is the longest distance between the starts of consecutive

@@ -64,6 +64,13 @@ in the first cycle after reset is not taken and is not transmitted. An APB
 transfer whose setup phase falls in the first cycle after reset completes
 normally, with ``pready`` rising one cycle later than usual.
 
+An APB transfer that is in progress at a rising edge with ``rst_n`` low is
+abandoned. It never completes, and it leaves no effect, also when its write
+had reached its register before the reset, because reset clears every
+register, bank and table that a transfer can change. The master must take
+``psel`` low by the first cycle after reset and issue the transfer again
+with a new setup phase.
+
 After reset, every configuration register holds its reset value, both banks
 hold the identity predistorter, bank 0 is active and is the last good bank,
 the capture buffers' contents are undefined, and adaptation is stopped in

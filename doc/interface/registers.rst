@@ -8,8 +8,9 @@ The APB address space is divided into 64 KiB windows, one per unit, as the
 table below gives. Every register is 32 bits wide and word aligned. An
 access to an unmapped window or to an unmapped word of a window completes
 with ``pslverr`` high, reads return zero and writes have no effect.
-``pstrb`` applies to configuration registers. Windows onto tables and banks
-write whole words and ignore ``pstrb``. ``pprot`` is ignored.
+``pstrb`` applies to the global registers and to the CFR pulse tables. Each
+unit section states how the other registers of its window use it. ``pprot``
+is ignored.
 
 ===========  ===========================================
 Base         Window
@@ -42,15 +43,18 @@ cycle of the access phase. A write to a global register takes effect on the
 rising edge that ends the setup phase, one edge before the transfer
 completes. A read of ``STATUS`` is the exception to the zero-wait rule,
 because its bank fields are read from the coefficient bank unit. It is
-forwarded like a unit window access and completes when that unit answers. A transfer to any other window is passed to the
-unit that owns the window, and ``pready`` stays low until the unit has
-answered, which adds at least two wait states. Only one transfer is in
-progress at a time. As the Reset section says, a transfer whose setup phase
-falls in the first cycle after reset is decoded in its first access cycle
-instead, so it completes one cycle later than usual.
+forwarded like a unit window access and completes when that unit answers. A
+transfer to any other window is passed to the unit that owns the window, and
+``pready`` stays low until the unit has answered, which adds at least two
+wait states. Only one transfer is in progress at a time. As the Reset
+section says, a transfer whose setup phase falls in the first cycle after
+reset is decoded in its first access cycle instead, so it completes one
+cycle later than usual.
 
 A write to a read-only register, or of a value that a field does not accept,
-completes with ``pslverr`` high and has no effect. A read of a write-only
+completes with ``pslverr`` high and has no effect. The actuator and alignment
+windows are the exception, because they ignore a write to a read-only
+register and complete it without an error. A read of a write-only
 register returns zero with ``pslverr`` low. Bits that a register does not
 define read as zero and ignore what is written. In the global window a write
 changes only the bytes whose ``pstrb`` bit is set, and a command or
@@ -102,6 +106,47 @@ Bit    Name            Function
 4      ``CLEAR_TRIP``  Clear an output-power trip
 5      ``APPLY``       Request a configuration apply
 =====  ==============  ===================================================
+
+All commands of one write reach the supervisor in the same cycle, and each
+is judged on the state before the write, as if it had been written alone.
+Adaptation counts as running in every state but the stopped state
+(``SUP_STATUS.RUNNING``). Each refused command sets its own sticky bit in
+``SUP_STATUS``, and the refused event pulses once for the write. The
+outcomes of the combinations are given in the table below.
+
+=================================  ================================  ===========================
+Bits set together                  While stopped                     While running
+=================================  ================================  ===========================
+``START`` or ``COLD_START``, and   Adaptation starts. ``STOP`` has   Adaptation stops. The
+``STOP``                           no effect                         start is refused
+``START`` and ``COLD_START``       A cold start                      Both are refused
+``SWAP`` and ``STOP``              The banks are swapped. ``STOP``   Adaptation stops. ``SWAP``
+                                   has no effect                     is refused
+``SWAP`` and ``COLD_START``        A cold start, and the swap on     Both are refused
+                                   the next edge. The next usable
+                                   capture is a baseline of the
+                                   swapped-in set
+``SWAP`` and ``START``             A start, and the swap on the      Both are refused
+                                   next edge. The next usable
+                                   capture is a baseline of the
+                                   swapped-in set
+``CLEAR_TRIP`` and any other       Each acts alone                   Each acts alone
+=================================  ================================  ===========================
+
+A swap that issues while adaptation runs clears the best accepted NMSE and
+makes the next usable capture a baseline, so ``SWAP`` with ``START`` in one
+write ends in the same state as ``SWAP`` and ``START`` in two writes.
+
+``APPLY`` together with other bits sets ``APPLY_PENDING`` on the edge at
+which the other commands take effect, and the apply then takes the steps of
+the Configuration apply section. A start in the same write leaves the
+supervisor in the idle state until the apply has taken effect, so the first
+capture cycle uses the applied configuration and is a baseline. A swap in
+the same write takes effect first, because the supervisor is not at the safe
+point while a swap waits. An apply that changes the structure then puts the
+identity set on air and leaves the swapped-in set in the shadow. A stop in
+the same write lets the apply take effect once the supervisor has reached
+the stopped state.
 
 Status register
 ---------------
@@ -159,8 +204,8 @@ Every field of the configuration has one shadow register in the range 0x100
 to 0x1E0 and a read-only copy of its active value at the shadow offset plus
 0x200. A field sits in the low bits of its register. Values are unsigned
 unless the table says otherwise, and a signed field reads sign-extended to
-32 bits. A field given a range refuses a write of a
-value outside it with ``pslverr``, and the shadow keeps its previous value. A
+32 bits. A field given a range refuses a write of a value outside it with
+``pslverr``, and the shadow keeps its previous value. A
 partial write is checked on the value that the strobed bytes would produce.
 The table below lists every shadow register with its width and its value
 after reset, which is also the active value after reset.
@@ -222,9 +267,9 @@ Word offsets inside 0x100 to 0x1E0 that the table does not list are unmapped.
 The unit sections define the meaning of their fields. ``SUP_MODE`` takes 0
 for frozen, 1 for characterize only and 2 for learn. NMSE thresholds and
 margins are in dB with 8 fraction bits, the limit and the acceptance level
-signed and both margins unsigned. The register file does not relate ``ACT_CROSS_ORDER`` to
-``ACT_ORDER``, so software must keep K_x at most P - 1 when cross terms are
-enabled.
+signed and both margins unsigned. The register file does not relate
+``ACT_CROSS_ORDER`` to ``ACT_ORDER``, and a cross order above P - 1 acts as
+P - 1 (Actuator section).
 
 Configuration apply
 -------------------
@@ -252,10 +297,10 @@ the APB transfer that writes the apply command completes.
 
 1. The apply command sets ``STATUS.APPLY_PENDING`` at edge X. An apply
    command while the bit is already set has no further effect.
-2. At every edge from X + 1 on at which ``APPLY_PENDING`` is set, the
-   supervisor reports the safe point and no apply is taken, the drain request
-   to the CFR stages is raised (``STATUS.DRAINING``), so it is high from the
-   cycle after that edge.
+2. The drain request to the CFR stages (``STATUS.DRAINING``) is raised at
+   every edge from X + 1 on at which ``APPLY_PENDING`` is set, the
+   supervisor reports the safe point and no apply is taken. It is high from
+   the cycle after that edge.
 3. If the supervisor leaves the safe point before the drain completes, the
    drain request is withdrawn, ``APPLY_PENDING`` stays set and the apply goes
    back to step 2.

@@ -121,17 +121,18 @@ again. The flag therefore stays set while
 the output gain ramps down and its power falls, and it rises again after a
 clear when the power is still too high.
 
-Each set of the flag raises the ``TRIP`` event of this window and adds one to
-``STAT_COUNT7``. The supervisor raises ``gain.ramp_down`` in the cycle after
-the edge E at which the flag sets, so the output gain takes its first step
-down at edge E + 2 (E = j + 4 for a window that closes at edge j). For a
-clear trip command whose APB transfer completes at edge X, the supervisor's
-``trip.clear`` and ``gain.ramp_up`` are high in the following cycle, so the
-flag clears and the gain takes its first step up at edge X + 1. The supervisor takes a rising edge of the flag as the start
-of a trip, as the Supervisor section describes: it ramps the output gain to
+Each set of the flag raises the ``TRIP`` event of this window and adds one
+to ``STAT_COUNT7``. The supervisor raises ``gain.ramp_down`` in the cycle
+after the edge E at which the flag sets, so the output gain takes its first
+step down at edge E + 2 (E = j + 4 for a window that closes at edge j). For
+a clear trip command whose APB transfer completes at edge X, the
+supervisor's ``trip.clear`` and ``gain.ramp_up`` are high in the following
+cycle, so the flag clears and the gain takes its first step up at edge
+X + 1. The supervisor takes a rising edge of the flag as the start of a
+trip, as the Supervisor section describes. It ramps the output gain to
 ``ACT_GAIN_FLOOR`` (Actuator section, Output gain), stops adaptation and
-freezes with ``FREEZE_TRIP``, marks ``SUP_STATUS.TRIPPED`` and raises its own
-``TRIP`` event. The clear trip command ramps the gain back to unity, and
+freezes with ``FREEZE_TRIP``, marks ``SUP_STATUS.TRIPPED`` and raises its
+own ``TRIP`` event. The clear trip command ramps the gain back to unity, and
 adaptation resumes once the gain is at unity.
 
 Spectrum
@@ -149,13 +150,14 @@ sample n being lane n mod 4 of the group of edge j0 + n div 4.
 A run is 2^A consecutive snapshots. A is ``STAT_FFT_AVERAGES`` at the start
 edge of the run's first snapshot. When the last snapshot of a run has been
 transformed, its results are published, and the next run starts with the
-next snapshot. A start command while the engine runs has no effect. When
-one write carries both commands, the stop acts first, so the write starts a
-new run. A stop command ends the run at the edge at which it is taken: no further snapshot
-starts, a snapshot in progress is discarded, and the published results keep
-the values of the last complete run. A snapshot is in progress from its start
-edge j0 to edge j0 + 1,500, so a run whose last snapshot has passed that edge
-is still published. The next start begins a new run.
+next snapshot. A start command while the engine runs has no effect. When one
+write carries both commands, the stop acts first, so the write starts a new
+run. A stop command ends the run at the edge at which it is taken. No
+further snapshot starts, a snapshot in progress is discarded, and the
+published results keep the values of the last complete run. A snapshot is in
+progress from its start edge j0 to edge j0 + 1,500, so a run whose last
+snapshot has passed that edge is still published. The next start begins a
+new run.
 
 Window
 ~~~~~~

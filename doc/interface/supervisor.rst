@@ -94,7 +94,7 @@ A set that fails by a small amount is judged again on a second capture
 before it is rolled back. The set is doubtful when it fails the acceptance,
 ``SUP_RECHECK_MARGIN`` is not zero, its NMSE is at most N_level plus
 ``SUP_RECHECK_MARGIN``, no apply is pending, and the recheck flag is low. A
-doubtful set is held for a recheck: it stays active and unverified, the
+doubtful set is held for a recheck. It stays active and unverified, the
 recheck flag is set, ``SUP_RECHECKS`` counts one, and the cycle ends in the
 idle state with no engine pass, no rollback and no event. The next usable
 capture verifies the set again with the same references. With the recheck
@@ -150,7 +150,7 @@ Otherwise both are kept.
 
 Every supervisor rollback adds one to the count of consecutive rollbacks.
 When a rollback decided by a verification or an unusable capture brings the
-count to ``SUP_ROLLBACK_LIMIT``, learning stops: the rollback is completed,
+count to ``SUP_ROLLBACK_LIMIT``, learning stops. The rollback is completed,
 the supervisor enters the stopped state with freeze reason
 ``FREEZE_ROLLBACKS``, and the learning-stopped event is raised. A limit of
 zero disables the check.
@@ -191,8 +191,8 @@ Between cycles the supervisor waits in the idle state. It starts the next
 cycle when every condition below holds:
 
 * the retry interval has run out (it is zero when not frozen),
-* no apply is pending while the supervisor is at the safe point, and
-  ``cfg.apply`` is low,
+* no apply is pending while the supervisor is at the safe point, and no
+  apply takes effect in the cycle,
 * no trip is active, and the output gain is at unity,
 * no bank operation is held and no firmware swap waits.
 
@@ -277,10 +277,10 @@ slower engine would take alone. The reset value covers a full-size learning
 pass at the largest block.
 
 When a wait of the table expires, other than the bank waits of step 3 below
-and the bank wait that follows a commit, the supervisor freezes with ``FREEZE_ABORT``, records
-the unit code in ``SUP_STATUS.TIMEOUT``, raises the timeout event and takes
-the recovery path below. A stop, a trip and a failed stream pass take the
-same path.
+and the bank wait that follows a commit, the supervisor freezes with
+``FREEZE_ABORT``, records the unit code in ``SUP_STATUS.TIMEOUT``, raises
+the timeout event and takes the recovery path below. A stop, a trip and a
+failed stream pass take the same path.
 
 1. Every unit that is busy receives a one-cycle stop pulse (``capctl.stop``,
    ``alignctl.stop``, ``stop`` of either engine), all in the same cycle.
@@ -307,11 +307,13 @@ is recorded as well. A trip on the way to the stopped state and a stop that
 arrives during a bank wait are taken when the wait ends.
 
 The safe state (verified set active, engines idle, no bank operation held)
-is reached within 2,314 cycles of the latest fault, provided that every unit
+is reached within 2,312 cycles of the latest fault, provided that every unit
 is idle within 256 cycles of its stop pulse. The longest case is a trip that
 arrives in the cycle before the halt of an earlier fault, while a bank
-operation is held. Its cycles, counted from the cycle in which ``trip.trip`` rises to the
-first cycle in the idle state, are listed below.
+operation is held. The bound adds the longest time of each of its steps,
+which are listed below. They are counted from the cycle in which
+``trip.trip`` rises up to the first cycle in the idle state, which is not
+counted.
 
 =================================================  ======
 Step                                               Cycles

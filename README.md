@@ -25,13 +25,14 @@ sets modes and reads status over APB4. This is release 1.0 of the block.
                  +-----------------------------------------------------+
 ```
 
-The specification is `doc/interface.rst`. The design review findings and
-their coverage are in `doc/design_review.rst`, and the verification plan and
-case format are in `doc/verification.rst`. Software uses `sw/tdpd_regs.h`,
-which `sw/gen_regs.py` writes from the register map `sw/tdpd_regs.csv`. The
-transaction-level model reads the same map.
-The tools of the flow, their versions and the step each one runs are listed
-in `tools/README.rst`.
+The documents are in `doc/`. The block is specified in "Tamarisk-DPD
+interface specification". The design review findings and their coverage are
+in "Design review findings", the verification plan and case format in
+"Tamarisk-DPD verification", and the proofs in "Tamarisk-DPD formal proofs".
+Software uses `sw/tdpd_regs.h`, which `sw/gen_regs.py` writes from the
+register map `sw/tdpd_regs.csv`. The transaction-level model reads the same
+map. The tools of the flow, their versions and the step each one runs are
+listed in the README of `tools/`.
 
 ## Features
 
@@ -52,38 +53,51 @@ The table below lists what is built and tested in this release.
 
 The block has one reference model, the transaction-level model in
 `dv/model/tdpd_model`, written from the specification without reading the
-RTL. Every unit testbench and every top-level case takes its expected values
-from it.
+RTL. The unit testbenches of the actuator, the CFR, the alignment unit, both
+engines and the statistics unit, the NMSE and verdict checks of the
+supervisor, and every generated top-level case take their expected values
+from it. The testbenches of the capture unit, the coefficient banks and the
+register file check against models of their own written in the testbench,
+and the static cases against the register tables of the specification.
 
 ## Running
 
-The test command is `make test`, which runs every unit testbench and every
-top-level case, the longest first, and closes with a line `tests: N passed,
-N failed`. `make lint` runs Verilator and slang on both shipped builds
+The test command is `make test`, which starts the model self-check and the
+checks of the register header and the generated tables, then runs every
+unit testbench and every top-level case, the longest first, and closes with
+a line `tests: N passed, N failed`. A test without a result counts as
+failed. `make lint` runs Verilator and slang on both shipped builds
 (behavioural RAMs and ASAP7 macros) and renders the documents, and `make
 elab` reads the design with the synthesis lint for latches, loops, and
 undriven or multiply driven nets. `make formal` runs the SymbiYosys proofs
-of bank exclusivity, swap atomicity and supervisor recovery
-(`doc/formal.rst`). `make coverage`, after `make test`, runs the tests again
+of bank exclusivity, swap atomicity and supervisor recovery ("Tamarisk-DPD
+formal proofs"). `make coverage`, after `make test`, runs the tests again
 under Verilator, sums line and branch coverage per unit against 90 % and
 counts the test plan's cover points, each of which must be hit or excluded
-with a reason (`doc/verification.rst`, "Line and branch coverage" and
+with a reason ("Tamarisk-DPD verification", "Line and branch coverage" and
 "Functional cover points"). `make mutants` applies each planted fault of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree, runs
-its test, and runs the equivalence proof of every row marked equivalent.
-`bash .ci/run` installs the Python packages and runs lint, elab, test,
-formal, the mutants and coverage.
+its test, and runs the equivalence proof of every row marked equivalent. A
+row is killed only by a failed check, a failed assertion or the cycle
+watchdog, and only where its test passes on the unmutated tree.
+`bash .ci/run` installs the Python packages at fixed versions into a
+virtual environment in `build/venv`, made with whichever `python3` is on
+`PATH`. It runs lint and elab, and then `make -k -j$(nproc) ci`, which runs
+the tests, coverage, the proofs and the mutants side by side in one make
+graph, the longest first, and fails when any of their summaries fails. It
+closes with the run's wall time and CPU time ("Tamarisk-DPD
+verification", section "Continuous integration").
 
-The physical steps run outside CI (`syn/README.rst`). `make synth`
-synthesizes the whole block and each unit for ASAP7 at the slow corner and
-times them at 368.64 MHz. `make pnr` lays out every unit that is taken
-whole, and `make pnr-blocks` the sub-blocks of the actuator and the learning
-engine, at the WC and BC corners. `make eq-routed-NAME` proves the routed
-netlist of a run equal to its RTL. `make gate` runs the top-level case
-`swap_short` on the synthesized netlist of the whole block, and `make
-gate-reset` starts that netlist from unknown state and checks that reset
-defines every control output. The tools are called through the make
-includes in `tools/` only.
+The physical steps run outside CI and are described in the README of `syn/`
+("Synthesis"). `make synth` synthesizes the whole block and each unit for
+ASAP7 at the slow corner and times them at 368.64 MHz. `make pnr` lays out
+every unit that is taken whole, and `make pnr-blocks` the sub-blocks of the
+actuator and the learning engine, at the WC and BC corners. `make
+eq-routed-NAME` proves the routed netlist of a run equal to its RTL. `make
+gate` runs the top-level case `swap_short` on the synthesized netlist of the
+whole block, and `make gate-reset` starts that netlist from unknown state
+and checks that reset defines every control output. The tools are called
+through the make includes in `tools/` only.
 
 The transmit model, the case generator and the float twin of the loop are
 Python packages under `dv/model/` (NumPy, with SciPy for the Welch
@@ -103,8 +117,8 @@ The figures below were measured on this release by the make target named.
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
 | Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 71,196 cycles at most | `make test` (`unit_align`) |
-| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, CFR clip only, phase and delay of G u fitted (`doc/verification.rst`, "Closed loop") | -40 dB or better after 2^19 updates | -57.27 dB (-44.90 dB without the delay fit) | `make test` (`loop_learn_wh`) |
-| The same, against the float twin with the same settings | within 1.5 dB | 0.02 dB better than the twin's -57.25 dB | `make test` (`loop_learn_wh`) |
+| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, CFR clip only, phase and delay of G u fitted ("Tamarisk-DPD verification", section "Closed loop") | -40 dB or better after 2^19 updates | -57.27 dB (-44.90 dB without the delay fit) | `make test` (`loop_learn_wh`) |
+| The same, against the float twin with the same settings | within 1.5 dB | -57.27 dB against the twin's -57.25 dB, 0.01 dB better by the case's check on the unrounded figures | `make test` (`loop_learn_wh`) |
 | The same with both peak-cancellation stages and the clip on | -40 dB or better, within 1.5 dB of the twin | -57.50 dB (-44.88 dB without the delay fit), 0.30 dB from the twin's -57.80 dB, every commit within the case budget | `make test` (`loop_learn_cfr`) |
 | Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 16.25 dB | `make test` (`loop_learn_cfr`) |
 | The same, CFR clip only | 15 dB or more | 15.37 dB | `make test` (`loop_learn_wh`) |
@@ -115,21 +129,30 @@ The figures below were measured on this release by the make target named.
 | PAPR at 1e-4 CCDF and EVM with CFR, four stimulus seeds for each signal, every output sample equal to the model | 7.5 dB and 3 % or below | 7.44 to 7.45 dB and at most 2.88 % (100 MHz carrier), 7.44 to 7.45 dB and at most 2.80 % (four carriers over 400 MHz), at most 2 and 3 peaks of 2^20 samples dropped by stages A and B | `make test` (`cfr_papr_100m*`, `cfr_papr_400m*`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
-| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.1 % of lines and 98.3 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.4 % of branches (`rtl/common`) | `make coverage` |
-| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` |
-| Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in `doc/formal.rst` | `make formal` |
-| Planted faults (deliberate test bugs), 41 rows | every row killed or proved equivalent, at most two waived | 33 killed, 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` |
-| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 8 units, all met: worst setup slack +116.0 ps at WC (`tdpd_cap`), worst hold slack +13.2 ps at BC (`tdpd_cap`) | `make pnr-NAME` |
-| Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +252 ps at WC (`tdpd_learn_array`), worst hold slack +13.7 ps at BC (`tdpd_act_lane`) | `make pnr-NAME` |
-| Routed netlists equal to the released RTL | every proof passes, none undecided | all 19 proved: the 8 units laid out whole, the 10 sub-blocks of the actuator and the learning engine, and the CFR generator | `make eq-routed-NAME` |
-| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,562,759-cell netlist: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers | `make gate` |
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.2 % of lines and 98.4 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`) |
+| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
+| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 3,500 s of wall time and 25,360 s of CPU time on the released tree: lint, elab, `make test` 201 passed and 0 failed, proofs, coverage and planted faults. The same tests passed in 1,473 s and 10,368 s in an earlier run on the same kind of machine; see the known issues | `.ci/run` |
+| Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
+| Planted faults (deliberate test bugs), 41 rows | every row killed or proved equivalent, at most two waived | 33 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` (in `.ci/run`) |
+| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 8 units, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +424.8 ps at WC (`tdpd_cap`), worst hold slack +10.7 ps at BC (`tdpd_cap`) | `make pnr-NAME` |
+| Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +150.2 ps at WC (`tdpd_learn_array`), worst hold slack +4.9 ps at BC (`tdpd_act_lane`) | `make pnr-NAME` |
+| Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
+| Layout of the body logic of the two units alone, the same corners | the same | both met: `tdpd_act` +1,468.7 ps setup at WC and +18.4 ps hold at BC, `tdpd_learn` +162.5 ps and +13.3 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
+| Routed netlists equal to the released RTL | every proof passes, none undecided | all 19 proved: the 8 units laid out whole and the CFR generator, laid out again with the clock uncertainty, and the 10 sub-blocks of the actuator and the learning engine; the body-only runs of the actuator and the learning engine are not proved | `make eq-routed-NAME` |
+| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,563,330-cell netlist: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers | `make gate` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
 
 ### Synthesis and layout
 
 The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
-ASAP7 slow corner, from `make synth` on this release, which synthesizes the
-whole block and then each unit alone. The estimate is the synthesis tool's
+ASAP7 slow corner, from `make synth`, which synthesizes the whole block and
+then each unit alone. The whole block and the units whose logic changed for
+this release (`tdpd_act`, `tdpd_learn`, `tdpd_align`, `tdpd_cap` and
+`tdpd_sup`) were synthesized again on the released RTL with `make
+synth-NAME`. The rows of `tdpd_cfr`, `tdpd_pachar`, `tdpd_coef`, `tdpd_stat`
+and `tdpd_regs` come from the earlier run, because their logic has not changed
+since (only comments, formatting and an unused function), which the
+equivalence proofs of their routed netlists against the released RTL confirm. The estimate is the synthesis tool's
 estimate of the layout (wires, clock tree and the buffers that layout
 inserts), and `make synth` passes only when every run meets the clock by it.
 The worst slack and the count of negative endpoints come from its timer with
@@ -138,39 +161,48 @@ a few hundred picoseconds until layout buffers it.
 
 | Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints, ideal |
 |---|---|---|---|---|---|
-| `tdpd_top` | 2,562,759 | 462,383 | +30 | -361 | 8,337 |
-| `tdpd_act` | 1,096,343 | 168,672 | +25 | -272 | 5,203 |
-| `tdpd_learn` | 794,684 | 114,157 | +24 | -341 | 2,263 |
+| `tdpd_top` | 2,563,330 | 462,209 | +26 | -383 | 10,600 |
+| `tdpd_act` | 1,108,498 | 170,297 | +19 | -226 | 3,376 |
+| `tdpd_learn` | 790,419 | 113,663 | +15 | -328 | 2,863 |
 | `tdpd_cfr` | 278,407 | 48,007 | +41 | -50 | 49 |
-| `tdpd_align` | 167,121 | 25,030 | +5 | -209 | 83 |
+| `tdpd_align` | 167,578 | 25,060 | +13 | -327 | 128 |
 | `tdpd_pachar` | 159,835 | 23,416 | +1 | -161 | 1,170 |
 | `tdpd_coef` | 50,277 | 7,603 | +56 | +452 | 0 |
 | `tdpd_stat` | 30,777 | 9,952 | +66 | +15 | 0 |
-| `tdpd_cap` | 11,947 | 67,780 | +179 | -87 | 4 |
-| `tdpd_sup` | 7,798 | 1,060 | +0 | -94 | 10 |
+| `tdpd_cap` | 12,025 | 67,784 | +68 | -236 | 13 |
+| `tdpd_sup` | 7,876 | 1,062 | +3 | -124 | 10 |
 | `tdpd_regs` | 6,822 | 924 | +166 | +255 | 0 |
 
 The synthesis tool trades spare time for area, so slacks near zero by the
 estimate are the normal result of a met clock. By the ideal timer the
 worst paths of the whole block are the learning engine's gradient products
-(-361 ps), the actuator's lane products (-293 ps) and the PA engine's
-forward products (-158 ps). Layout synthesizes each unit again with 400 ps of
+(-383 ps), the actuator's lane products (-330 ps), the statistics unit's FFT
+butterfly (-301 ps) and the PA engine's update products (-279 ps). Layout synthesizes each unit again with 400 ps of
 setup held back for what placement and routing add, and every layout run
-meets setup at WC and hold at BC after routing (`syn/README.rst`, "Layout").
+meets setup at WC and hold at BC after routing ("Synthesis", section "Layout").
 Every unit that the flow takes whole is laid out at full size, and the
-actuator and the learning engine by sub-block.
+actuator and the learning engine by sub-block and body logic.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin in some (the supervisor by 0 ps, the PA engine by 1 ps, the alignment unit by 5 ps), and runs of one unit on nearly the same RTL have moved by up to 40 ps. The layout runs, which synthesize with 400 ps held back, meet setup after routing by 116 ps or more.
-- The actuator and the learning engine are laid out by sub-block, not whole (about 1.15 and 0.87 million cells, where the first run of one 280,000-cell actuator lane took 30 minutes to reach global routing). The logic written directly in the bodies of `tdpd_act` and `tdpd_learn` is in no layout run: the actuator's valid, tag, sample and row delay lines and row gating, and the learning engine's sequencer, sample chains, histories and row selection. It is timed only by the synthesis of the whole block.
-- The layout constraints hold back no clock uncertainty for jitter, and hold is repaired to a margin of 20 ps. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
+- `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin in some (the PA engine by 1 ps, the supervisor by 3 ps, the alignment unit by 13 ps), and runs of one unit on nearly the same RTL have moved by up to 40 ps. The layout runs, which synthesize with 400 ps held back, meet setup after routing with the clock uncertainty by 424.8 ps or more in the units laid out whole.
+- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout: the actuator's ended in global routing with its channels short of tracks and 43.8 ps of setup missing into the gain, and the learning engine's in global placement. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none, and the routed netlists of the body runs are not proved equal to the RTL ("Synthesis", section "Actuator and learning engine").
+- The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
+- The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
+- `.ci/run` does not reliably meet its aim of about half an hour on eight cores. On the released tree it passed in 3,500 s of wall time with 25,360 s of CPU time. An earlier run of the same tests, on the tree before the layout scripts of the two hierarchical units were added, took 1,473 s and 10,368 s. The tests did not change between the two runs, so the difference of 2.4 times the CPU time comes from the speed of the machine, which was not measured in either run. The longest case, `loop_pa_step`, took 2,332 s in the slower run, and with the setup and lint ahead of it, the wall time cannot go below about 40 minutes on such a machine. At that speed, on two cores, the CPU time alone would take about 211 minutes, which is more than the 120-minute limit of a CI run. No run on two cores was made.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
-- The closed-loop learn cases run with a divergence margin of 1 dB, below the three times the measured capture scatter (about 2.1 dB) that the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
+- The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
 - Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
-- The mutant target reads only its test's pass or fail, so a test that fails to compile in the simulator after the build check with slang passed would count as a kill. Every kill of the rows M35 to M46 was confirmed in its log as a failed check or assertion. Rows M05 and M14 are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
-- `unit_cfr_stage_reset` reads the stage outputs inside `tdpd_cfr` by name, so a rename of that signal breaks its build.
+- Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
+- The learning engine uses the remainder operator on signals as index guards (`% Slots`, `% PaSlots`, `% ChainDepth`) in `tdpd_learn.sv`, `tdpd_learn_array.sv` and `tdpd_learn_win.sv`, and its slot decode (`slot_term` of `tdpd_learn_pkg.sv`) divides a selected slot by 13 and by 7. The house rules forbid divide operators on signals. The function is right and every routed netlist of the unit is proved equal to it, but a rewrite to compares and constant tables changes the netlists of four sub-blocks and was left for the next change of the unit.
+- The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
+- A start that arrives in the cycle of an engine's `done` leaves the block-done status bit set, as the specification states, and a manual alignment start that meets a running pass is ignored with no error or sticky flag.
+- The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the 1.5 dB limit holds for the seeds of the cases and is not guaranteed for every seed ("Tamarisk-DPD verification", section "Capture scatter and case settings").
+- Several checker properties restate the expression they check and so catch only a fault on that line: the supervisor's `a_one_verdict`, `a_safe_is_idle` and `a_safe_is_verified`, the bank unit's `a_tag_is_active` and `a_output_is_active_bank` (kept as the simulation form of the swap proof), and the learning engine's state decode checks. Nothing checks that a meter window closing above the trip level sets the trip, that the PA engine's window events follow done and saturation, or that the aligned stream marks the first tuple of a block.
+- The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
+- The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again. The APB checker `a_apb_access_held` fires when a reset of one cycle cuts an access phase, because the testbench master drops `psel` only after the reset edge, so `reset_cut_transfer` uses resets of two cycles.
+- The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
