@@ -25,4 +25,5 @@ whose ``VERSION`` register reads 0x00010000.
 .. include:: interface/engines.rst
 .. include:: interface/supervisor.rst
 .. include:: interface/statistics.rst
+.. include:: interface/envelope.rst
 .. include:: interface/registers.rst

@@ -18,6 +18,8 @@ Port                   Dir   Width  Function
 ``s_axis_tx_tdata``    in    128    Four transmit samples
 ``m_axis_tx_tvalid``   out   1      Transmit output beat valid
 ``m_axis_tx_tdata``    out   128    Four predistorted samples, zero when not valid
+``m_axis_env_tvalid``  out   1      Supply code beat valid, high whenever out of reset
+``m_axis_env_tdata``   out   64     Four supply codes (Envelope-tracking supply output)
 ``s_axis_obs_tvalid``  in    1      Observation beat valid
 ``s_axis_obs_tready``  out   1      High whenever the block is out of reset
 ``s_axis_obs_tdata``   in    128    Four observation samples
@@ -52,10 +54,10 @@ Reset
 so it resets the whole block. ``s_axis_tx_tready``, ``s_axis_obs_tready``
 and ``pready`` are gated by ``rst_n`` itself, so they are low at every rising
 edge at which ``rst_n`` is low and no port accepts a transfer in reset.
-``m_axis_tx_tvalid`` and ``irq`` are registered. They are low after the first
+``m_axis_tx_tvalid``, ``m_axis_env_tvalid`` and ``irq`` are registered. They are low after the first
 rising edge at which ``rst_n`` is low and stay low while it is low. One
 rising edge with ``rst_n`` low is the shortest reset. It defines every
-control output (``m_axis_tx_tvalid``, both ``tready`` outputs, ``pready``,
+control output (``m_axis_tx_tvalid``, ``m_axis_env_tvalid``, both ``tready`` outputs, ``pready``,
 ``pslverr`` and ``irq``) from any starting state. On the first rising edge
 with ``rst_n`` high the ready outputs are still low. They rise at the end of
 that cycle, so the first beat or APB access phase that can be accepted is
@@ -76,3 +78,5 @@ hold the identity predistorter, bank 0 is active and is the last good bank,
 the capture buffers' contents are undefined, and adaptation is stopped in
 frozen mode. The transmit pipeline is empty, so ``m_axis_tx_tvalid`` stays
 low until the first accepted beat has crossed the fixed latency.
+``m_axis_env_tvalid`` rises in the first cycle after reset, and its codes are
+0xFFFF until the envelope path has filled (Envelope-tracking supply output).

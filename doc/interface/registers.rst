@@ -28,9 +28,10 @@ Base         Window
 0xA0000      Capture buffer y
 0xB0000      Capture buffer observation
 0xC0000      Capture control and status
+0xD0000      Envelope shaping tables
 ===========  ===========================================
 
-The window index w is paddr[19:16]. Windows 0xD to 0xF are unmapped. An
+The window index w is paddr[19:16]. Windows 0xE and 0xF are unmapped. An
 access whose paddr[1:0] is not zero completes with ``pslverr`` high in every
 window and has no effect.
 
@@ -85,6 +86,8 @@ Offset  Name             Access  Reset       Function
 0x040   ``IRQ_PENDING``  RO      0           Windows with an enabled event pending
 0x100   shadow           RW      see below   Shadow configuration, 0x100 to 0x1E0
 0x300   active           RO      see below   Active configuration, 0x300 to 0x3E0
+0x400   shadow           RW      see below   Shadow envelope configuration, 0x400 to 0x43C
+0x600   active           RO      see below   Active envelope configuration, 0x600 to 0x63C
 ======  ===============  ======  ==========  =====================================
 
 Command register
@@ -201,8 +204,8 @@ Configuration registers
 -----------------------
 
 Every field of the configuration has one shadow register in the range 0x100
-to 0x1E0 and a read-only copy of its active value at the shadow offset plus
-0x200. A field sits in the low bits of its register. Values are unsigned
+to 0x1E0 or 0x400 to 0x43C and a read-only copy of its active value at the
+shadow offset plus 0x200. A field sits in the low bits of its register. Values are unsigned
 unless the table says otherwise, and a signed field reads sign-extended to
 32 bits. A field given a range refuses a write of a value outside it with
 ``pslverr``, and the shadow keeps its previous value. A
@@ -261,9 +264,24 @@ Offset  Name                         Width  Reset        Meaning and range
 0x1D8   ``STAT_CARRIER_BIN1``        16     0            Carrier 1 bins, first 7:0, last 15:8
 0x1DC   ``STAT_CARRIER_BIN2``        16     0            Carrier 2 bins, first 7:0, last 15:8
 0x1E0   ``STAT_CARRIER_BIN3``        16     0            Carrier 3 bins, first 7:0, last 15:8
+0x400   ``ENV_ENABLE``               1      0            Envelope tracking enable
+0x404   ``ENV_CONST_CODE``           16     0xFFFF       Supply code with ET disabled
+0x408   ``ENV_BANK``                 1      0            Shaping table bank
+0x40C   ``ENV_DELAY``                13     0            Supply delay in 1/64 sample, -1024 to 3072, signed
+0x410   ``ENV_FLOOR``                16     0            Lowest supply code
+0x414   ``ENV_CEILING``              16     0xFFFF       Highest supply code
+0x420   ``ENV_FIR0``                 18     0x10000      Filter centre coefficient, signed
+0x424   ``ENV_FIR1``                 18     0            Filter coefficient 1, signed
+0x428   ``ENV_FIR2``                 18     0            Filter coefficient 2, signed
+0x42C   ``ENV_FIR3``                 18     0            Filter coefficient 3, signed
+0x430   ``ENV_FIR4``                 18     0            Filter coefficient 4, signed
+0x434   ``ENV_FIR5``                 18     0            Filter coefficient 5, signed
+0x438   ``ENV_FIR6``                 18     0            Filter coefficient 6, signed
+0x43C   ``ENV_FIR7``                 18     0            Filter coefficient 7, signed
 ======  ===========================  =====  ===========  ============================================
 
-Word offsets inside 0x100 to 0x1E0 that the table does not list are unmapped.
+Word offsets inside 0x100 to 0x1E0 and 0x400 to 0x43C that the table does
+not list are unmapped.
 The unit sections define the meaning of their fields. ``SUP_MODE`` takes 0
 for frozen, 1 for characterize only and 2 for learn. NMSE thresholds and
 margins are in dB with 8 fraction bits, the limit and the acceptance level
@@ -305,8 +323,10 @@ the APB transfer that writes the apply command completes.
    drain request is withdrawn, ``APPLY_PENDING`` stays set and the apply goes
    back to step 2.
 4. The apply edge D is the first edge at which the drain request is high,
-   the CFR stages report that they have drained and the supervisor reports
-   the safe point. At edge D every shadow value is copied to its active
+   the CFR stages report that they have drained, the supervisor reports
+   the safe point and at least 20 edges have passed since the previous
+   apply edge (D at or after the previous D + 20), so that the envelope
+   path has taken the previous settings into every stage. At edge D every shadow value is copied to its active
    register, ``APPLY_PENDING`` and ``DRAINING`` clear and ``APPLY_DONE`` is
    set in ``IRQ_STATUS0``.
 
@@ -317,8 +337,9 @@ When the supervisor reports the safe point at edges X + 1 and X + 2 and the
 CFR stages report drained at edge X + 2, as they do when neither stage has a
 peak to drain, the apply edge is D = X + 2 and the applied values are first
 used at edge X + 3. A drain delays edge D by at most 32 edges (CFR section,
-"Configuration changes and drain"), and a supervisor away from the safe
-point delays it until the safe point is reached.
+"Configuration changes and drain"), an apply edge less than 20 edges
+earlier delays it until 20 edges have passed, and a supervisor away from the
+safe point delays it until the safe point is reached.
 
 A shadow write that completes before the apply command is always part of the
 apply. A shadow write that completes after the apply command and before

@@ -10,13 +10,15 @@ interface tdpd_cfg_if;
   logic structure_change;
   logic drain_req;
   logic drained;
+  logic env_shadow_bank;
 
   modport regs(
       output cfg,
       output apply,
       output structure_change,
       output drain_req,
-      input  drained
+      input  drained,
+      output env_shadow_bank
   );
 
   modport cfr(
@@ -27,4 +29,6 @@ interface tdpd_cfg_if;
   );
 
   modport unit(input cfg, input apply, input structure_change);
+
+  modport env(input cfg, input apply, input env_shadow_bank);
 endinterface

@@ -10,6 +10,7 @@ interface tdpd_stat_ev_if;
   logic commit;
   logic rollback;
   logic frozen;
+  logic env_clamped;
 
   modport src(
       output act_saturated,
@@ -18,7 +19,8 @@ interface tdpd_stat_ev_if;
       output eng_saturated,
       output commit,
       output rollback,
-      output frozen
+      output frozen,
+      output env_clamped
   );
 
   modport stat(
@@ -28,6 +30,7 @@ interface tdpd_stat_ev_if;
       input eng_saturated,
       input commit,
       input rollback,
-      input frozen
+      input frozen,
+      input env_clamped
   );
 endinterface

@@ -105,6 +105,22 @@ package tdpd_pkg;
   localparam int unsigned LatTotal    = LatCfr + LatAct + LatOutput;
 
   // ---------------------------------------------------------------------------
+  // Envelope path
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EnvCodeWidth   = 16;
+  localparam int unsigned EnvBeatWidth   = EnvCodeWidth * Lanes;
+  localparam int unsigned EnvSegments    = 64;
+  localparam int unsigned EnvFirCoefs    = 8;
+  localparam int unsigned EnvFirWidth    = 18;
+  localparam int unsigned EnvDelayWidth  = 13;
+  localparam int          EnvDelayMin    = -1024;
+  localparam int          EnvDelayMax    = 3072;
+  localparam int unsigned EnvPathCycles  = 20;
+  localparam int unsigned EnvLookahead   = 7;
+  localparam int unsigned EnvFillCycles  = 48;
+  localparam int unsigned EnvSettleEdges = 20;
+
+  // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
   localparam int unsigned CapDepth      = 16384;
@@ -249,6 +265,16 @@ package tdpd_pkg;
   } stat_cfg_t;
 
   typedef struct packed {
+    logic                                         enable;
+    logic [EnvCodeWidth-1:0]                      const_code;
+    logic                                         bank;
+    logic signed [EnvDelayWidth-1:0]              delay;
+    logic [EnvCodeWidth-1:0]                      floor_code;
+    logic [EnvCodeWidth-1:0]                      ceiling_code;
+    logic [EnvFirCoefs-1:0][EnvFirWidth-1:0]      fir;
+  } env_cfg_t;
+
+  typedef struct packed {
     act_cfg_t   act;
     cfr_cfg_t   cfr;
     cap_cfg_t   cap;
@@ -256,6 +282,7 @@ package tdpd_pkg;
     eng_cfg_t   eng;
     sup_cfg_t   sup;
     stat_cfg_t  stat;
+    env_cfg_t   env;
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -284,6 +311,7 @@ package tdpd_pkg;
     WIN_CAP_Y   = 4'd10,
     WIN_CAP_OBS = 4'd11,
     WIN_CAP     = 4'd12,
+    WIN_ENV     = 4'd13,
     WIN_NONE    = 4'd15
   } win_e;
 
@@ -303,6 +331,7 @@ package tdpd_pkg;
       4'hA:    return WIN_CAP_Y;
       4'hB:    return WIN_CAP_OBS;
       4'hC:    return WIN_CAP;
+      4'hD:    return WIN_ENV;
       default: return WIN_NONE;
     endcase
   endfunction
