@@ -18,6 +18,7 @@ rtl/if/tdpd_engctl_if.sv
 rtl/if/tdpd_hmodel_if.sv
 rtl/if/tdpd_trip_if.sv
 rtl/if/tdpd_stat_ev_if.sv
+rtl/if/tdpd_envsrc_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/cfr/tdpd_cfr_halfband.sv
@@ -98,4 +99,13 @@ rtl/stat/tdpd_stat_win.sv
 rtl/stat/tdpd_stat.sv
 rtl/regs/tdpd_regs_cfg.sv
 rtl/regs/tdpd_regs.sv
+rtl/env/tdpd_env_pkg.sv
+rtl/env/tdpd_env_tables.sv
+rtl/env/tdpd_env_mag.sv
+rtl/env/tdpd_env_table.sv
+rtl/env/tdpd_env_shape.sv
+rtl/env/tdpd_env_fir.sv
+rtl/env/tdpd_env_delay.sv
+rtl/env/tdpd_env_out.sv
+rtl/env/tdpd_env.sv
 rtl/top/tdpd_top.sv

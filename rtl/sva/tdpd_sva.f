@@ -9,3 +9,4 @@ rtl/sva/tdpd_act_chk.sv
 rtl/sva/tdpd_learn_chk.sv
 rtl/sva/tdpd_stat_chk.sv
 rtl/sva/tdpd_cfr_pulses_chk.sv
+rtl/sva/tdpd_env_chk.sv
