@@ -343,6 +343,9 @@ def title(text):
 
 
 def c_value(name, value, reg=None):
+    # a range below zero is compared as a signed int, so neither bound is unsigned
+    if name.endswith(("_MIN", "_MAX")) and reg is not None and reg.low < 0:
+        return "(%d)" % value if value < 0 else "%d" % value
     if name.endswith(("_SHIFT", "_ENTRIES", "_MIN", "_MAX")):
         return "%du" % value
     if name.endswith("_RESET") and not reg.reset_hex:

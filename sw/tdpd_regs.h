@@ -25,6 +25,7 @@
 #define TDPD_WIN_CAP_Y                      0xA0000u      /* Capture buffer y */
 #define TDPD_WIN_CAP_OBS                    0xB0000u      /* Capture buffer observation */
 #define TDPD_WIN_CAP                        0xC0000u      /* Capture control and status */
+#define TDPD_WIN_ENV                        0xD0000u      /* Envelope shaping tables */
 
 #define TDPD_WIN_INDEX(base)                ((base) >> 16) /* Window index of a base */
 
@@ -330,6 +331,67 @@
 #define TDPD_SUP_NMSE_MASK                  TDPD_SUP_PA_NMSE_LIMIT_MASK
 #define TDPD_STAT_TAP_MASK                  TDPD_STAT_FFT_TAP_MASK
 #define TDPD_STAT_CARRIER_BIN_MASK          0xFFFFu       /* Both bin fields of STAT_CARRIER_BIN */
+
+#define TDPD_ENV_ENABLE                     0x400u        /* Envelope tracking enable */
+#define TDPD_ENV_ENABLE_RESET               0u
+#define TDPD_ENV_ENABLE_MASK                0x001u
+
+#define TDPD_ENV_CONST_CODE                 0x404u        /* Supply code with ET disabled */
+#define TDPD_ENV_CONST_CODE_RESET           0xFFFFu
+#define TDPD_ENV_CONST_CODE_MASK            0xFFFFu
+
+#define TDPD_ENV_BANK                       0x408u        /* Shaping table bank */
+#define TDPD_ENV_BANK_RESET                 0u
+#define TDPD_ENV_BANK_MASK                  0x001u
+
+#define TDPD_ENV_DELAY                      0x40Cu        /* Supply delay in 1/64 sample, signed */
+#define TDPD_ENV_DELAY_RESET                0u
+#define TDPD_ENV_DELAY_MASK                 0x1FFFu
+#define TDPD_ENV_DELAY_MIN                  (-1024)
+#define TDPD_ENV_DELAY_MAX                  3072
+
+#define TDPD_ENV_FLOOR                      0x410u        /* Lowest supply code */
+#define TDPD_ENV_FLOOR_RESET                0u
+#define TDPD_ENV_FLOOR_MASK                 0xFFFFu
+
+#define TDPD_ENV_CEILING                    0x414u        /* Highest supply code */
+#define TDPD_ENV_CEILING_RESET              0xFFFFu
+#define TDPD_ENV_CEILING_MASK               0xFFFFu
+
+#define TDPD_ENV_FIR0                       0x420u        /* Filter centre coefficient, 16 fraction bits, signed */
+#define TDPD_ENV_FIR0_RESET                 0x00010000u
+#define TDPD_ENV_FIR0_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR1                       0x424u        /* Filter coefficient 1, signed */
+#define TDPD_ENV_FIR1_RESET                 0u
+#define TDPD_ENV_FIR1_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR2                       0x428u        /* Filter coefficient 2, signed */
+#define TDPD_ENV_FIR2_RESET                 0u
+#define TDPD_ENV_FIR2_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR3                       0x42Cu        /* Filter coefficient 3, signed */
+#define TDPD_ENV_FIR3_RESET                 0u
+#define TDPD_ENV_FIR3_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR4                       0x430u        /* Filter coefficient 4, signed */
+#define TDPD_ENV_FIR4_RESET                 0u
+#define TDPD_ENV_FIR4_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR5                       0x434u        /* Filter coefficient 5, signed */
+#define TDPD_ENV_FIR5_RESET                 0u
+#define TDPD_ENV_FIR5_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR6                       0x438u        /* Filter coefficient 6, signed */
+#define TDPD_ENV_FIR6_RESET                 0u
+#define TDPD_ENV_FIR6_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR7                       0x43Cu        /* Filter coefficient 7, signed */
+#define TDPD_ENV_FIR7_RESET                 0u
+#define TDPD_ENV_FIR7_MASK                  0x0003FFFFu
+
+#define TDPD_ENV_FIR(t)                     (TDPD_ENV_FIR0 + 4u * (t)) /* Filter coefficient t */
+#define TDPD_ENV_FIR_MASK                   TDPD_ENV_FIR0_MASK
 
 /* ----------------------------------------------------------------------------
  * Actuator window (offsets from TDPD_WIN_ACT)
@@ -797,7 +859,7 @@
 
 #define TDPD_STAT_COUNTER_CLEAR             0x008u        /* Bit i clears STAT_COUNT i */
 #define TDPD_STAT_COUNTER_CLEAR_RESET       0u
-#define TDPD_STAT_COUNTER_CLEAR_MASK        0x0FFu
+#define TDPD_STAT_COUNTER_CLEAR_MASK        0x1FFu
 
 #define TDPD_STAT_FFT_AVERAGES              0x00Cu        /* A, snapshots per run 2^A */
 #define TDPD_STAT_FFT_AVERAGES_RESET        4u
@@ -851,6 +913,12 @@
 #define TDPD_STAT_COUNT_ROLLBACKS           5u            /* Rollbacks issued by the supervisor */
 #define TDPD_STAT_COUNT_FREEZES             6u            /* Supervisor freezes */
 #define TDPD_STAT_COUNT_TRIPS               7u            /* Sets of the trip flag */
+#define TDPD_STAT_COUNT_ENV_CLAMPED         8u            /* Cycles with a clamped supply code */
+
+#define TDPD_STAT_COUNT8                    0x0A0u        /* Counter 8, STAT_COUNT(8), a write presets it */
+#define TDPD_STAT_COUNT8_RESET              0u
+
+#define TDPD_STAT_COUNTERS                  9u            /* Event counters, STAT_COUNT(0) to STAT_COUNT(8) */
 
 #define TDPD_STAT_SPECTRUM(n)               (0x400u + 4u * (n)) /* Bin result S(k) */
 #define TDPD_STAT_SPECTRUM_ENTRIES          256u
@@ -933,5 +1001,29 @@
 /* events of window 12, in IRQ_STATUS3 */
 #define TDPD_EVENT_CAP_DONE                 0u            /* A capture ended with CAP_OK */
 #define TDPD_EVENT_CAP_ABORT                1u            /* A capture ended with any other reason */
+
+/* ----------------------------------------------------------------------------
+ * Envelope window (offsets from TDPD_WIN_ENV)
+ * ----------------------------------------------------------------------------
+ */
+
+#define TDPD_ENV_SEGMENTS                   64u           /* Entries per shaping table bank */
+#define TDPD_ENV_TABLE_STRIDE               0x100u        /* Offset of bank 1 from bank 0 */
+
+#define TDPD_ENV_TABLE0(n)                  (0x000u + 4u * (n)) /* Bank 0, entry n */
+#define TDPD_ENV_TABLE0_ENTRIES             64u
+#define TDPD_ENV_TABLE0_V_SHIFT             0u
+#define TDPD_ENV_TABLE0_V_MASK              0xFFFFu
+#define TDPD_ENV_TABLE0_D_SHIFT             16u
+#define TDPD_ENV_TABLE0_D_MASK              0xFFFF0000u
+
+#define TDPD_ENV_TABLE1(n)                  (0x100u + 4u * (n)) /* Bank 1, entry n */
+#define TDPD_ENV_TABLE1_ENTRIES             64u
+#define TDPD_ENV_TABLE1_V_SHIFT             0u
+#define TDPD_ENV_TABLE1_V_MASK              0xFFFFu
+#define TDPD_ENV_TABLE1_D_SHIFT             16u
+#define TDPD_ENV_TABLE1_D_MASK              0xFFFF0000u
+
+#define TDPD_ENV_TABLE(bank, i)             (TDPD_ENV_TABLE_STRIDE * (bank) + 4u * (i)) /* Word of entry i of a bank */
 
 #endif /* TDPD_REGS_H */

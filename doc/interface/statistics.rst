@@ -10,7 +10,7 @@ contains a continuous output power meter that raises the output-power trip,
 a spectrum engine that transforms snapshots of a selectable tap with a
 256-point windowed FFT and averages their power spectra into carrier and
 out-of-band powers, a histogram of sample power relative to the mean power
-for the complementary cumulative distribution (CCDF), and eight event
+for the complementary cumulative distribution (CCDF), and nine event
 counters. Software reads the results in the statistics window at APB base
 0x80000. The observation tap shows the PA output, so its out-of-band power
 tells how well the predistorter works, while that of the transmit output
@@ -316,7 +316,7 @@ reset on and becomes stopped at edge 255.
 Counters
 --------
 
-The eight counters below count the cycles in which their source is high.
+The nine counters below count the cycles in which their source is high.
 Each is 32 bits wide and stops at 2^32 - 1. A counter samples its source at
 every edge. Writing one to its bit of ``STAT_COUNTER_CLEAR`` sets it, at the
 edge at which the write is taken, to the source value of that same edge (0 or
@@ -337,11 +337,15 @@ Index  Name                 Source
 5      ``ROLLBACKS``        The supervisor issued a rollback
 6      ``FREEZES``          Supervisor event ``FROZEN``
 7      ``TRIPS``            The trip flag of this unit set
+8      ``ENV_CLAMPED``      Cycles with a clamped supply code: a cycle in which at
+                            least one code of the envelope output beat is clamped
+                            (Envelope-tracking supply output, "Clamped codes")
 =====  ===================  ==========================================================
 
 The sources are the event lines that also set the windows' bits of
-``IRQ_STATUS``, and the bank commands of the supervisor, so each counter
-counts exactly the events that those sections define. The counters of the
+``IRQ_STATUS``, the bank commands of the supervisor and the clamp line of the
+envelope unit, which sets no status bit. Each counter therefore counts
+exactly the events that those sections define. The counters of the
 actuator and the CFR count samples, and these count cycles.
 
 Events
@@ -357,7 +361,7 @@ Event  Name                Cause
 0      ``TRIP``            The trip flag set
 1      ``SPECTRUM``        A run's results were published
 2      ``HIST_COUNTING``   The histogram reference was loaded (edge j + 3)
-3      ``COUNTER_FULL``    An event took a counter of ``STAT_COUNT0`` to ``STAT_COUNT7``
+3      ``COUNTER_FULL``    An event took a counter of ``STAT_COUNT0`` to ``STAT_COUNT8``
                            from 2^32 - 2 to 2^32 - 1 (a preset in the same edge gives the
                            value before the event)
 =====  ==================  ===============================================================
@@ -369,9 +373,10 @@ The window is at 0x80000. Its registers are listed in the table below by
 offset in the window. Every other word completes with ``pslverr`` high, reads
 returning zero and writes having no effect. A write to a read-only register
 completes with ``pslverr`` high and has no effect. A read of a write-only
-register returns zero. The fields of ``STAT_CONTROL``,
-``STAT_COUNTER_CLEAR`` and ``STAT_FFT_AVERAGES`` sit in byte 0, and a write
-of them acts only when ``pstrb[0]`` is set. The counters, the histogram total
+register returns zero. The fields of ``STAT_CONTROL`` and
+``STAT_FFT_AVERAGES`` and bits 7:0 of ``STAT_COUNTER_CLEAR`` sit in byte 0,
+and a write of them acts only when ``pstrb[0]`` is set. Bit 8 of
+``STAT_COUNTER_CLEAR`` acts only when ``pstrb[1]`` is set. The counters, the histogram total
 and the histogram bins are written as whole words, ignoring ``pstrb``.
 
 =============  ===========================  ======  ======  ==================================================
@@ -388,7 +393,7 @@ Offset         Name                         Access  Reset   Function
 0x020          ``STAT_RESULT_HIGH``         RO      0       Bits 39:32 of the last result read
 0x040 + 4c     ``STAT_CARRIER_POWERc``      RO      0       Carrier c power, bits 31:0, c = 0 to 3
 0x050          ``STAT_OOB_POWER``           RO      0       Out-of-band power, bits 31:0
-0x080 + 4i     ``STAT_COUNTi``              RW      0       Counter i, i = 0 to 7
+0x080 + 4i     ``STAT_COUNTi``              RW      0       Counter i, i = 0 to 8
 0x400 + 4k     ``STAT_SPECTRUM``            RO      0       Bin result S(k), k = 0 to 255
 0x800 + 4b     ``STAT_HIST``                RW      0       Histogram bin b, b = 0 to 255
 =============  ===========================  ======  ======  ==================================================

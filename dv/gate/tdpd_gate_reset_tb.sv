@@ -4,6 +4,7 @@
 
 module tdpd_gate_reset_tb;
   import tdpd_pkg::BeatWidth;
+  import tdpd_pkg::EnvBeatWidth;
   import tdpd_pkg::ApbAddrWidth;
 
   localparam int unsigned DefaultResetCycles = 16;
@@ -31,6 +32,8 @@ module tdpd_gate_reset_tb;
   logic                    s_axis_tx_tready;
   logic                    m_axis_tx_tvalid;
   logic [   BeatWidth-1:0] m_axis_tx_tdata;
+  logic                    m_axis_env_tvalid;
+  logic [EnvBeatWidth-1:0] m_axis_env_tdata;
   logic                    s_axis_obs_tready;
   logic                    psel = 1'b0;
   logic                    penable = 1'b0;
@@ -49,6 +52,8 @@ module tdpd_gate_reset_tb;
       .s_axis_tx_tdata  ('0),
       .m_axis_tx_tvalid (m_axis_tx_tvalid),
       .m_axis_tx_tdata  (m_axis_tx_tdata),
+      .m_axis_env_tvalid(m_axis_env_tvalid),
+      .m_axis_env_tdata (m_axis_env_tdata),
       .s_axis_obs_tvalid(1'b0),
       .s_axis_obs_tready(s_axis_obs_tready),
       .s_axis_obs_tdata ('0),

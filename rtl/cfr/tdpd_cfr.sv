@@ -12,7 +12,8 @@ module tdpd_cfr
     tdpd_cfg_if.cfr cfg,
     tdpd_stream_if.snk in,
     tdpd_stream_if.src out,
-    tdpd_win_if.dev win
+    tdpd_win_if.dev win,
+    tdpd_envsrc_if.cfr env_src
 );
 
   localparam int unsigned StageA = 0;
@@ -117,6 +118,20 @@ module tdpd_cfr
 
   assign out.valid = clip_out.valid;
   assign out.data  = clip_out.data;
+
+  // ---------------------------------------------------------------------------
+  // Envelope source
+  // ---------------------------------------------------------------------------
+  // A pulse tail can leave stage B samples in a beat that is not valid, which
+  // the clip then zeroes. The envelope takes zeros there as well, so it sees
+  // the same gap as the transmit path. Enable and level are those that the
+  // clip registers with the same beat.
+  logic level_over;
+
+  assign level_over          = cfg.cfg.cfr.clip_level[SampleWidth-1];
+  assign env_src.v           = stage_out[StageB].valid ? stage_out[StageB].data : '0;
+  assign env_src.clip_enable = cfg.cfg.cfr.clip_enable;
+  assign env_src.clip_level  = level_over ? '1 : cfg.cfg.cfr.clip_level[LevelWidth-1:0];
 
   // ---------------------------------------------------------------------------
   // Register window

@@ -31,13 +31,17 @@ module tdpd_regs
     tdpd_win_if.host win_cap,
     tdpd_win_if.host win_cap_u,
     tdpd_win_if.host win_cap_y,
-    tdpd_win_if.host win_cap_obs
+    tdpd_win_if.host win_cap_obs,
+    tdpd_win_if.host win_env
 );
 
-  localparam int unsigned Windows = 13;
+  // The envelope window defines no events, so the interrupt registers cover
+  // windows 0 to 12 only and IRQ_ENABLE3 keeps its single byte.
+  localparam int unsigned Windows = 14;
+  localparam int unsigned IrqWindows = 13;
   localparam int unsigned WindowCodes = 1 << $bits(win_e);
   localparam int unsigned IrqWords = 4;
-  localparam int unsigned IrqBits = Windows * WinEvents;
+  localparam int unsigned IrqBits = IrqWindows * WinEvents;
   localparam int unsigned IrqWordSel = $clog2(IrqWords);
 
   // ---------------------------------------------------------------------------
@@ -94,7 +98,7 @@ module tdpd_regs
   logic [ WindowCodes-1:0] win_ack;
   logic [ WindowCodes-1:0] win_err;
   logic [            31:0] win_rdata   [WindowCodes];
-  logic [   WinEvents-1:0] win_events  [    Windows];
+  logic [   WinEvents-1:0] win_events  [ IrqWindows];
 
   // Codes without a unit answer at once with an error, so a stray target can
   // never hang the bus. Decode never sends a transfer to them.
@@ -229,6 +233,15 @@ module tdpd_regs
   assign win_rdata[WIN_CAP]      = win_cap.rdata;
   assign win_events[WIN_CAP]     = win_cap.events;
 
+  assign win_env.req             = req_q[WIN_ENV];
+  assign win_env.write           = req_write_q;
+  assign win_env.addr            = req_addr_q;
+  assign win_env.wdata           = req_wdata_q;
+  assign win_env.wstrb           = req_wstrb_q;
+  assign win_ack[WIN_ENV]        = win_env.ack;
+  assign win_err[WIN_ENV]        = win_env.err;
+  assign win_rdata[WIN_ENV]      = win_env.rdata;
+
   // ---------------------------------------------------------------------------
   // Transfer decode
   // ---------------------------------------------------------------------------
@@ -288,7 +301,8 @@ module tdpd_regs
       .structure_change(cfg.structure_change),
       .drain_req       (cfg.drain_req),
       .apply_pending   (ctl.apply_pending),
-      .apply_done      (apply_done)
+      .apply_done      (apply_done),
+      .env_shadow_bank (cfg.env_shadow_bank)
   );
 
   // ---------------------------------------------------------------------------
@@ -301,7 +315,7 @@ module tdpd_regs
   logic [    IrqBits-1:0] irq_word_mask;
   logic [    IrqBits-1:0] irq_events;
   logic [  WinEvents-1:0] own_events;
-  logic [    Windows-1:0] irq_window_pending;
+  logic [ IrqWindows-1:0] irq_window_pending;
   logic [ IrqWordSel-1:0] irq_word;
   logic                   irq_q;
 
@@ -311,7 +325,7 @@ module tdpd_regs
   assign irq_word_mask   = IrqBits'((IrqWords * 32)'(pwdata & byte_mask) << (32 * irq_word));
 
   always_comb begin
-    for (int w = 0; w < Windows; w++) begin
+    for (int w = 0; w < IrqWindows; w++) begin
       irq_events[w*WinEvents+:WinEvents] = (w == int'(WIN_REGS)) ? own_events : win_events[w];
       irq_window_pending[w] = |(irq_status_q[w*WinEvents+:WinEvents] &
                                 irq_enable_q[w*WinEvents+:WinEvents]);
@@ -356,7 +370,7 @@ module tdpd_regs
       end else if (offset == RegLatency) begin
         local_rdata = 32'(LatTotal);
       end else begin
-        local_rdata = {irq_q, (31 - Windows)'(0), irq_window_pending};
+        local_rdata = {irq_q, (31 - IrqWindows)'(0), irq_window_pending};
       end
     end else if (offset == RegCommand) begin
       command_write = pwrite;
@@ -511,6 +525,7 @@ module tdpd_regs
 
   logic unused;
   assign unused = ^{pprot, penable, command_q.reserved, status_local.reserved_high,
-                    status_local.reserved_low, win_rdata[WIN_COEF][31:BankStatusBits]};
+                    status_local.reserved_low, win_rdata[WIN_COEF][31:BankStatusBits],
+                    win_env.events};
 
 endmodule

@@ -22,13 +22,17 @@ module tdpd_regs_cfg
     output logic                    structure_change,
     output logic                    drain_req,
     output logic                    apply_pending,
-    output logic                    apply_done
+    output logic                    apply_done,
+    output logic                    env_shadow_bank
 );
 
   // ---------------------------------------------------------------------------
   // Register offsets
   // ---------------------------------------------------------------------------
   localparam logic [WinAddrWidth-1:0] ActiveOffset = 16'h0200;
+
+  // both configuration groups lie below 0x800
+  localparam int unsigned ConfigSpanBits = 11;
 
   typedef enum logic [WinAddrWidth-1:0] {
     REG_ACT_ORDER              = 16'h0100,
@@ -78,8 +82,34 @@ module tdpd_regs_cfg
     REG_STAT_CARRIER_BIN0      = 16'h01D4,
     REG_STAT_CARRIER_BIN1      = 16'h01D8,
     REG_STAT_CARRIER_BIN2      = 16'h01DC,
-    REG_STAT_CARRIER_BIN3      = 16'h01E0
+    REG_STAT_CARRIER_BIN3      = 16'h01E0,
+    REG_ENV_ENABLE             = 16'h0400,
+    REG_ENV_CONST_CODE         = 16'h0404,
+    REG_ENV_BANK               = 16'h0408,
+    REG_ENV_DELAY              = 16'h040C,
+    REG_ENV_FLOOR              = 16'h0410,
+    REG_ENV_CEILING            = 16'h0414,
+    REG_ENV_FIR0               = 16'h0420,
+    REG_ENV_FIR1               = 16'h0424,
+    REG_ENV_FIR2               = 16'h0428,
+    REG_ENV_FIR3               = 16'h042C,
+    REG_ENV_FIR4               = 16'h0430,
+    REG_ENV_FIR5               = 16'h0434,
+    REG_ENV_FIR6               = 16'h0438,
+    REG_ENV_FIR7               = 16'h043C
   } cfg_reg_e;
+
+  // ---------------------------------------------------------------------------
+  // Envelope field limits
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EnvFirFrac = 16;
+  localparam logic [EnvFirWidth-1:0] EnvFirUnity = EnvFirWidth'(1 << EnvFirFrac);
+  localparam logic signed [EnvDelayWidth-1:0] EnvDelayLow = EnvDelayWidth'(EnvDelayMin);
+  localparam logic signed [EnvDelayWidth-1:0] EnvDelayHigh = EnvDelayWidth'(EnvDelayMax);
+  localparam int unsigned SettleWidth = $clog2(EnvSettleEdges);
+
+  // the widest field with a range
+  localparam int unsigned RangeWidth = EnvDelayWidth;
 
   // ---------------------------------------------------------------------------
   // Reset values
@@ -134,6 +164,14 @@ module tdpd_regs_cfg
     c.stat.hist_tap          = 2'd0;
     c.stat.carriers          = 3'd0;
     c.stat.carrier_bins      = '0;
+    c.env.enable             = 1'b0;
+    c.env.const_code         = 16'hFFFF;
+    c.env.bank               = 1'b0;
+    c.env.delay              = '0;
+    c.env.floor_code         = 16'h0000;
+    c.env.ceiling_code       = 16'hFFFF;
+    c.env.fir                = '0;
+    c.env.fir[0]             = EnvFirUnity;
     return c;
   endfunction
   // verilator coverage_on
@@ -201,6 +239,20 @@ module tdpd_regs_cfg
       REG_STAT_CARRIER_BIN1:      r.data = 32'(c.stat.carrier_bins[1]);
       REG_STAT_CARRIER_BIN2:      r.data = 32'(c.stat.carrier_bins[2]);
       REG_STAT_CARRIER_BIN3:      r.data = 32'(c.stat.carrier_bins[3]);
+      REG_ENV_ENABLE:             r.data = 32'(c.env.enable);
+      REG_ENV_CONST_CODE:         r.data = 32'(c.env.const_code);
+      REG_ENV_BANK:               r.data = 32'(c.env.bank);
+      REG_ENV_DELAY:              r.data = 32'(signed'(c.env.delay));
+      REG_ENV_FLOOR:              r.data = 32'(c.env.floor_code);
+      REG_ENV_CEILING:            r.data = 32'(c.env.ceiling_code);
+      REG_ENV_FIR0:               r.data = 32'(signed'(c.env.fir[0]));
+      REG_ENV_FIR1:               r.data = 32'(signed'(c.env.fir[1]));
+      REG_ENV_FIR2:               r.data = 32'(signed'(c.env.fir[2]));
+      REG_ENV_FIR3:               r.data = 32'(signed'(c.env.fir[3]));
+      REG_ENV_FIR4:               r.data = 32'(signed'(c.env.fir[4]));
+      REG_ENV_FIR5:               r.data = 32'(signed'(c.env.fir[5]));
+      REG_ENV_FIR6:               r.data = 32'(signed'(c.env.fir[6]));
+      REG_ENV_FIR7:               r.data = 32'(signed'(c.env.fir[7]));
       default:                    r.mapped = 1'b0;
     endcase
     return r;
@@ -211,7 +263,12 @@ module tdpd_regs_cfg
   // counts no point in such a function body. static_reg_config_rw checks the
   // refusals.
   // verilator coverage_off
-  function automatic logic field_ok(input logic [WinAddrWidth-1:0] o, input logic [4:0] w);
+  function automatic logic delay_ok(input logic signed [EnvDelayWidth-1:0] d);
+    return d >= EnvDelayLow && d <= EnvDelayHigh;
+  endfunction
+
+  function automatic logic field_ok(input logic [WinAddrWidth-1:0] o,
+                                    input logic [RangeWidth-1:0] w);
     case (o)
       REG_ACT_ORDER:        return w[3:0] >= 4'd1 && w[3:0] <= 4'(MaxOrder);
       REG_ACT_LAG:          return w[2:0] <= 3'(MaxCross);
@@ -223,6 +280,7 @@ module tdpd_regs_cfg
       REG_ENG_PA_ORDER:     return w[3:0] >= 4'd1 && w[3:0] <= 4'(MaxOrder);
       REG_SUP_MODE:         return w[1:0] <= 2'(MODE_LEARN);
       REG_STAT_CARRIERS:    return w[2:0] <= 3'd4;
+      REG_ENV_DELAY:        return delay_ok(w[EnvDelayWidth-1:0]);
       default:              return 1'b1;
     endcase
   endfunction
@@ -281,6 +339,20 @@ module tdpd_regs_cfg
       REG_STAT_CARRIER_BIN1:      n.stat.carrier_bins[1] = w[15:0];
       REG_STAT_CARRIER_BIN2:      n.stat.carrier_bins[2] = w[15:0];
       REG_STAT_CARRIER_BIN3:      n.stat.carrier_bins[3] = w[15:0];
+      REG_ENV_ENABLE:             n.env.enable = w[0];
+      REG_ENV_CONST_CODE:         n.env.const_code = w[EnvCodeWidth-1:0];
+      REG_ENV_BANK:               n.env.bank = w[0];
+      REG_ENV_DELAY:              n.env.delay = w[EnvDelayWidth-1:0];
+      REG_ENV_FLOOR:              n.env.floor_code = w[EnvCodeWidth-1:0];
+      REG_ENV_CEILING:            n.env.ceiling_code = w[EnvCodeWidth-1:0];
+      REG_ENV_FIR0:               n.env.fir[0] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR1:               n.env.fir[1] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR2:               n.env.fir[2] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR3:               n.env.fir[3] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR4:               n.env.fir[4] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR5:               n.env.fir[5] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR6:               n.env.fir[6] = w[EnvFirWidth-1:0];
+      REG_ENV_FIR7:               n.env.fir[7] = w[EnvFirWidth-1:0];
       default: begin
       end
     endcase
@@ -304,7 +376,7 @@ module tdpd_regs_cfg
   assign shadow_offset = offset & ~ActiveOffset;
   assign shadow_read   = read_field(shadow_q, shadow_offset);
   assign active_read   = read_field(active_q, shadow_offset);
-  assign hit           = shadow_read.mapped && (offset[WinAddrWidth-1:10] == '0);
+  assign hit           = shadow_read.mapped && (offset[WinAddrWidth-1:ConfigSpanBits] == '0);
   assign current       = shadow_read.data;
   assign rdata         = is_active ? active_read.data : current;
 
@@ -314,23 +386,28 @@ module tdpd_regs_cfg
     end
   end
 
-  assign refuse       = hit & write & (is_active | ~field_ok(shadow_offset, merged[4:0]));
+  assign refuse = hit & write & (is_active | ~field_ok(shadow_offset, merged[RangeWidth-1:0]));
   assign shadow_write = hit & write & ~refuse;
 
   // ---------------------------------------------------------------------------
   // Apply sequence
   // ---------------------------------------------------------------------------
-  logic pending_q;
-  logic drain_q;
-  logic do_apply;
-  logic structure_differs;
+  logic                   pending_q;
+  logic                   drain_q;
+  logic                   do_apply;
+  logic                   structure_differs;
+  logic [SettleWidth-1:0] settle_q;
+  logic                   settled;
 
   assign structure_differs = (shadow_q.act.order != active_q.act.order) ||
       (shadow_q.act.memory != active_q.act.memory) || (shadow_q.act.lag != active_q.act.lag) ||
       (shadow_q.act.lead != active_q.act.lead) ||
       (shadow_q.act.cross_order != active_q.act.cross_order);
 
-  assign do_apply = drain_q & drained & safe;
+  // The envelope path carries the settings of a group for 20 edges, so an
+  // apply edge waits until the previous one is at least that far back.
+  assign settled = (settle_q == '0);
+  assign do_apply = drain_q & drained & safe & settled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,6 +417,7 @@ module tdpd_regs_cfg
       drain_q          <= 1'b0;
       apply            <= 1'b0;
       structure_change <= 1'b0;
+      settle_q         <= '0;
     end else begin
       if (shadow_write) begin
         shadow_q <= write_field(shadow_q, shadow_offset, merged);
@@ -354,13 +432,21 @@ module tdpd_regs_cfg
       drain_q          <= pending_q & safe & ~do_apply;
       apply            <= do_apply;
       structure_change <= do_apply & structure_differs;
+
+      if (do_apply) begin
+        settle_q <= SettleWidth'(EnvSettleEdges - 1);
+      end else if (!settled) begin
+        settle_q <= settle_q - 1'b1;
+      end
     end
   end
 
-  assign active        = active_q;
-  assign drain_req     = drain_q;
-  assign apply_pending = pending_q;
-  assign apply_done    = do_apply;
+  assign active          = active_q;
+  assign drain_req       = drain_q;
+  assign apply_pending   = pending_q;
+  assign apply_done      = do_apply;
+
+  assign env_shadow_bank = shadow_q.env.bank;
 
   logic unused;
   assign unused = active_read.mapped;

@@ -328,6 +328,7 @@ module tdpd_stat
     counter_events[CNT_ROLLBACKS]     = events.rollback;
     counter_events[CNT_FREEZES]       = events.frozen;
     counter_events[CNT_TRIPS]         = trip_rise;
+    counter_events[CNT_ENV_CLAMPED]   = events.env_clamped;
   end
 
   tdpd_stat_counters u_counters (

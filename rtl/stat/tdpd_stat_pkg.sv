@@ -73,18 +73,23 @@ package tdpd_stat_pkg;
   // ---------------------------------------------------------------------------
   // Counters and events
   // ---------------------------------------------------------------------------
-  localparam int unsigned Counters = 8;
+  localparam int unsigned Counters = 9;
+  localparam int unsigned CounterIndexWidth = $clog2(Counters);
 
-  typedef enum logic [2:0] {
-    CNT_ACT_SATURATED = 3'd0,
-    CNT_CFR_CLIPPED   = 3'd1,
-    CNT_CFR_DROPPED   = 3'd2,
-    CNT_ENG_SATURATED = 3'd3,
-    CNT_COMMITS       = 3'd4,
-    CNT_ROLLBACKS     = 3'd5,
-    CNT_FREEZES       = 3'd6,
-    CNT_TRIPS         = 3'd7
+  typedef enum logic [CounterIndexWidth-1:0] {
+    CNT_ACT_SATURATED = 4'd0,
+    CNT_CFR_CLIPPED   = 4'd1,
+    CNT_CFR_DROPPED   = 4'd2,
+    CNT_ENG_SATURATED = 4'd3,
+    CNT_COMMITS       = 4'd4,
+    CNT_ROLLBACKS     = 4'd5,
+    CNT_FREEZES       = 4'd6,
+    CNT_TRIPS         = 4'd7,
+    CNT_ENV_CLAMPED   = 4'd8
   } counter_e;
+
+  // STAT_COUNTER_CLEAR bits 7:0 sit in byte 0 and bit 8 in byte 1
+  localparam int unsigned ClearByteBits = 8;
 
   localparam int unsigned EvTrip = 0;
   localparam int unsigned EvSpectrum = 1;

@@ -51,28 +51,30 @@ module tdpd_stat_win
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
-  logic [WordWidth-1:0] word;
-  logic                 spec_word;
-  logic                 hist_word;
-  logic                 total_word;
-  logic                 count_word;
-  logic                 mapped;
-  logic                 writable;
-  logic                 refuse;
-  logic                 result_read;
-  logic [         31:0] read_value;
-  logic [          7:0] high_value;
-  logic [          7:0] result_high_q;
-  logic [          3:0] averages_q;
-  logic                 write_byte;
+  logic [        WordWidth-1:0] word;
+  logic                         spec_word;
+  logic                         hist_word;
+  logic                         total_word;
+  logic                         count_word;
+  logic [CounterIndexWidth-1:0] count_index;
+  logic                         mapped;
+  logic                         writable;
+  logic                         refuse;
+  logic                         result_read;
+  logic [                 31:0] read_value;
+  logic [                  7:0] high_value;
+  logic [                  7:0] result_high_q;
+  logic [                  3:0] averages_q;
+  logic                         write_byte;
 
-  assign word       = win.addr[WinAddrWidth-1:2];
-  assign spec_word  = (word[WordWidth-1:8] == WordSpectrumBase[WordWidth-1:8]);
-  assign hist_word  = (word[WordWidth-1:8] == WordHistBase[WordWidth-1:8]);
-  assign total_word = (word == WORD_HIST_TOTAL);
-  assign count_word = (word >= WordCountBase) && (word < WordCountBase + WordWidth'(Counters));
-  assign bin        = word[HistBinBits-1:0];
-  assign write_byte = win.write && win.wstrb[0];
+  assign word        = win.addr[WinAddrWidth-1:2];
+  assign spec_word   = (word[WordWidth-1:8] == WordSpectrumBase[WordWidth-1:8]);
+  assign hist_word   = (word[WordWidth-1:8] == WordHistBase[WordWidth-1:8]);
+  assign total_word  = (word == WORD_HIST_TOTAL);
+  assign count_word  = (word >= WordCountBase) && (word < WordCountBase + WordWidth'(Counters));
+  assign count_index = word[CounterIndexWidth-1:0];
+  assign bin         = word[HistBinBits-1:0];
+  assign write_byte  = win.write && win.wstrb[0];
 
   always_comb begin
     mapped      = 1'b1;
@@ -109,7 +111,7 @@ module tdpd_stat_win
           high_value  = carrier_power[word[1:0]][SumWidth-1:32];
         end else if (count_word) begin
           writable   = 1'b1;
-          read_value = count[word[2:0]];
+          read_value = count[count_index];
         end else begin
           mapped = spec_word;
         end
@@ -133,10 +135,18 @@ module tdpd_stat_win
   assign hist_start = take_command && win.wdata[CtlHistStart];
   assign hist_stop = take_command && win.wdata[CtlHistStop];
   assign hist_clear = take_command && win.wdata[CtlHistClear];
-  assign counter_clear  = (take_write && win.wstrb[0] && word == WORD_COUNTER_CLEAR) ?
-      win.wdata[Counters-1:0] : '0;
-  assign counter_preset = (take_write && count_word) ? Counters'(1) << word[2:0] : '0;
+  assign counter_preset = (take_write && count_word) ? Counters'(1) << count_index : '0;
   assign averages = averages_q;
+
+  // each clear bit acts only when its own byte is strobed
+  always_comb begin
+    counter_clear = '0;
+    if (take_write && word == WORD_COUNTER_CLEAR) begin
+      for (int i = 0; i < Counters; i++) begin
+        counter_clear[i] = win.wstrb[i/ClearByteBits] && win.wdata[i];
+      end
+    end
+  end
 
   assign spec_read_req = win.req && !win.write && spec_word;
   assign hist_req = win.req && (hist_word || total_word);

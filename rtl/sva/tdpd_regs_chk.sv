@@ -109,6 +109,10 @@ module tdpd_regs_chk
   a_drain_drops_at_apply :
   assert property (apply |-> !drain_req);
 
+  // the envelope path takes one apply into every stage before the next
+  a_apply_spacing :
+  assert property (apply |=> !apply [* EnvSettleEdges - 1]);
+
   // ---------------------------------------------------------------------------
   // Reset values
   // ---------------------------------------------------------------------------

@@ -17,6 +17,10 @@ module tdpd_top
     output logic                 m_axis_tx_tvalid,
     output logic [BeatWidth-1:0] m_axis_tx_tdata,
 
+    // supply codes
+    output logic                    m_axis_env_tvalid,
+    output logic [EnvBeatWidth-1:0] m_axis_env_tdata,
+
     // observation input
     input  logic                 s_axis_obs_tvalid,
     output logic                 s_axis_obs_tready,
@@ -60,6 +64,7 @@ module tdpd_top
   tdpd_hmodel_if hmodel ();
   tdpd_trip_if trip_link ();
   tdpd_stat_ev_if stat_events ();
+  tdpd_envsrc_if env_src ();
 
   tdpd_win_if win_act ();
   tdpd_win_if win_cfr ();
@@ -73,6 +78,7 @@ module tdpd_top
   tdpd_win_if win_cap_u ();
   tdpd_win_if win_cap_y ();
   tdpd_win_if win_cap_obs ();
+  tdpd_win_if win_env ();
 
   // ---------------------------------------------------------------------------
   // Flat ports
@@ -94,7 +100,8 @@ module tdpd_top
       .cfg     (cfg_link.cfr),
       .in      (tx_in.snk),
       .out     (act_in.src),
-      .win     (win_cfr.dev)
+      .win     (win_cfr.dev),
+      .env_src (env_src.cfr)
   );
 
   tdpd_act u_act (
@@ -117,6 +124,22 @@ module tdpd_top
       .bankctl(bankctl.bank),
       .bankwr (bankwr.bank),
       .win    (win_coef.dev)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Envelope-tracking supply
+  // ---------------------------------------------------------------------------
+  logic env_clamped;
+
+  tdpd_env u_env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg_link.env),
+      .src              (env_src.env),
+      .win              (win_env.dev),
+      .m_axis_env_tvalid(m_axis_env_tvalid),
+      .m_axis_env_tdata (m_axis_env_tdata),
+      .clamped          (env_clamped)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,6 +222,7 @@ module tdpd_top
   assign stat_events.commit = bankctl.commit;
   assign stat_events.rollback = bankctl.rollback;
   assign stat_events.frozen = win_sup.events[tdpd_stat_pkg::SupEvFrozen];
+  assign stat_events.env_clamped = env_clamped;
 
   tdpd_stat u_stat (
       .clk      (clk),
@@ -242,7 +266,8 @@ module tdpd_top
       .win_cap    (win_cap.host),
       .win_cap_u  (win_cap_u.host),
       .win_cap_y  (win_cap_y.host),
-      .win_cap_obs(win_cap_obs.host)
+      .win_cap_obs(win_cap_obs.host),
+      .win_env    (win_env.host)
   );
 
 endmodule

@@ -4,6 +4,7 @@ rtl/cfr/tdpd_cfr_pkg.sv
 rtl/if/tdpd_stream_if.sv
 rtl/if/tdpd_win_if.sv
 rtl/if/tdpd_cfg_if.sv
+rtl/if/tdpd_envsrc_if.sv
 rtl/common/tdpd_rsqrt_table.sv
 rtl/common/tdpd_rsqrt.sv
 rtl/common/tdpd_ram_sp.sv

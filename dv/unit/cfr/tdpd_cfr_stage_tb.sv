@@ -18,6 +18,7 @@ module tdpd_cfr_stage_tb;
   tdpd_stream_if tx_in ();
   tdpd_stream_if tx_out ();
   tdpd_win_if win ();
+  tdpd_envsrc_if env_src ();
 
   tdpd_cfr dut (
       .clk     (clk),
@@ -26,7 +27,8 @@ module tdpd_cfr_stage_tb;
       .cfg     (cfg.cfr),
       .in      (tx_in.snk),
       .out     (tx_out.src),
-      .win     (win.dev)
+      .win     (win.dev),
+      .env_src (env_src.cfr)
   );
 
   initial clk = 1'b0;

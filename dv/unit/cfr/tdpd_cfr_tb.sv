@@ -15,6 +15,7 @@ module tdpd_cfr_tb;
   tdpd_stream_if tx_in ();
   tdpd_stream_if tx_out ();
   tdpd_win_if win ();
+  tdpd_envsrc_if env_src ();
 
   tdpd_cfr dut (
       .clk     (clk),
@@ -23,11 +24,66 @@ module tdpd_cfr_tb;
       .cfg     (cfg.cfr),
       .in      (tx_in.snk),
       .out     (tx_out.src),
-      .win     (win.dev)
+      .win     (win.dev),
+      .env_src (env_src.cfr)
   );
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Envelope source against the clip output
+  // ---------------------------------------------------------------------------
+  // A group handed to the envelope at an edge leaves the clip five edges
+  // later. It is zero in a beat that is not valid. Below the level handed
+  // over with it, it equals the clip output, and above that level the output
+  // is within the clip's bound of L + 2.
+  localparam int unsigned ClipCycles = 5;
+
+  typedef struct {
+    group_t                              v;
+    logic                                enable;
+    logic [tdpd_cfr_pkg::LevelWidth-1:0] level;
+  } env_tap_t;
+
+  env_tap_t    env_tap          [ClipCycles];
+  int unsigned live_edges = 0;
+  int unsigned hook_errors = 0;
+  int unsigned hook_checked = 0;
+
+  function automatic logic [2*SampleWidth:0] magnitude_sq(sample_t x);
+    return (2 * SampleWidth + 1)'(x.i * x.i) + (2 * SampleWidth + 1)'(x.q * x.q);
+  endfunction
+
+  always @(posedge clk) begin
+    if (live_edges >= ClipCycles + 1) begin
+      env_tap_t entry;
+      entry = env_tap[ClipCycles-1];
+      for (int l = 0; l < Lanes; l++) begin
+        logic bad;
+        logic [2*SampleWidth:0] level_sq;
+        logic [2*SampleWidth:0] bound_sq;
+        level_sq = (2 * SampleWidth + 1)'(entry.level) * (2 * SampleWidth + 1)'(entry.level);
+        bound_sq = (2 * SampleWidth + 1)'(entry.level + 2);
+        bound_sq = bound_sq * bound_sq;
+        if (!tx_out.valid) bad = (entry.v[l] !== '0);
+        else if (entry.enable && magnitude_sq(entry.v[l]) > level_sq)
+          bad = (magnitude_sq(tx_out.data[l]) > bound_sq);
+        else bad = (tx_out.data[l] !== entry.v[l]);
+        if (bad) begin
+          hook_errors++;
+          if (hook_errors <= MaxReports) begin
+            $error("envelope source lane %0d: v %h, enable %b, level %h, clip output %h valid %b",
+                   l, entry.v[l], entry.enable, entry.level, tx_out.data[l], tx_out.valid);
+          end
+        end
+      end
+      hook_checked++;
+    end
+    live_edges = rst_n ? live_edges + 1 : 0;
+    for (int d = ClipCycles - 1; d > 0; d--) env_tap[d] = env_tap[d-1];
+    env_tap[0] = '{env_src.v, env_src.clip_enable, env_src.clip_level};
+  end
 
   // ---------------------------------------------------------------------------
   // Stimulus and comparison, one file line per edge
@@ -169,6 +225,9 @@ module tdpd_cfr_tb;
       $fatal(1, "expected file continues past the %0d stimulus cycles", cycle);
     if (compared == 0) $fatal(1, "no cycle was compared");
     if (errors != 0) $fatal(1, "CFR unit FAIL: %0d of %0d cycles differ", errors, compared);
+    if (hook_checked == 0) $fatal(1, "envelope source never checked");
+    if (hook_errors != 0)
+      $fatal(1, "CFR unit FAIL: envelope source wrong in %0d lanes", hook_errors);
     $display("CFR unit PASS: %0d cycles compared", compared);
     $finish;
   end

@@ -5,7 +5,8 @@
 module tdpd_regs_tb;
   import tdpd_pkg::*;
 
-  localparam int unsigned Windows = 13;
+  localparam int unsigned Windows = 14;
+  localparam int unsigned EnvSpacing = 20;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -57,7 +58,8 @@ module tdpd_regs_tb;
       .win_cap_u  (wins[9].host),
       .win_cap_y  (wins[10].host),
       .win_cap_obs(wins[11].host),
-      .win_cap    (wins[12].host)
+      .win_cap    (wins[12].host),
+      .win_env    (wins[13].host)
   );
 
   int model_errors[Windows];
@@ -155,12 +157,24 @@ module tdpd_regs_tb;
     add(16'h1D8, 16, 0);
     add(16'h1DC, 16, 0);
     add(16'h1E0, 16, 0);
+    add(16'h400, 1, 0);
+    add(16'h404, 16, 32'hFFFF);
+    add(16'h408, 1, 0);
+    add(16'h40C, 13, 0, -1024, 3072, 1'b1);
+    add(16'h410, 16, 0);
+    add(16'h414, 16, 32'hFFFF);
+    add(16'h420, 18, 32'h10000, -1, -1, 1'b1);
+    for (int t = 1; t < 8; t++) add(16'h420 + 16'(4 * t), 18, 0, -1, -1, 1'b1);
   endtask
+
+  function automatic logic [31:0] field_mask(field_t f);
+    return (f.width == 32) ? 32'hFFFF_FFFF : (32'h1 << f.width) - 1;
+  endfunction
 
   function automatic logic [31:0] field_value(field_t f, logic [31:0] raw);
     logic [31:0] mask;
     logic [31:0] v;
-    mask = (f.width == 32) ? 32'hFFFF_FFFF : (32'h1 << f.width) - 1;
+    mask = field_mask(f);
     v    = raw & mask;
     if (f.is_signed && v[f.width-1]) v = v | ~mask;
     return v;
@@ -235,13 +249,17 @@ module tdpd_regs_tb;
   // Apply and command monitors
   // ---------------------------------------------------------------------------
   int apply_count = 0;
+  int edge_count = 0;
+  int apply_edge[$];
   logic last_structure;
   cfg_t last_cfg;
   int cmd_count[5];
 
   always @(posedge clk) begin
+    edge_count++;
     if (rst_n && cfg.apply) begin
       apply_count++;
+      apply_edge.push_back(edge_count - 1);
       last_structure = cfg.structure_change;
       last_cfg = cfg.cfg;
       if (cfg.drain_req) fail("drain request still high at apply");
@@ -294,7 +312,7 @@ module tdpd_regs_tb;
     rd(20'h00200, 0, 1'b1);
     rd(20'h001E4, 0, 1'b1);
     rd(20'h01100, 0, 1'b1);
-    rd(20'hD0000, 0, 1'b1);
+    rd(20'hE0000, 0, 1'b1);
     rd(20'hF1234, 0, 1'b1);
     wr(20'h30001, 32'h1, 1'b1);
   endtask
@@ -308,11 +326,16 @@ module tdpd_regs_tb;
       rd(20'(f.offset) + 20'h200, f.reset);
       wr(20'(f.offset) + 20'h200, 32'h1, 1'b1);
       value = $urandom;
-      if (f.low >= 0) value = 32'($urandom_range(f.low, f.high)) | (value & 32'hFFFF_FF00);
+      if (f.low >= 0) begin
+        value = 32'($urandom_range(f.low, f.high)) | (value & 32'hFFFF_FF00);
+      end else if (f.high >= 0) begin
+        value = 32'(f.low + int'($urandom_range(0, f.high - f.low))) & field_mask(f) |
+            (value & ~field_mask(f));
+      end
       wr(20'(f.offset), value);
       rd(20'(f.offset), field_value(f, value));
       rd(20'(f.offset) + 20'h200, f.reset);
-      if (f.low > 0) begin
+      if (f.low > 0 || (f.high >= 0 && f.is_signed && f.low > -(1 << (f.width - 1)))) begin
         wr(20'(f.offset), 32'(f.low - 1), 1'b1);
         rd(20'(f.offset), field_value(f, value));
       end
@@ -384,6 +407,8 @@ module tdpd_regs_tb;
       int          waits;
       apb(1'b0, 20'h00300 + 20'(4 * i), 0, 0, rdata, err, waits);
       wr(20'h00100 + 20'(4 * i), (rdata == 1) ? 32'h2 : 32'h1);
+      // keep the previous apply edge far enough back to be taken at once
+      repeat (EnvSpacing) @(negedge clk);
       wr(20'h0000C, 32'h20);
       repeat (4) @(negedge clk);
       if (apply_count != previous + 2 + i || !last_structure) begin
@@ -394,6 +419,96 @@ module tdpd_regs_tb;
              last_structure
              ));
       end
+    end
+    cfg.drained = 1'b0;
+  endtask
+
+  task automatic test_env();
+    int first;
+    int previous;
+    cfg.drained = 1'b1;
+    ctl.safe    = 1'b1;
+
+    // the group and its active copy end where the table ends
+    rd(20'h00418, 0, 1'b1);
+    rd(20'h0041C, 0, 1'b1);
+    rd(20'h00440, 0, 1'b1);
+    rd(20'h004FC, 0, 1'b1);
+    rd(20'h00618, 0, 1'b1);
+    rd(20'h00640, 0, 1'b1);
+    rd(20'h006FC, 0, 1'b1);
+    rd(20'h00500, 0, 1'b1);
+    rd(20'h00700, 0, 1'b1);
+    rd(20'h00800, 0, 1'b1);
+    wr(20'h0041C, 32'h1, 1'b1);
+    wr(20'h00600, 32'h1, 1'b1);
+
+    // delay limits, sign extension and refusals on the strobed value
+    wr(20'h0040C, 32'hFFFF_FC00);
+    rd(20'h0040C, 32'hFFFF_FC00);
+    wr(20'h0040C, 32'h0000_0C00);
+    rd(20'h0040C, 32'h0000_0C00);
+    wr(20'h0040C, 32'h0000_1C00);
+    rd(20'h0040C, 32'hFFFF_FC00);
+    wr(20'h0040C, 32'hFFFF_FBFF, 1'b1);
+    wr(20'h0040C, 32'h0000_0C01, 1'b1);
+    wr(20'h0040C, 32'h0000_1000, 1'b1);
+    wr(20'h0040C, 32'h0000_0FFF, 1'b1);
+    rd(20'h0040C, 32'hFFFF_FC00);
+    wr(20'h0040C, 32'h0000_0005, 1'b0, 4'b0001);
+    rd(20'h0040C, 32'hFFFF_FC05);
+    wr(20'h0040C, 32'h0000_1000, 1'b1, 4'b0010);
+    rd(20'h0040C, 32'hFFFF_FC05);
+    wr(20'h0040C, 32'h0000_0B00, 1'b0, 4'b0010);
+    rd(20'h0040C, 32'h0000_0B05);
+    wr(20'h0040C, 32'hFFFF_FF80);
+    rd(20'h0040C, 32'hFFFF_FF80);
+    note(16'h040C, 32'hFFFF_FF80);
+    wr(20'h00420, 32'h0002_0000);
+    rd(20'h00420, 32'hFFFE_0000);
+    wr(20'h00420, 32'h0001_FFFF);
+    rd(20'h00420, 32'h0001_FFFF);
+    note(16'h0420, 32'h0001_FFFF);
+
+    // the shadow bank select reaches the envelope unit before any apply
+    wr(20'h00408, 32'h1);
+    note(16'h0408, 32'h1);
+    @(negedge clk);
+    if (cfg.env_shadow_bank !== 1'b1 || cfg.cfg.env.bank !== 1'b0) begin
+      fail("shadow bank select not passed on, or active bank changed without an apply");
+    end
+    rd(20'h00608, 0);
+
+    // an apply edge right after another waits until 20 edges lie between them
+    repeat (EnvSpacing) @(negedge clk);
+    previous = apply_count;
+    wr(20'h0000C, 32'h20);
+    repeat (4) @(negedge clk);
+    if (apply_count != previous + 1) fail("spaced apply not taken at once");
+    first = apply_edge[$];
+    if (cfg.env_shadow_bank !== 1'b1 || cfg.cfg.env.bank !== 1'b1) fail("bank select not applied");
+    wr(20'h00408, 32'h0);
+    note(16'h0408, 32'h0);
+    wr(20'h0000C, 32'h20);
+    if (apply_count != previous + 1) fail("second apply taken too early");
+    rd(20'h00010, 32'h0000_0407);
+    while (apply_count == previous + 1 && edge_count < first + 3 * EnvSpacing) @(negedge clk);
+    if (apply_count != previous + 2) begin
+      fail("second apply never taken");
+    end else if (apply_edge[$] != first + EnvSpacing) begin
+      fail($sformatf(
+           "second apply edge %0d edges after the first, expected %0d",
+           apply_edge[$] - first,
+           EnvSpacing
+           ));
+    end
+    rd(20'h00010, 32'h0000_0404);
+    foreach (fields[i]) begin
+      if (fields[i].offset >= 16'h400) rd(20'(fields[i].offset) + 20'h200, fields[i].written);
+    end
+    if (cfg.cfg.env.bank !== 1'b0 || cfg.cfg.env.delay !== -13'sd128 ||
+        cfg.cfg.env.fir[0] !== 18'h1FFFF) begin
+      fail("applied envelope fields wrong");
     end
     cfg.drained = 1'b0;
   endtask
@@ -441,10 +556,12 @@ module tdpd_regs_tb;
     events[3]  = 8'h05;
     events[7]  = 8'h01;
     events[12] = 8'h80;
+    events[13] = 8'hFF;
     @(negedge clk);
     events[3]  = 8'h00;
     events[7]  = 8'h00;
     events[12] = 8'h00;
+    events[13] = 8'h00;
     rd(20'h00020, 32'h0500_0000);
     rd(20'h00024, 32'h0100_0000);
     rd(20'h0002C, 32'h0000_0080);
@@ -479,6 +596,7 @@ module tdpd_regs_tb;
     test_reset_access();
     test_config();
     test_apply();
+    test_env();
     test_commands();
     test_windows();
     test_interrupts();

@@ -197,6 +197,7 @@ module tdpd_stat_tb;
     events.commit        = 1'b0;
     events.rollback      = 1'b0;
     events.frozen        = 1'b0;
+    events.env_clamped   = 1'b0;
     cfg_bus.cfg                        = '0;
     cfg_bus.cfg.stat.power_window_log2 = 4'd10;
     cfg_bus.cfg.stat.trip_level        = '1;
