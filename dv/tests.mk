@@ -9,7 +9,8 @@ TEST_DIR := $(BUILD)/test
 # -----------------------------------------------------------------------------
 # Each passes when its command exits with 0. make test and the goal ci start
 # these ahead of the design's tests, which do not wait for them.
-CHECK_TESTS := model_selftest twin_check regs_header table_pow table_rsqrt table_stat table_sup_log
+CHECK_TESTS := model_selftest twin_check regs_header table_pow table_rsqrt table_stat table_sup_log \
+               table_env
 
 model_selftest_CHECK := $(PYTHON) dv/model/selftest.py
 twin_check_CHECK     := $(PYTHON) dv/model/run_twin.py --check
@@ -25,6 +26,7 @@ $(eval $(call table_check,pow,rtl/common/gen_pow_table.py,--output,rtl/common/td
 $(eval $(call table_check,rsqrt,rtl/common/gen_rsqrt_table.py,--out,rtl/common/tdpd_rsqrt_table.sv))
 $(eval $(call table_check,stat,rtl/stat/gen_stat_tables.py,--out,rtl/stat/tdpd_stat_tables.sv))
 $(eval $(call table_check,sup_log,rtl/sup/gen_sup_log_table.py,--out,rtl/sup/tdpd_sup_log_table.sv))
+$(eval $(call table_check,env,rtl/env/gen_env_tables.py,--out,rtl/env/tdpd_env_tables.sv))
 
 .PHONY: selfcheck
 selfcheck: $(CHECK_TESTS:%=$(TEST_DIR)/%/result)
@@ -215,6 +217,28 @@ unit_stat_macros_PREP  := $(PYTHON) dv/unit/stat/gen_stat_case.py spectrum --see
 unit_stat_macros_ARGS  := +define+TDPD_ASAP7_MACROS +case=$(TEST_DIR)/unit_stat_macros/case
 UNIT_TESTS += unit_stat_macros
 
+# envelope unit against the expected stream of the specification's path
+UNIT_ENV_CASES := mixed window reset sweep
+define env_case
+unit_env_$(1)_FILES := dv/unit/env/files.f
+unit_env_$(1)_TOP   := tdpd_env_tb
+unit_env_$(1)_PREP  := $$(PYTHON) dv/unit/env/gen_env_case.py $$(TEST_DIR)/unit_env_$(1)/case --scenario $(1) --seed 1
+unit_env_$(1)_ARGS  := +stim=$$(TEST_DIR)/unit_env_$(1)/case/stim.txt +exp=$$(TEST_DIR)/unit_env_$(1)/case/exp.txt
+endef
+$(foreach c,$(UNIT_ENV_CASES),$(eval $(call env_case,$(c))))
+UNIT_TESTS += $(UNIT_ENV_CASES:%=unit_env_%)
+
+# resets in traffic from a random start state of the unit
+unit_env_reset_RANDOM := tdpd_env
+
+# a longer run of settings epochs from a random start state, on another seed
+unit_env_long_FILES  := dv/unit/env/files.f
+unit_env_long_TOP    := tdpd_env_tb
+unit_env_long_PREP   := $(PYTHON) dv/unit/env/gen_env_case.py $(TEST_DIR)/unit_env_long/case --scenario long --seed 2
+unit_env_long_ARGS   := +stim=$(TEST_DIR)/unit_env_long/case/stim.txt +exp=$(TEST_DIR)/unit_env_long/case/exp.txt
+unit_env_long_RANDOM := tdpd_env
+UNIT_TESTS += unit_env_long
+
 # the update equations in float64, which catch a sign or conjugation slip
 $(TEST_DIR)/learn_float/result: FORCE
 	@mkdir -p $(@D)
@@ -233,6 +257,7 @@ tdpd_cfr_tb_PASS          := ^CFR unit PASS: [0-9]+ cycles compared$$
 tdpd_cfr_stage_tb_PASS    := ^CFR stage PASS: [0-9]+ cycles compared, [0-9]+ idle beats carried a pulse$$
 tdpd_cfr_halfband_tb_PASS := ^halfband PASS: [0-9]+ groups compared$$
 tdpd_coef_tb_PASS         := ^tdpd_coef_tb: 1 passed, 0 failed$$
+tdpd_env_tb_PASS          := ^envelope unit PASS: [0-9]+ cycles compared, [0-9]+ beats with codes, [0-9]+ beats of 0xFFFF$$
 tdpd_gate_reset_tb_PASS   := ^GATE RESET PASS$$
 tdpd_learn_tb_PASS        := ^learn tb: PASS$$
 tdpd_pachar_tb_PASS       := ^PASS [^ ]+: [0-9]+ blocks, [0-9]+ done pulses, [0-9]+ saturated blocks$$
@@ -265,6 +290,13 @@ TOP_FILES := $(RTL_F) $(SVA_F) $(TB_F)
 
 # closing line of the top-level testbench on a pass
 CASE_PASS := ^CASE [^ ]+ PASS$$
+
+# supply stream cases, which make env runs alone with their summary
+ENV_CASES := $(filter env_%,$(TOP_CASES))
+
+.PHONY: env
+env: case-list $(ENV_CASES:%=$(TEST_DIR)/%/result)
+	@$(PYTHON) dv/summary.py $(TEST_DIR) $(sort $(ENV_CASES))
 
 # An empty list means that the generator did not start, which must not pass
 # as a run with no cases.

@@ -10,7 +10,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from tdpd_model import cfrcheck, checks, learncheck, loopcheck, statcheck  # noqa: E402
+from tdpd_model import cfrcheck, checks, envcheck, learncheck, loopcheck, statcheck  # noqa: E402
 from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.stream import read_stream  # noqa: E402
 
@@ -34,7 +34,7 @@ def main():
         return 1
 
     # the closed-loop checks read their own windows of a long dump
-    if not set(meta["checks"]) <= loopcheck.CHECKS | learncheck.CHECKS | statcheck.CHECKS:
+    if not set(meta["checks"]) <= loopcheck.CHECKS | learncheck.CHECKS | statcheck.CHECKS | envcheck.CHECKS:
         dump = read_stream(dump_path)
         expect = read_stream(os.path.join(args.outdir, "expect.txt"))
     valid = arrays["valid"]
@@ -48,6 +48,8 @@ def main():
             ok, message = learncheck.run(name, meta, arrays, args.outdir)
         elif name in statcheck.CHECKS:
             ok, message = statcheck.run(name, meta, arrays, regimes, args.outdir)
+        elif name in envcheck.CHECKS:
+            ok, message = envcheck.run(name, meta, arrays, args.outdir)
         elif name == "expect":
             ok, message = checks.check_expect(dump, expect)
         elif name == "windows":

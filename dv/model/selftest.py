@@ -18,6 +18,8 @@ from tdpd_model import actuator, cfr, cfrcheck, coefsets, measure, ofdm, powtab,
 from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.emulate import synthetic_dump, write_dump  # noqa: E402
 
+import selftest_env  # noqa: E402
+
 failures = []
 
 
@@ -383,6 +385,7 @@ def main():
     peak_cancellation(rng)
     post_checks(rng)
     cfr_post_check(rng)
+    selftest_env.run(check)
     print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
     return 1 if failures else 0
 

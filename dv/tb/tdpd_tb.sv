@@ -26,22 +26,24 @@ module tdpd_tb;
   // ---------------------------------------------------------------------------
   // Block under test
   // ---------------------------------------------------------------------------
-  logic                 s_axis_tx_tvalid = 1'b0;
-  logic                 s_axis_tx_tready;
-  logic [BeatWidth-1:0] s_axis_tx_tdata = '0;
-  logic                 m_axis_tx_tvalid;
-  logic [BeatWidth-1:0] m_axis_tx_tdata;
-  logic                 s_axis_obs_tvalid;
-  logic                 s_axis_obs_tready;
-  logic [BeatWidth-1:0] s_axis_obs_tdata;
-  logic                 irq;
+  logic                    s_axis_tx_tvalid = 1'b0;
+  logic                    s_axis_tx_tready;
+  logic [   BeatWidth-1:0] s_axis_tx_tdata = '0;
+  logic                    m_axis_tx_tvalid;
+  logic [   BeatWidth-1:0] m_axis_tx_tdata;
+  logic                    m_axis_env_tvalid;
+  logic [EnvBeatWidth-1:0] m_axis_env_tdata;
+  logic                    s_axis_obs_tvalid;
+  logic                    s_axis_obs_tready;
+  logic [   BeatWidth-1:0] s_axis_obs_tdata;
+  logic                    irq;
 
   // observation input: path when enabled, else the file driver
-  logic                 file_obs_tvalid = 1'b0;
-  logic [BeatWidth-1:0] file_obs_tdata = '0;
-  logic                 path_tvalid;
-  logic [BeatWidth-1:0] path_tdata;
-  logic                 path_active;
+  logic                    file_obs_tvalid = 1'b0;
+  logic [   BeatWidth-1:0] file_obs_tdata = '0;
+  logic                    path_tvalid;
+  logic [   BeatWidth-1:0] path_tdata;
+  logic                    path_active;
 
   tdpd_obs_path #(
       .Seed(1)
@@ -71,6 +73,8 @@ module tdpd_tb;
       .s_axis_tx_tdata  (s_axis_tx_tdata),
       .m_axis_tx_tvalid (m_axis_tx_tvalid),
       .m_axis_tx_tdata  (m_axis_tx_tdata),
+      .m_axis_env_tvalid(m_axis_env_tvalid),
+      .m_axis_env_tdata (m_axis_env_tdata),
       .s_axis_obs_tvalid(s_axis_obs_tvalid),
       .s_axis_obs_tready(s_axis_obs_tready),
       .s_axis_obs_tdata (s_axis_obs_tdata),
@@ -100,6 +104,13 @@ module tdpd_tb;
       .s_axis_obs_tready(s_axis_obs_tready),
       .pready           (apb.pready),
       .irq              (irq)
+  );
+
+  tdpd_tb_env_chk u_env_chk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axis_env_tvalid(m_axis_env_tvalid),
+      .m_axis_env_tdata (m_axis_env_tdata)
   );
 
   tdpd_tb_apb_chk u_apb_chk (
@@ -138,6 +149,7 @@ module tdpd_tb;
   tdpd_tb_stream     tx_stream = new("transmit");
   tdpd_tb_stream     obs_stream = new("observation");
   tdpd_tb_scoreboard board = new();
+  tdpd_tb_env_board  env_board = new();
   tdpd_tb_apb_master master;
 
   string             case_dir;
@@ -171,9 +183,12 @@ module tdpd_tb;
     file_obs_tvalid  <= obs_beat[BeatBits];
     file_obs_tdata   <= obs_beat[BeatBits-1:0];
 
-    if (tx_stream.started && cycle < stop_cycle)
+    if (tx_stream.started && cycle < stop_cycle) begin
       board.sample(cycle - tx_stream.edge_of(0) - int'(OutLatency), m_axis_tx_tvalid,
                    m_axis_tx_tdata);
+      env_board.sample(cycle - tx_stream.edge_of(0) - int'(OutLatency), m_axis_env_tvalid,
+                       m_axis_env_tdata);
+    end
 
     // observation beats as the block samples them at this edge
     if (obs_record_fd != 0 && cycle < obs_record_until)
@@ -200,12 +215,17 @@ module tdpd_tb;
     if (finished) return;
     finished = 1'b1;
     board.close();
+    env_board.close();
     if (read_log != 0) $fclose(read_log);
     if (obs_record_fd != 0) $fclose(obs_record_fd);
     $display(
         "case %s: %0d cycles, %0d output lines compared, %0d APB transfers, %0d beats in, %0d out",
         case_name, cycle, board.compared, u_apb_chk.transfers, u_port_chk.beats_in,
         u_port_chk.beats_out);
+    $display(
+        "supply of %s: %0d lines compared, %0d beats of reset codes, %0d in reset, %0d in fill",
+        case_name, env_board.compared, u_env_chk.beats_constant, u_env_chk.beats_reset,
+        u_env_chk.beats_fill);
     if (errors == 0) begin
       $display("CASE %s PASS", case_name);
       $finish;
@@ -470,6 +490,18 @@ module tdpd_tb;
         end
         return;
       end
+    end else if (word == "env_expect") begin
+      good = parse_args(words, "sd", hex, dec, name);
+      if (good) begin
+        u_env_chk.constant = 1'b0;
+        if (!env_board.load(join_path(case_dir, name), dec[0])) finish_case();
+      end
+    end else if (word == "env_dump") begin
+      good = parse_args(words, "s", hex, dec, name);
+      if (good && !env_board.open_dump(join_path(case_dir, name))) finish_case();
+    end else if (word == "env_nocheck") begin
+      good = parse_args(words, "", hex, dec, name);
+      if (good) u_env_chk.constant = 1'b0;
     end else if (word == "at") begin
       good = parse_args(words, "d", hex, dec, name);
       if (good) do_at(dec[0]);
@@ -482,6 +514,9 @@ module tdpd_tb;
     end else if (word == "write_strb") begin
       good = parse_args(words, "hhh", hex, dec, name) && hex[2] <= 32'hF;
       if (good) do_write(hex[0], hex[1], hex[2][3:0], 1'b0);
+    end else if (word == "write_strb_err") begin
+      good = parse_args(words, "hhh", hex, dec, name) && hex[2] <= 32'hF;
+      if (good) do_write(hex[0], hex[1], hex[2][3:0], 1'b1);
     end else if (word == "write_err") begin
       good = parse_args(words, "hh", hex, dec, name);
       if (good) do_write(hex[0], hex[1], 4'hF, 1'b1);

@@ -8,6 +8,7 @@ package tdpd_tb_pkg;
   // Constants
   // ---------------------------------------------------------------------------
   localparam int unsigned BeatBits = 128;
+  localparam int unsigned EnvBits = 64;
   localparam int unsigned OutLatency = 94;
   localparam int unsigned EndTail = 100;
   localparam int unsigned ResetCycles = 16;
@@ -20,6 +21,7 @@ package tdpd_tb_pkg;
 
   // skip flag, then valid, then data
   typedef bit [BeatBits+1:0] expect_t;
+  typedef bit [EnvBits+1:0] env_expect_t;
 
   // ---------------------------------------------------------------------------
   // Failure bookkeeping
@@ -323,6 +325,155 @@ package tdpd_tb_pkg;
                   int'(lines.size()) - 1 - last_index,
                   last_index,
                   lines.size()
+                  ));
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Supply stream scoreboard and dump
+  // ---------------------------------------------------------------------------
+  // "V DATA" with 16 hexadecimal digits of tdata[63:0], or X for a line that
+  // is not compared
+  function automatic bit parse_env_line(input string text, output env_expect_t line);
+    int                last;
+    byte               c;
+    bit  [        3:0] nibble;
+    bit  [EnvBits-1:0] data;
+    line = '0;
+    last = text.len() - 1;
+    while (last >= 0 && is_space(text[last])) last--;
+    if (last == 0 && (text[0] == "X" || text[0] == "x")) begin
+      line = {1'b1, {(EnvBits + 1) {1'b0}}};
+      return 1'b1;
+    end
+    if (last != 1 + EnvBits / 4 || text[1] != " ") return 1'b0;
+    if (text[0] != "0" && text[0] != "1") return 1'b0;
+    data = '0;
+    for (int i = 2; i <= last; i++) begin
+      c = text[i];
+      if (c >= "0" && c <= "9") nibble = 4'(c - 8'h30);
+      else if (c >= "a" && c <= "f") nibble = 4'(c - 8'h57);
+      else if (c >= "A" && c <= "F") nibble = 4'(c - 8'h37);
+      else return 1'b0;
+      data = {data[EnvBits-5:0], nibble};
+    end
+    line = {1'b0, text[0] == "1", data};
+    return 1'b1;
+  endfunction
+
+  // Line i of the expected stream is the supply beat sampled on the edge that
+  // samples transmit output line i - pre, so that it leaves with that line.
+  class tdpd_tb_env_board;
+    env_expect_t lines       [$];
+    bit          have_expect;
+    int          first;
+    int          dump_fd;
+    int          first_index;
+    int          last_index;
+    bit          sampled;
+    int unsigned compared;
+    int unsigned mismatches;
+
+    function new();
+      have_expect = 1'b0;
+      first       = 0;
+      dump_fd     = 0;
+      first_index = 0;
+      last_index  = 0;
+      sampled     = 1'b0;
+      compared    = 0;
+      mismatches  = 0;
+    endfunction
+
+    function bit load(input string path, input int pre);
+      int fd;
+      int number;
+      string text;
+      env_expect_t line;
+      if (have_expect) begin
+        fail_loud("supply expect given twice");
+        return 1'b0;
+      end
+      if (sampled) begin
+        fail_loud($sformatf("supply expect given after line %0d", last_index));
+        return 1'b0;
+      end
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail_loud($sformatf("cannot open supply expect file %s", path));
+        return 1'b0;
+      end
+      number = 0;
+      while ($fgets(
+          text, fd
+      ) != 0) begin
+        number++;
+        text = clean_line(text);
+        if (text.len() == 0) continue;
+        if (!parse_env_line(text, line)) begin
+          fail_loud($sformatf("%s:%0d: bad supply expect line '%s'", path, number, text));
+          $fclose(fd);
+          return 1'b0;
+        end
+        lines.push_back(line);
+      end
+      $fclose(fd);
+      have_expect = 1'b1;
+      first = -pre;
+      return 1'b1;
+    endfunction
+
+    function bit open_dump(input string path);
+      if (dump_fd != 0 || sampled) begin
+        fail_loud("supply dump given twice or after the stream started");
+        return 1'b0;
+      end
+      dump_fd = $fopen(path, "w");
+      if (dump_fd == 0) begin
+        fail_loud($sformatf("cannot write supply dump file %s", path));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void sample (input int index, input logic valid, input logic [EnvBits-1:0] data);
+      env_expect_t line;
+      int          offset;
+      if (!have_expect && dump_fd == 0) return;
+      if (index < first) return;
+      if (!sampled) first_index = index;
+      sampled    = 1'b1;
+      last_index = index;
+      if (dump_fd != 0) $fwrite(dump_fd, "%0d %b %016h\n", index, valid, data);
+      offset = index - first;
+      if (!have_expect || offset >= lines.size()) return;
+      line = lines[offset];
+      if (line[EnvBits+1]) return;
+      compared++;
+      if (valid !== line[EnvBits] || data !== line[EnvBits-1:0]) begin
+        mismatches++;
+        fail($sformatf(
+             "supply line %0d: got %b %016h, expected %b %016h",
+             index,
+             valid,
+             data,
+             line[EnvBits],
+             line[EnvBits-1:0]
+             ));
+      end
+    endfunction
+
+    function void close();
+      if (dump_fd != 0) $fclose(dump_fd);
+      dump_fd = 0;
+      if (have_expect && (!sampled || first_index != first ||
+                          last_index - first < int'(lines.size()) - 1))
+        fail_loud($sformatf(
+                  "supply lines %0d to %0d expected, lines %0d to %0d sampled",
+                  first,
+                  first + int'(lines.size()) - 1,
+                  sampled ? first_index : 0,
+                  sampled ? last_index : -1
                   ));
     endfunction
   endclass
