@@ -19,7 +19,7 @@ PNR_SDC ?= syn/pnr/tdpd_pnr.sdc
 # Modules kept as hard blocks, each read from the abstract of its own run in
 # build/pnr/MODULE (MODULE.lef, MODULE_WC.lib, MODULE_BC.lib, 6_final.gds)
 PNR_HARD ?=
-PNR_HARD_DIR = $(CURDIR)/$(BUILD)/pnr
+PNR_HARD_DIR = $(abspath $(BUILD))/pnr
 
 # Flow targets of a run. A sub-block run adds its abstract for the unit.
 PNR_TARGETS ?= finish
@@ -31,7 +31,7 @@ PNR_BODY ?=
 # setup uncertainty held back for layout, and the hard blocks as instances
 pnr_synth = \
   rm -rf $(2) && mkdir -p $(2)/synth && \
-  gatesyn tools/synth_pnr.tcl $(CURDIR) $(CURDIR)/$(2)/synth $(1) $(PNR_THREADS) $(PNR_EFFORT) \
+  gatesyn tools/synth_pnr.tcl $(CURDIR) $(abspath $(2))/synth $(1) $(PNR_THREADS) $(PNR_EFFORT) \
     $(PNR_MARGIN) $(PNR_PARAMETERS) $(foreach b,$(PNR_HARD),-hard $(b) $(PNR_HARD_DIR)/$(b)/results/$(b)_WC.lib) \
     > $(2)/synth/synth.log 2> $(2)/synth/synth.err \
     || { tail -20 $(2)/synth/synth.err; exit 1; }; \
@@ -46,12 +46,12 @@ pnr_flow = \
   cp $(PNR_SDC) $(2)/results/1_2_yosys.sdc && \
   $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) \
-    PNR_DIR=$(CURDIR)/$(2) PNR_NETLIST=$(CURDIR)/$(2)/synth/$(1).v \
+    PNR_DIR=$(abspath $(2)) PNR_NETLIST=$(abspath $(2))/synth/$(1).v \
     PNR_HARD="$(PNR_HARD)" PNR_HARD_DIR=$(PNR_HARD_DIR) PNR_BODY=$(PNR_BODY) \
-    LOG_DIR=$(CURDIR)/$(2)/logs OBJECTS_DIR=$(CURDIR)/$(2)/objects \
-    REPORTS_DIR=$(CURDIR)/$(2)/reports RESULTS_DIR=$(CURDIR)/$(2)/results \
+    LOG_DIR=$(abspath $(2))/logs OBJECTS_DIR=$(abspath $(2))/objects \
+    REPORTS_DIR=$(abspath $(2))/reports RESULTS_DIR=$(abspath $(2))/results \
     SDC_FILE=$(CURDIR)/$(PNR_SDC) OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES) \
-    -o $(CURDIR)/$(2)/results/1_2_yosys.v -o $(CURDIR)/$(2)/results/1_2_yosys.sdc \
+    -o $(abspath $(2))/results/1_2_yosys.v -o $(abspath $(2))/results/1_2_yosys.sdc \
     $(PNR_TARGETS) > $(2)/flow.log 2>&1 || { tail -30 $(2)/flow.log; exit 1; }
 
 # $(call pnr_hard_check,NAME) fails unless hard block NAME has its abstract

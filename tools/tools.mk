@@ -38,7 +38,7 @@ SYNTH_EFFORT  ?= 2
 # and the reference for the equivalence check.
 synth_run = \
   mkdir -p $(2) && \
-  gatesyn tools/synth.tcl $(CURDIR) $(CURDIR)/$(2) $(1) $(SYNTH_THREADS) $(SYNTH_EFFORT) $(if $(3),$(abspath $(3))) \
+  gatesyn tools/synth.tcl $(CURDIR) $(abspath $(2)) $(1) $(SYNTH_THREADS) $(SYNTH_EFFORT) $(if $(3),$(abspath $(3))) \
     > $(2)/synth.log 2> $(2)/synth.err || { tail -20 $(2)/synth.err; exit 1; }; \
   test -s $(2)/timing.rpt || { echo "synth: no timing report for $(1)"; exit 1; }; \
   { echo "worst path of each unit (logic depth in cells)"; \
