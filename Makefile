@@ -50,7 +50,7 @@ elab:
 # The whole block gives the timing across units. Each unit is also run alone,
 # because only a run of its own gives its area.
 SYNTH_UNITS := tdpd_cfr tdpd_act tdpd_coef tdpd_cap tdpd_align tdpd_pachar tdpd_learn \
-               tdpd_sup tdpd_stat tdpd_regs
+               tdpd_sup tdpd_stat tdpd_regs tdpd_env
 
 .PHONY: synth
 synth: synth-$(TOP) $(SYNTH_UNITS:%=synth-%)
@@ -72,7 +72,8 @@ synth-%: FORCE
 # "Flow").
 include tools/pnr.mk
 
-PNR_UNITS := tdpd_sup tdpd_regs tdpd_cap tdpd_coef tdpd_stat tdpd_pachar tdpd_align tdpd_cfr
+PNR_UNITS := tdpd_sup tdpd_regs tdpd_cap tdpd_coef tdpd_stat tdpd_env tdpd_pachar tdpd_align \
+             tdpd_cfr
 PNR_DIRS   = $(PNR_UNITS:%=$(BUILD)/pnr/%)
 
 .PHONY: pnr
@@ -138,7 +139,7 @@ pnr-%: FORCE
 # eq-NAME synthesizes unit NAME with its stages and reference into
 # build/eq/NAME/in and proves the netlist equal to the RTL.
 EQ_DIR   := $(BUILD)/eq
-EQ_UNITS := tdpd_sup tdpd_regs tdpd_coef
+EQ_UNITS := tdpd_sup tdpd_regs tdpd_coef tdpd_env
 
 .PHONY: eq
 eq: $(EQ_UNITS:%=eq-%)
