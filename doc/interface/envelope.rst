@@ -64,10 +64,10 @@ designed stages.
 =========================================================  ======
 Stage                                                      Cycles
 =========================================================  ======
-Input register                                             1
 Squares of v and of the clip level                         1
 Squared magnitude and clip                                 1
-Normalization and square-root table                        1
+Normalization for the square root                          1
+Square-root table read                                     1
 Interpolation product                                      1
 Root sum, denormalization and limit                        1
 Shaping table read                                         1

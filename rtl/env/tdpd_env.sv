@@ -21,7 +21,7 @@ module tdpd_env
   // Settings epochs
   // ---------------------------------------------------------------------------
   // The apply pulse travels beside the first group of the new epoch, which
-  // enters the input register at edge D + 1. Each setting is loaded at the
+  // enters the path at edge D + 1. Each setting is loaded at the
   // edge before that group, or the output group seven behind it, reaches the
   // stage that uses the setting. The edges after D are below.
   localparam int unsigned ShapeEdge = 7;

@@ -28,21 +28,10 @@ module tdpd_env_mag
   localparam int unsigned RootWidth = ValueWidth;
 
   // ---------------------------------------------------------------------------
-  // Input register
-  // ---------------------------------------------------------------------------
-  group_t                  v_q;
-  logic                    enable_q;
-  logic   [LevelWidth-1:0] level_q;
-
-  always_ff @(posedge clk) begin
-    v_q      <= v;
-    enable_q <= clip_enable;
-    level_q  <= clip_level;
-  end
-
-  // ---------------------------------------------------------------------------
   // Squares of the sample and of the clip level
   // ---------------------------------------------------------------------------
+  // The squares are taken straight from the clip input, as the clip does,
+  // which leaves a stage for the table read of the square root.
   logic [       Lanes-1:0][SquareWidth-1:0] square_i_q;
   logic [       Lanes-1:0][SquareWidth-1:0] square_q_q;
   logic [LevelSqWidth-1:0]                  level_sq_q;
@@ -51,11 +40,11 @@ module tdpd_env_mag
   // (-2^15)^2 = 2^30 is the largest square, so the sign bit of the product is dropped
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      square_i_q[l] <= SquareWidth'(v_q[l].i * v_q[l].i);
-      square_q_q[l] <= SquareWidth'(v_q[l].q * v_q[l].q);
+      square_i_q[l] <= SquareWidth'(v[l].i * v[l].i);
+      square_q_q[l] <= SquareWidth'(v[l].q * v[l].q);
     end
-    level_sq_q      <= level_q * level_q;
-    square_enable_q <= enable_q;
+    level_sq_q      <= clip_level * clip_level;
+    square_enable_q <= clip_enable;
   end
 
   // ---------------------------------------------------------------------------
@@ -83,14 +72,11 @@ module tdpd_env_mag
   end
 
   // ---------------------------------------------------------------------------
-  // Normalization and square-root table
+  // Normalization
   // ---------------------------------------------------------------------------
-  logic [Lanes-1:0][ShiftWidth-1:0]    lead;
-  logic [Lanes-1:0][MagSqWidth-1:0]    normalized;
-  logic [Lanes-1:0][ ValueWidth-1:0]   value_q;
-  logic [Lanes-1:0][  StepWidth-1:0]   step_q;
-  logic [Lanes-1:0][RemainderBits-1:0] remainder_q;
-  logic [Lanes-1:0][ ShiftWidth-1:0]   shift_q;
+  logic [Lanes-1:0][ShiftWidth-1:0] lead;
+  logic [Lanes-1:0][MagSqWidth-1:0] normalized_q;
+  logic [Lanes-1:0][ShiftWidth-1:0] lead_q;
 
   // leading zero pairs, so that the shift is even
   always_comb begin
@@ -101,16 +87,30 @@ module tdpd_env_mag
           lead[l] = ShiftWidth'(Pairs - 1 - p);
         end
       end
-      normalized[l] = clipped_q[l] << (2 * lead[l]);
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      normalized_q[l] <= clipped_q[l] << (2 * lead[l]);
+      lead_q[l]       <= lead[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Square-root table
+  // ---------------------------------------------------------------------------
+  logic [Lanes-1:0][   ValueWidth-1:0] value_q;
+  logic [Lanes-1:0][    StepWidth-1:0] step_q;
+  logic [Lanes-1:0][RemainderBits-1:0] remainder_q;
+  logic [Lanes-1:0][   ShiftWidth-1:0] shift_q;
 
   // A zero magnitude indexes no table entry and reads zero, which is R(0).
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      {value_q[l], step_q[l]} <= sqrt_entry(normalized[l][MagSqWidth-1-:IndexBits]);
-      remainder_q[l] <= normalized[l][MagSqWidth-IndexBits-1-:RemainderBits];
-      shift_q[l] <= lead[l];
+      {value_q[l], step_q[l]} <= sqrt_entry(normalized_q[l][MagSqWidth-1-:IndexBits]);
+      remainder_q[l] <= normalized_q[l][MagSqWidth-IndexBits-1-:RemainderBits];
+      shift_q[l] <= lead_q[l];
     end
   end
 
