@@ -38,7 +38,7 @@
 #define TDPD_ID_RESET                       0x54445044u
 
 #define TDPD_VERSION                        0x004u        /* Block version */
-#define TDPD_VERSION_RESET                  0x00010000u
+#define TDPD_VERSION_RESET                  0x00010001u
 #define TDPD_VERSION_MAJOR_SHIFT            16u
 #define TDPD_VERSION_MAJOR_MASK             0xFFFF0000u
 #define TDPD_VERSION_MINOR_SHIFT            0u

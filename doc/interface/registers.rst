@@ -71,7 +71,7 @@ registers listed in the table below.
 Offset  Name             Access  Reset       Function
 ======  ===============  ======  ==========  =====================================
 0x000   ``ID``           RO      0x54445044  Block identifier, "TDPD" in ASCII
-0x004   ``VERSION``      RO      0x00010000  Major version [31:16], minor [15:0]
+0x004   ``VERSION``      RO      0x00010001  Major version [31:16], minor [15:0]
 0x008   ``LATENCY``      RO      94          Transmit latency in cycles
 0x00C   ``COMMAND``      WO      0           Command pulses
 0x010   ``STATUS``       RO      see below   Apply, adaptation and bank status

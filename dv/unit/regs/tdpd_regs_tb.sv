@@ -303,7 +303,7 @@ module tdpd_regs_tb;
     penable = 1'b0;
 
     apb(1'b0, 20'h00004, 0, 0, rdata, err, waits);
-    if (waits != 0 || rdata !== 32'h0001_0000 || err) fail("VERSION or its timing");
+    if (waits != 0 || rdata !== 32'h0001_0001 || err) fail("VERSION or its timing");
     rd(20'h00008, 94);
     rd(20'h0000C, 0);
     wr(20'h00000, 32'h1, 1'b1);
