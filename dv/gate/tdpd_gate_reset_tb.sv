@@ -5,6 +5,7 @@
 module tdpd_gate_reset_tb;
   import tdpd_pkg::BeatWidth;
   import tdpd_pkg::EnvBeatWidth;
+  import tdpd_pkg::EnvFillCycles;
   import tdpd_pkg::ApbAddrWidth;
 
   localparam int unsigned DefaultResetCycles = 16;
@@ -73,8 +74,10 @@ module tdpd_gate_reset_tb;
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  logic [5:0] controls;
-  assign controls = {m_axis_tx_tvalid, s_axis_tx_tready, s_axis_obs_tready, pready, pslverr, irq};
+  logic [6:0] controls;
+  assign controls = {
+    m_axis_env_tvalid, m_axis_tx_tvalid, s_axis_tx_tready, s_axis_obs_tready, pready, pslverr, irq
+  };
 
   int errors = 0;
   int edges = 0;
@@ -82,8 +85,15 @@ module tdpd_gate_reset_tb;
 
   function automatic string control_text();
     return $sformatf(
-        "m_axis_tx_tvalid %b, s_axis_tx_tready %b, s_axis_obs_tready %b, pready %b, pslverr %b, irq %b",
-        m_axis_tx_tvalid, s_axis_tx_tready, s_axis_obs_tready, pready, pslverr, irq);
+        "m_axis_env_tvalid %b, m_axis_tx_tvalid %b, s_axis_tx_tready %b, s_axis_obs_tready %b, pready %b, pslverr %b, irq %b",
+        m_axis_env_tvalid,
+        m_axis_tx_tvalid,
+        s_axis_tx_tready,
+        s_axis_obs_tready,
+        pready,
+        pslverr,
+        irq
+    );
   endfunction
 
   function automatic void fail(input string text);
@@ -98,8 +108,21 @@ module tdpd_gate_reset_tb;
 
   // pslverr is left out, because reset does not define it
   task automatic expect_low(input string when);
-    if ({controls[5:2], controls[0]} !== 5'b0)
+    if ({controls[6:2], controls[0]} !== 6'b0)
       fail($sformatf("%s: %s, expected low", when, control_text()));
+    if (m_axis_env_tdata !== '1)
+      fail($sformatf("%s: supply codes %h, expected the highest", when, m_axis_env_tdata));
+  endtask
+
+  // The supply stream is valid from the first cycle after reset, with the
+  // highest codes while the envelope path fills and known codes after it.
+  task automatic check_supply(input string when, input int cycle);
+    if (m_axis_env_tvalid !== 1'b1)
+      fail($sformatf("%s: m_axis_env_tvalid %b, expected high", when, m_axis_env_tvalid));
+    if (cycle < EnvFillCycles && m_axis_env_tdata !== '1)
+      fail($sformatf("%s: supply codes %h in fill beat %0d", when, m_axis_env_tdata, cycle));
+    if ($isunknown(m_axis_env_tdata))
+      fail($sformatf("%s: supply codes %h unknown", when, m_axis_env_tdata));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -128,9 +151,11 @@ module tdpd_gate_reset_tb;
     // idle after release
     @(posedge clk);
     rst_n <= 1'b1;
-    repeat (IdleCycles) begin
+    @(posedge clk);
+    for (int cycle = 0; cycle < IdleCycles; cycle++) begin
       @(negedge clk);
       check_known("idle after reset");
+      check_supply("idle after reset", cycle);
     end
     if (m_axis_tx_tvalid !== 1'b0 || irq !== 1'b0)
       fail($sformatf("idle after reset: %s", control_text()));
