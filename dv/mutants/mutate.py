@@ -275,7 +275,7 @@ def run_one(row, patterns):
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     folder = pathlib.Path("build") / "test" / row["test"]
-    test = subprocess.Popen(["make", "-s", str(folder / "result")], cwd=copy, env=environment,
+    test = subprocess.Popen(["make", "-s", "BUILD=build", str(folder / "result")], cwd=copy, env=environment,
                             stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                             start_new_session=True)
     try:

@@ -8,6 +8,8 @@ module tdpd_tb_cover
     input logic                    clk,
     input logic                    rst_n,
     input logic                    s_axis_tx_tvalid,
+    input logic                    m_axis_env_tvalid,
+    input logic [EnvBeatWidth-1:0] m_axis_env_tdata,
     input logic                    psel,
     input logic                    penable,
     input logic                    pwrite,
@@ -55,8 +57,29 @@ module tdpd_tb_cover
   localparam int IdxMode        = 40;
   localparam int IdxCarriers    = 52;
 
+  // shadow envelope words, (offset - 0x400) / 4
+  localparam int EnvWords       = 16;
+  localparam int EnvIdxEnable   = 0;
+  localparam int EnvIdxConst    = 1;
+  localparam int EnvIdxBank     = 2;
+  localparam int EnvIdxDelay    = 3;
+  localparam int EnvIdxFloor    = 4;
+  localparam int EnvIdxCeiling  = 5;
+  localparam int EnvIdxFir      = 8;
+  localparam int EnvShadowBase  = 'h400;
+  localparam int EnvActiveBase  = 'h600;
+  localparam int EnvTableWords  = 'h200;
+  localparam int EnvFirUnity    = 'h10000;
+  localparam int EnvFirMask     = (1 << EnvFirWidth) - 1;
+  localparam int EnvCodeMax     = 'hFFFF;
+
   // a transmit beat this recent counts as traffic in the pipeline
   localparam int TrafficSpan = 128;
+
+  // Supply codes are judged against the active settings only this long after
+  // an apply was seen, because the apply edge comes before software sees it
+  // and the envelope path takes 20 edges to carry the new settings out.
+  localparam int EnvSettleSpan = 64;
 
   // ---------------------------------------------------------------------------
   // Cover groups
@@ -260,6 +283,7 @@ module tdpd_tb_cover
       bins buffer_y     = {WIN_CAP_Y};
       bins buffer_obs   = {WIN_CAP_OBS};
       bins cap          = {WIN_CAP};
+      bins env          = {WIN_ENV};
     }
   endgroup
 
@@ -312,16 +336,79 @@ module tdpd_tb_cover
     }
   endgroup
 
-  apply_group    apply_cover = new();
-  start_group    start_cover = new();
-  event_group    event_cover = new();
-  freeze_group   freeze_cover = new();
-  align_group    align_cover = new();
-  capture_group  capture_cover = new();
-  bank_group     bank_cover = new();
-  response_group response_cover = new();
-  reset_group    reset_cover = new();
-  irq_group      irq_cover = new();
+  // Envelope settings that an apply put on air
+  typedef enum int {
+    EnvChangeNone,
+    EnvChangeTraffic,
+    EnvChangeQuiet
+  } env_change_e;
+
+  covergroup env_apply_group with function sample (
+      int enable, int bank, int delay, int fraction, int fir_reset, int change
+  );
+    env_enable: coverpoint enable {
+      bins off = {0};
+      bins on  = {1};
+    }
+    env_bank: coverpoint bank {
+      bins bank0 = {0};
+      bins bank1 = {1};
+    }
+    env_delay: coverpoint delay {
+      bins lead_max = {-1024};
+      bins zero     = {0};
+      bins lag_max  = {3072};
+    }
+    env_fraction: coverpoint fraction {
+      bins f0  = {0};
+      bins f1  = {1};
+      bins f63 = {63};
+    }
+    env_fir: coverpoint fir_reset {
+      bins reset = {1};
+      bins other = {0};
+    }
+    env_apply_kind: coverpoint change {
+      bins under_traffic   = {EnvChangeTraffic};
+      bins without_traffic = {EnvChangeQuiet};
+    }
+  endgroup
+
+  // Supply codes at the port under settled settings
+  typedef enum int {
+    EnvCodeConstant,
+    EnvCodeFloor,
+    EnvCodeCeiling
+  } env_code_e;
+
+  covergroup env_code_group with function sample (int kind);
+    env_code: coverpoint kind {
+      bins constant      = {EnvCodeConstant};
+      bins floor_clamp   = {EnvCodeFloor};
+      bins ceiling_clamp = {EnvCodeCeiling};
+    }
+  endgroup
+
+  covergroup env_table_group with function sample (int refused);
+    env_table_write: coverpoint refused {
+      bins accepted = {0};
+      bins refused  = {1};
+    }
+  endgroup
+
+  apply_group     apply_cover = new();
+  start_group     start_cover = new();
+  event_group     event_cover = new();
+  freeze_group    freeze_cover = new();
+  align_group     align_cover = new();
+  capture_group   capture_cover = new();
+  bank_group      bank_cover = new();
+  response_group  response_cover = new();
+  reset_group     reset_cover = new();
+  irq_group       irq_cover = new();
+  env_apply_group env_apply_cover = new();
+  env_code_group  env_code_cover = new();
+  env_table_group env_table_cover = new();
 
   // ---------------------------------------------------------------------------
   // Register model
@@ -329,6 +416,10 @@ module tdpd_tb_cover
   int          shadow         [ShadowWords];
   int          snapshot       [ShadowWords];
   int          active         [ShadowWords];
+  int          env_shadow     [EnvWords];
+  int          env_snapshot   [EnvWords];
+  int          env_active     [EnvWords];
+  int          env_applied;
   bit          apply_pending;
   bit          done_bit_clear;
   bit          running;
@@ -354,12 +445,26 @@ module tdpd_tb_cover
     endcase
   endfunction
 
+  function automatic int env_reset_value(input int index);
+    case (index)
+      EnvIdxConst, EnvIdxCeiling: return EnvCodeMax;
+      EnvIdxFir:                  return EnvFirUnity;
+      default:                    return 0;
+    endcase
+  endfunction
+
   function automatic void reset_model();
     foreach (shadow[i]) begin
       shadow[i] = reset_value(i);
       snapshot[i] = reset_value(i);
       active[i] = reset_value(i);
     end
+    foreach (env_shadow[i]) begin
+      env_shadow[i] = env_reset_value(i);
+      env_snapshot[i] = env_reset_value(i);
+      env_active[i] = env_reset_value(i);
+    end
+    env_applied    = cycle;
     apply_pending  = 1'b0;
     done_bit_clear = 1'b1;
     running        = 1'b0;
@@ -372,9 +477,9 @@ module tdpd_tb_cover
   endfunction
 
   initial begin
+    cycle        = 0;
     reset_model();
     last_traffic = -TrafficSpan - 1;
-    cycle        = 0;
     reset_start  = 0;
     released     = 1'b0;
     rst_prev     = 1'b0;
@@ -420,6 +525,60 @@ module tdpd_tb_cover
     active         = snapshot;
     apply_pending  = 1'b0;
     done_bit_clear = 1'b0;
+    env_apply_seen();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Envelope settings
+  // ---------------------------------------------------------------------------
+  function automatic int env_code(input int word);
+    return word & EnvCodeMax;
+  endfunction
+
+  function automatic int env_delay(input int word);
+    return int'(signed'(word[EnvDelayWidth-1:0]));
+  endfunction
+
+  function automatic bit env_fir_at_reset(input int words[EnvWords]);
+    for (int t = 0; t < EnvFirCoefs; t++)
+      if ((words[EnvIdxFir+t] & EnvFirMask) != (t == 0 ? EnvFirUnity : 0)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void env_apply_seen();
+    env_change_e change;
+    int          delay;
+    change = EnvChangeNone;
+    foreach (env_snapshot[i])
+      if (env_snapshot[i] != env_active[i]) change = traffic() ? EnvChangeTraffic : EnvChangeQuiet;
+    delay = env_delay(env_snapshot[EnvIdxDelay]);
+    env_apply_cover.sample(env_snapshot[EnvIdxEnable] & 1, env_snapshot[EnvIdxBank] & 1, delay,
+                           delay & 63, int'(env_fir_at_reset(env_snapshot)), change);
+    env_active  = env_snapshot;
+    env_applied = cycle;
+  endfunction
+
+  // A code equal to an active bound counts as clamped there, since the port
+  // cannot tell a clamped code from a computed one of the same value.
+  function automatic void env_beat_seen(input logic [EnvBeatWidth-1:0] data);
+    int floor_code;
+    int ceiling_code;
+    int const_code;
+    int code;
+    if (apply_pending || cycle - env_applied < EnvSettleSpan) return;
+    floor_code   = env_code(env_active[EnvIdxFloor]);
+    ceiling_code = env_code(env_active[EnvIdxCeiling]);
+    const_code   = env_code(env_active[EnvIdxConst]);
+    for (int l = 0; l < Lanes; l++) begin
+      code = int'(data[EnvCodeWidth*l+:EnvCodeWidth]);
+      if ((env_active[EnvIdxEnable] & 1) == 0) begin
+        if (const_code != EnvCodeMax && code == const_code) env_code_cover.sample(EnvCodeConstant);
+      end else begin
+        if (floor_code > 0 && floor_code < ceiling_code && code == floor_code)
+          env_code_cover.sample(EnvCodeFloor);
+        if (ceiling_code < EnvCodeMax && code == ceiling_code) env_code_cover.sample(EnvCodeCeiling);
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -427,6 +586,7 @@ module tdpd_tb_cover
   // ---------------------------------------------------------------------------
   function automatic bit global_read_only(input int offset);
     if (offset inside {'h000, 'h004, 'h008, 'h010, 'h040}) return 1'b1;
+    if (offset >= EnvActiveBase && offset < EnvActiveBase + 4 * EnvWords) return 1'b1;
     return offset >= 'h300 && offset <= 'h3E0;
   endfunction
 
@@ -435,7 +595,22 @@ module tdpd_tb_cover
     if (offset >= 'h020 && offset <= 'h03C) return 1'b1;
     if (offset >= 'h100 && offset <= 'h1E0) return config_listed(offset - 'h100);
     if (offset >= 'h300 && offset <= 'h3E0) return config_listed(offset - 'h300);
+    if (offset >= EnvShadowBase && offset < EnvShadowBase + 4 * EnvWords)
+      return env_listed(offset - EnvShadowBase);
+    if (offset >= EnvActiveBase && offset < EnvActiveBase + 4 * EnvWords)
+      return env_listed(offset - EnvActiveBase);
     return 1'b0;
+  endfunction
+
+  // words of the envelope configuration table
+  function automatic bit env_listed(input int offset);
+    int index = offset / 4;
+    return index <= EnvIdxCeiling || index >= EnvIdxFir;
+  endfunction
+
+  function automatic bit shadow_word(input int offset);
+    if (offset >= 'h100 && offset <= 'h1E0) return 1'b1;
+    return offset >= EnvShadowBase && offset < EnvShadowBase + 4 * EnvWords;
   endfunction
 
   // words of the configuration table
@@ -453,13 +628,15 @@ module tdpd_tb_cover
     response_e kind;
     if (!error) kind = write ? ResponseWriteOk : ResponseReadOk;
     else if (addr[1:0] != 2'b00) kind = ResponseUnaligned;
-    else if (window >= 13) kind = ResponseNoWindow;
+    else if (window > int'(WIN_ENV)) kind = ResponseNoWindow;
     else if (window != 0) kind = ResponseUnit;
     else if (!global_mapped(offset)) kind = ResponseNoWord;
     else if (write && global_read_only(offset)) kind = ResponseReadOnly;
-    else if (write && offset >= 'h100 && offset <= 'h1E0) kind = ResponseRange;
+    else if (write && shadow_word(offset)) kind = ResponseRange;
     else kind = ResponseOther;
     response_cover.sample(kind, kind == ResponseUnit ? window : -1);
+    if (write && window == int'(WIN_ENV) && addr[1:0] == 2'b00 && offset < EnvTableWords)
+      env_table_cover.sample(int'(error));
   endfunction
 
   function automatic void write_seen(input logic [19:0] addr, input logic [31:0] data,
@@ -468,6 +645,11 @@ module tdpd_tb_cover
     if (addr >= 20'h00100 && addr <= 20'h001E0) begin
       index = (int'(addr) - 'h100) / 4;
       shadow[index] = int'(merge(32'(shadow[index]), data, strobe));
+      return;
+    end
+    if (addr >= 20'(EnvShadowBase) && addr < 20'(EnvShadowBase + 4 * EnvWords)) begin
+      index = (int'(addr) - EnvShadowBase) / 4;
+      env_shadow[index] = int'(merge(32'(env_shadow[index]), data, strobe));
       return;
     end
     if (addr == AddrCommand && strobe[0]) begin
@@ -480,6 +662,7 @@ module tdpd_tb_cover
       if (data[3]) bank_cover.sample(running ? 3 : traffic() ? 1 : 2);
       if (data[5]) begin
         snapshot      = shadow;
+        env_snapshot  = env_shadow;
         apply_pending = 1'b1;
       end
       return;
@@ -593,6 +776,9 @@ module tdpd_tb_cover
         else read_seen(paddr, prdata);
       end
     end
+
+    // supply codes
+    if (rst_n === 1'b1 && m_axis_env_tvalid === 1'b1) env_beat_seen(m_axis_env_tdata);
 
     // interrupt line
     if (rst_n === 1'b1 && irq === 1'b1 && irq_prev !== 1'b1) irq_cover.sample(-1, 1);
