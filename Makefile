@@ -243,7 +243,7 @@ include dv/tests.mk
 
 # The longest cases come first, so that under make -j they start ahead of the
 # short ones and do not set the end of the run.
-LONG_CASES := loop_learn_cfr loop_learn_wh loop_pa_step loop_diverge learn_mode_changes \
+LONG_CASES := loop_learn_cfr loop_learn_et loop_learn_wh loop_pa_step loop_diverge learn_mode_changes \
               learn_arctan learn_zero_tone learn_obs_faults loop_char_wh
 
 TEST_RESULTS := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) \

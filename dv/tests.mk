@@ -239,6 +239,14 @@ unit_env_long_ARGS   := +stim=$(TEST_DIR)/unit_env_long/case/stim.txt +exp=$(TES
 unit_env_long_RANDOM := tdpd_env
 UNIT_TESTS += unit_env_long
 
+# supply modulator and tracked PA of the testbench against the float model
+# that the closed-loop post-checks use
+unit_et_plant_FILES := dv/unit/et_plant/files.f
+unit_et_plant_TOP   := tdpd_et_plant_tb
+unit_et_plant_PREP  := $(PYTHON) dv/unit/et_plant/gen_et_plant.py --out $(TEST_DIR)/unit_et_plant/vectors.txt
+unit_et_plant_ARGS  := +vectors=$(TEST_DIR)/unit_et_plant/vectors.txt
+UNIT_TESTS += unit_et_plant
+
 # the update equations in float64, which catch a sign or conjugation slip
 $(TEST_DIR)/learn_float/result: FORCE
 	@mkdir -p $(@D)
@@ -254,6 +262,7 @@ tdpd_align_refine_tb_PASS := ^PASS: [0-9]+ sets, longest refinement [0-9]+ cycle
 tdpd_act_tb_PASS          := ^tdpd_act_tb: 1 passed, 0 failed$$
 tdpd_cap_tb_PASS          := ^1 passed, 0 failed$$
 tdpd_cfr_tb_PASS          := ^CFR unit PASS: [0-9]+ cycles compared$$
+tdpd_et_plant_tb_PASS     := ^et plant tb: PASS [0-9]+ samples$$
 tdpd_cfr_stage_tb_PASS    := ^CFR stage PASS: [0-9]+ cycles compared, [0-9]+ idle beats carried a pulse$$
 tdpd_cfr_halfband_tb_PASS := ^halfband PASS: [0-9]+ groups compared$$
 tdpd_coef_tb_PASS         := ^tdpd_coef_tb: 1 passed, 0 failed$$

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import copy
 import os
 import sys
 import time
@@ -14,10 +15,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "tests"))
 
-from tdpd_model import obs, plant, twin  # noqa: E402
+from tdpd_model import envelope, etplant, obs, plant, twin  # noqa: E402
 
 # order and memory of predistorter and PA model, as in the thesis, Section 3.2
-DEFAULT_STRUCTURE = {"wh": (13, 3), "drift": (13, 3), "arctan": (13, 0)}
+DEFAULT_STRUCTURE = {"wh": (13, 3), "drift": (13, 3), "arctan": (13, 0), "et": (13, 3)}
 
 DRIVE_DBFS = -12.0
 ALPHA_PA = 2.0 ** -2
@@ -33,7 +34,8 @@ CLIP_LEVEL = 23198
 
 def parse():
     p = argparse.ArgumentParser(description=__doc__)
-    p.add_argument("--pa", choices=["wh", "arctan", "drift"], default="wh")
+    p.add_argument("--pa", choices=["wh", "arctan", "drift", "et"], default="wh",
+                   help="et is the Wiener-Hammerstein PA on a tracked supply")
     p.add_argument("--order", type=int)
     p.add_argument("--memory", type=int)
     p.add_argument("--rms", type=float, default=DRIVE_DBFS, help="drive in dBFS RMS")
@@ -77,6 +79,24 @@ def parse():
     p.add_argument("--drift-phase", type=float, default=20.0, help="phase step in degrees")
     p.add_argument("--drift-ampm", type=float, default=10.0,
                    help="AM/PM step in degrees at full scale, in proportion to |y|^2")
+    design = etplant.Design()
+    p.add_argument("--et-floor", type=float, default=design.floor,
+                   help="lowest supply of the shaping table in volts")
+    p.add_argument("--et-knee", type=float, default=design.knee,
+                   help="magnitude at which the supply reaches its highest voltage, "
+                   "over the clip level")
+    p.add_argument("--et-nominal", type=float, default=design.pa.nominal,
+                   help="supply in volts at which the PA is the thesis's")
+    p.add_argument("--et-delay", type=int,
+                   help="ENV_DELAY in 1/64 sample, compensating if not given")
+    p.add_argument("--et-bandwidth", type=float, default=design.modulator.bandwidth / 1e6,
+                   help="modulator bandwidth in MHz")
+    p.add_argument("--et-lag", type=float, default=design.modulator.delay,
+                   help="modulator delay in samples after its filter")
+    p.add_argument("--et-phase", type=float, default=design.pa.phase_deg,
+                   help="PA phase turn in degrees per unit of supply below nominal")
+    p.add_argument("--acpr", action="store_true",
+                   help="adjacent-channel power at the PA output of the identity and the final set")
     p.add_argument("--max-cycles", type=int, default=200)
     p.add_argument("--expect", type=float, help="exit 1 unless the final NMSE is at or below this")
     p.add_argument("--check", action="store_true", help="run the self-checks of the twin and exit")
@@ -158,6 +178,40 @@ def self_check():
     expected = plant.GAMMA1 * plant.ZETA1 + plant.GAMMA2 * plant.ZETA2
     check(abs(small - expected) < 1e-6, "arctangent PA small-signal gain %.4f%+.4fj" % (small.real, small.imag))
 
+    # ET plant: the supply-dependent PA at its nominal supply is the
+    # Wiener-Hammerstein PA, its small-signal gain turns with the supply
+    # alone, and the modulator equals its difference equations
+    design = etplant.Design()
+    nominal = np.full(x.size, design.pa.nominal)
+    tracked = plant.SupplyWienerHammersteinPa(design.pa)
+    out = np.concatenate([tracked.run(x[:1111], nominal[:1111]),
+                          tracked.run(x[1111:], nominal[1111:])])
+    error = np.max(np.abs(out - plant.WienerHammersteinPa().run(x)))
+    check(error < 1e-12, "tracked PA at the nominal supply equals the Wiener-Hammerstein PA (%.1e)"
+          % error)
+    s = 0.4
+    supply = np.array([s * design.pa.nominal])
+    small = plant.supply_nl(np.array([1e-7]), supply, design.pa)[0] / 1e-7
+    turn = np.exp(1j * np.deg2rad(design.pa.phase_deg) * (1 - s))
+    error = abs(small - expected * turn)
+    check(error < 1e-5, "tracked PA small-signal gain at 0.4 of the nominal supply (%.1e)" % error)
+    codes = np.random.default_rng(12).integers(0, etplant.CODE_MAX + 1, 3000)
+    fast = etplant.Modulator(design.modulator)
+    slow = etplant.Modulator(design.modulator)
+    out = np.concatenate([fast.run(codes[:777]), fast.run(codes[777:])])
+    error = np.max(np.abs(out - slow.run_reference(codes)))
+    check(error < 1e-9, "modulator equals its difference equations (%.1e V)" % error)
+    settings = etplant.build(design, 23198)
+    m = np.arange(etplant.SEGMENTS) / etplant.SEGMENTS
+    knee = design.knee * 23198 / etplant.FULL_SCALE
+    m_v = design.modulator
+    rise = (m_v.vmax ** 2 - design.floor ** 2) * np.minimum(m / knee, 1) ** 2
+    volts = np.sqrt(design.floor ** 2 + rise)
+    values = np.array([envelope.word_parts(word)[0] for word in settings.regime.table])
+    error = np.max(np.abs(m_v.volts(values) - volts))
+    check(error < 0.5 * (m_v.vmax - m_v.vmin) / etplant.CODE_MAX,
+          "shaping table holds the tracking curve at every segment start (%.1e V)" % error)
+
     # learning step against the gradient of the model cost by finite differences
     structure = twin.Structure(5, 2)
     pa_structure = twin.Structure(4, 2)
@@ -215,6 +269,48 @@ def self_check():
     return 1 if failures else 0
 
 
+def envelope_top(table):
+    from tdpd_model import envelope
+
+    return max(sum(envelope.word_parts(word)) for word in table)
+
+
+def block_acpr(loop, weights, blocks):
+    """Worse adjacent channel against the carrier, Welch PSDs of each block averaged.
+
+    Blocks that hold the join of two chunks of the stimulus are skipped.
+    Returns the figure at the PA output and at the actuator input, in dBc.
+    """
+    from scipy.signal import welch
+
+    from tdpd_model import loopcheck
+
+    totals = [0.0, 0.0]
+    taken = 0
+    while taken < blocks:
+        first = loop.stimulus.taken
+        cap = twin.capture(loop.stimulus, weights, loop.settings.structure, loop.pa, loop.path,
+                           loop.settings.block)
+        # the step between two chunks of the stimulus spreads the input's own spectrum
+        if loop.stimulus.joins(first, loop.stimulus.taken - 1):
+            continue
+        taken += 1
+        for index, signal in enumerate((cap.d, cap.u)):
+            freq, psd = welch(signal, fs=loopcheck.SAMPLE_RATE, window="hann",
+                              nperseg=loopcheck.WELCH_SEGMENT, return_onesided=False,
+                              detrend=False)
+            totals[index] = totals[index] + psd
+    half = loopcheck.CARRIER_WIDTH / 2
+    spacing = loopcheck.CHANNEL_SPACING
+    figures = []
+    for total in totals:
+        main = total[np.abs(freq) < half].sum()
+        upper = total[(freq > spacing - half) & (freq < spacing + half)].sum()
+        lower = total[(freq > -spacing - half) & (freq < -spacing + half)].sum()
+        figures.append(twin.db(max(upper, lower) / main))
+    return figures
+
+
 def step_vector(text, structure):
     per_order = [int(v) for v in text.split(",")]
     if len(per_order) != structure.order:
@@ -254,9 +350,20 @@ def main():
     errors = tuple(int(v) / 64 for v in args.fraction_errors.split(",")) \
         if args.fraction_errors else ()
     stimulus = twin.Stimulus(args.seed, args.rms, clip, cfr=cfr_config)
-    pa = plant.make_pa(args.pa, step_at=args.drift_at * (args.block + twin.WARM_UP),
-                       gain_db=args.drift_gain, phase_deg=args.drift_phase,
-                       ampm_deg=args.drift_ampm)
+    if args.pa == "et":
+        design = etplant.Design(
+            floor=args.et_floor, knee=args.et_knee, delay=args.et_delay,
+            modulator=etplant.ModulatorSettings(bandwidth=args.et_bandwidth * 1e6,
+                                                delay=args.et_lag),
+            pa=plant.SupplyPaSettings(nominal=args.et_nominal, phase_deg=args.et_phase))
+        et_settings = etplant.build(design, stimulus.envelope_level)
+        pa = etplant.EtPlant(et_settings)
+        if args.aligned_path:
+            raise SystemExit("the aligned path has no supply-tracked PA")
+    else:
+        pa = plant.make_pa(args.pa, step_at=args.drift_at * (args.block + twin.WARM_UP),
+                           gain_db=args.drift_gain, phase_deg=args.drift_phase,
+                           ampm_deg=args.drift_ampm)
     path = plant.ObservationPath(gain=pa.gain, reference_power=stimulus.power,
                                  snr_db=args.snr if args.snr > 0 else None,
                                  bits=args.adc_bits,
@@ -278,6 +385,13 @@ def main():
     print("PA step exponents    %s" % " ".join(str(v) for v in pa_steps[:structure.order]))
     print("learn step exponents %s" % " ".join(str(v) for v in learn_steps[:structure.order]))
     print("update form %s, delay %d, tail %s" % (args.form, args.delay, args.tail))
+    if args.pa == "et":
+        env = et_settings.regime.env
+        print("ET: table codes %d at zero to %d, ENV_DELAY %d, modulator %.0f MHz and %.3f "
+              "samples (%.3f in all)"
+              % (env.floor, envelope_top(et_settings.regime.table), env.delay,
+                 et_settings.modulator.bandwidth / 1e6, et_settings.modulator.delay,
+                 et_settings.modulator.group_delay))
     print("NMSE in dB of the set on air against the observation (system) and against G u")
     print("(true), PA model NMSE of the pass, learning updates committed before the capture")
     print("%5s  %-16s %9s %9s %9s %8s  %s" % ("cycle", "pass", "system", "true", "PA", "updates",
@@ -332,6 +446,15 @@ def main():
         values, counts = np.unique(path.refined, return_counts=True)
         print("refined delays in 1/64 sample: %s" % ", ".join("%d (%d)" % pair
                                                          for pair in zip(values, counts)))
+    if args.acpr:
+        # both sets on the same fresh blocks, so that the input's own ACPR cancels
+        stimulus = copy.deepcopy(loop.stimulus)
+        before, carrier = block_acpr(loop, twin.identity(structure), FITTED_BLOCKS)
+        loop.stimulus = stimulus
+        after, _ = block_acpr(loop, loop.active, FITTED_BLOCKS)
+        print("ACPR at the PA output over %d fresh blocks: %.2f dBc with the identity set, "
+              "%.2f dBc with the final set, improvement %.2f dB; %.2f dBc at the actuator input"
+              % (FITTED_BLOCKS, before, after, before - after, carrier))
     print("run time %.1f s" % elapsed)
     if args.expect is not None:
         reached = final.true_nmse <= args.expect

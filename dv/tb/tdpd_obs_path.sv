@@ -5,16 +5,19 @@
 module tdpd_obs_path
   import tdpd_pkg::*;
   import tdpd_pa_model::*;
+  import tdpd_et_plant::et_modulator_c;
 #(
     parameter int unsigned Seed = 1
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 tx_tvalid,
-    input  logic [BeatWidth-1:0] tx_tdata,
-    output logic                 obs_tvalid,
-    output logic [BeatWidth-1:0] obs_tdata,
-    output logic                 active
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    tx_tvalid,
+    input  logic [   BeatWidth-1:0] tx_tdata,
+    input  logic                    env_tvalid,
+    input  logic [EnvBeatWidth-1:0] env_tdata,
+    output logic                    obs_tvalid,
+    output logic [   BeatWidth-1:0] obs_tdata,
+    output logic                    active
 );
 
   // ---------------------------------------------------------------------------
@@ -52,6 +55,7 @@ module tdpd_obs_path
   int              valid_mode = 0;
   int              drop_left;
   pa_model_c       pa = new();
+  et_modulator_c   modulator = new();
 
   int              delay_int;
   real             delay_frac;
@@ -136,6 +140,7 @@ module tdpd_obs_path
     else noise_sigma = 0.0;
 
     pa.kind = pa_kind_e'(pa_kind);
+    modulator.update();
   endfunction
 
   // Settings change one key at a time, so they are checked at the next edge
@@ -150,7 +155,9 @@ module tdpd_obs_path
     else if (delay_int < MinDelay) $error("obs path: delay %f below %0d samples", total, MinDelay);
     if (delay_int > MaxDelay) $error("obs path: delay %f above %0d samples", total, MaxDelay);
 
-    if (pa_kind < 0 || pa_kind > 2) $error("obs path: unknown PA %0d", pa_kind);
+    if (pa_kind < 0 || pa_kind > 3) $error("obs path: unknown PA %0d", pa_kind);
+    if (!modulator.settings_ok()) $error("obs path: modulator settings out of range");
+    if (pa.supply_nominal <= 0.0) $error("obs path: PA nominal supply %f", pa.supply_nominal);
     if (adc_bits < 2 || adc_bits > SampleWidth) $error("obs path: ADC width %0d", adc_bits);
   endfunction
 
@@ -159,26 +166,35 @@ module tdpd_obs_path
   // ---------------------------------------------------------------------------
   function automatic void set_param(input string key, input real value);
     case (key)
-      "enable":        enable = int'(value);
-      "pa":            pa_kind = int'(value);
-      "pa_drive":      pa.drive = value;
-      "pa_gain":       pa.out_gain = value;
-      "pa_phase":      pa.out_phase_deg = value;
-      "delay_cycles":  delay_cycles = value;
-      "delay_samples": delay_samples = value;
-      "fraction":      fraction = value;
-      "gain":          gain = value;
-      "phase":         phase_deg = value;
-      "noise_dbfs":    noise_dbfs = value;
-      "signal_dbfs":   signal_dbfs = value;
-      "snr":           snr_db = value;
-      "adc_bits":      adc_bits = int'(value);
-      "dead":          dead = int'(value);
-      "valid_mode":    valid_mode = int'(value);
-      "drop":          drop_left = int'(value);
-      "seed":          rng_seed(longint'(value));
-      "clear":         pa.clear();
-      default:         $error("obs path: unknown setting %s", key);
+      "enable":          enable = int'(value);
+      "pa":              pa_kind = int'(value);
+      "pa_drive":        pa.drive = value;
+      "pa_gain":         pa.out_gain = value;
+      "pa_phase":        pa.out_phase_deg = value;
+      "pa_nominal":      pa.supply_nominal = value;
+      "pa_supply_phase": pa.supply_phase_deg = value;
+      "et_vmin":         modulator.vmin = value;
+      "et_vmax":         modulator.vmax = value;
+      "et_bandwidth":    modulator.bandwidth = value;
+      "et_delay":        modulator.delay = value;
+      "delay_cycles":    delay_cycles = value;
+      "delay_samples":   delay_samples = value;
+      "fraction":        fraction = value;
+      "gain":            gain = value;
+      "phase":           phase_deg = value;
+      "noise_dbfs":      noise_dbfs = value;
+      "signal_dbfs":     signal_dbfs = value;
+      "snr":             snr_db = value;
+      "adc_bits":        adc_bits = int'(value);
+      "dead":            dead = int'(value);
+      "valid_mode":      valid_mode = int'(value);
+      "drop":            drop_left = int'(value);
+      "seed":            rng_seed(longint'(value));
+      "clear": begin
+        pa.clear();
+        modulator.clear();
+      end
+      default:           $error("obs path: unknown setting %s", key);
     endcase
     check_pending = 1'b1;
     update_derived();
@@ -190,6 +206,12 @@ module tdpd_obs_path
       "pa_drive",
       "pa_gain",
       "pa_phase",
+      "pa_nominal",
+      "pa_supply_phase",
+      "et_vmin",
+      "et_vmax",
+      "et_bandwidth",
+      "et_delay",
       "delay_cycles",
       "delay_samples",
       "fraction",
@@ -271,10 +293,13 @@ module tdpd_obs_path
       check_pending = 1'b0;
     end
 
-    // block output through the PA into the history
+    // block output through the PA into the history, the tracked PA on the
+    // supply of the code that leaves with the sample
     for (int l = 0; l < Lanes; l++) begin
       in_i = real'($signed(tx_tdata[2*SampleWidth*l+:SampleWidth])) / FullScale;
       in_q = real'($signed(tx_tdata[2*SampleWidth*l+SampleWidth+:SampleWidth])) / FullScale;
+      if (pa.kind == PA_WH_ET)
+        pa.supply = modulator.step(env_tvalid, env_tdata[EnvCodeWidth*l+:EnvCodeWidth]);
       pa.step(in_i, in_q, pa_i, pa_q);
       hist_i[slot(position+l)] = pa_i;
       hist_q[slot(position+l)] = pa_q;

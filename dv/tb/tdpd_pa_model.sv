@@ -9,7 +9,8 @@ package tdpd_pa_model;
   typedef enum int {
     PA_NONE   = 0,
     PA_ARCTAN = 1,
-    PA_WH     = 2
+    PA_WH     = 2,
+    PA_WH_ET  = 3
   } pa_kind_e;
 
   // arctangent nonlinearity
@@ -32,6 +33,11 @@ package tdpd_pa_model;
     real      out_gain;
     real      out_phase_deg;
 
+    // supply of the tracked PA, in volts
+    real      supply;
+    real      supply_nominal;
+    real      supply_phase_deg;
+
     // filter state, Wiener-Hammerstein sections
     real      h_x1_i;
     real      h_x1_q;
@@ -45,10 +51,13 @@ package tdpd_pa_model;
     real      g_v1_q;
 
     function new();
-      kind          = PA_NONE;
-      drive         = 1.0;
-      out_gain      = 1.0;
-      out_phase_deg = 0.0;
+      kind             = PA_NONE;
+      drive            = 1.0;
+      out_gain         = 1.0;
+      out_phase_deg    = 0.0;
+      supply_nominal   = 30.0;
+      supply           = supply_nominal;
+      supply_phase_deg = 30.0;
       clear();
     endfunction
 
@@ -87,6 +96,25 @@ package tdpd_pa_model;
       out_q = (re * in_q + im * in_i) / mag;
     endfunction
 
+    // Arctangent nonlinearity at the supply of the sample. Amplitudes in and
+    // out scale with the supply over its nominal value, and the output
+    // turns by supply_phase_deg for each unit of the supply below nominal.
+    function void supply_nl(input real in_i, input real in_q, output real out_i, output real out_q);
+      real s;
+      real a_i;
+      real a_q;
+      real turn;
+      real c;
+      real t;
+      s = supply / supply_nominal;
+      arctan(in_i / s, in_q / s, a_i, a_q);
+      turn  = supply_phase_deg * Pi / 180.0 * (1.0 - s);
+      c     = s * $cos(turn);
+      t     = s * $sin(turn);
+      out_i = c * a_i - t * a_q;
+      out_q = c * a_q + t * a_i;
+    endfunction
+
     // one sample, in and out at digital full scale
     function void step(input real in_i, input real in_q, output real out_i, output real out_q);
       real x_i;
@@ -110,7 +138,7 @@ package tdpd_pa_model;
           v_q = d_q / ArctanGain;
         end
 
-        PA_WH: begin
+        PA_WH, PA_WH_ET: begin
           // input section (1/1.5)(1 + 0.25 z^-2)/(1 + 0.4 z^-1)
           w_i    = (x_i + 0.25 * h_x2_i) / 1.5 - 0.4 * h_w1_i;
           w_q    = (x_q + 0.25 * h_x2_q) / 1.5 - 0.4 * h_w1_q;
@@ -121,7 +149,8 @@ package tdpd_pa_model;
           h_w1_i = w_i;
           h_w1_q = w_q;
 
-          arctan(w_i, w_q, d_i, d_q);
+          if (kind == PA_WH_ET) supply_nl(w_i, w_q, d_i, d_q);
+          else arctan(w_i, w_q, d_i, d_q);
 
           // output section (1/0.52)(1 - 0.1 z^-1)/(1 - 0.2 z^-1)
           v_i    = (d_i - 0.1 * g_d1_i) / 0.52 + 0.2 * g_v1_i;

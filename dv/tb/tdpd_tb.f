@@ -6,5 +6,6 @@ dv/tb/tdpd_tb_env_chk.sv
 dv/tb/tdpd_tb_apb_chk.sv
 dv/tb/tdpd_tb_cover.sv
 dv/tb/tdpd_pa_model.sv
+dv/tb/tdpd_et_plant.sv
 dv/tb/tdpd_obs_path.sv
 dv/tb/tdpd_tb.sv

@@ -52,6 +52,8 @@ module tdpd_tb;
       .rst_n     (rst_n),
       .tx_tvalid (m_axis_tx_tvalid),
       .tx_tdata  (m_axis_tx_tdata),
+      .env_tvalid(m_axis_env_tvalid),
+      .env_tdata (m_axis_env_tdata),
       .obs_tvalid(path_tvalid),
       .obs_tdata (path_tdata),
       .active    (path_active)
@@ -128,19 +130,21 @@ module tdpd_tb;
   );
 
   tdpd_tb_cover u_cover (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axis_tx_tvalid(s_axis_tx_tvalid),
-      .psel            (apb.psel),
-      .penable         (apb.penable),
-      .pwrite          (apb.pwrite),
-      .paddr           (apb.paddr),
-      .pwdata          (apb.pwdata),
-      .pstrb           (apb.pstrb),
-      .prdata          (apb.prdata),
-      .pready          (apb.pready),
-      .pslverr         (apb.pslverr),
-      .irq             (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_tx_tvalid (s_axis_tx_tvalid),
+      .m_axis_env_tvalid(m_axis_env_tvalid),
+      .m_axis_env_tdata (m_axis_env_tdata),
+      .psel             (apb.psel),
+      .penable          (apb.penable),
+      .pwrite           (apb.pwrite),
+      .paddr            (apb.paddr),
+      .pwdata           (apb.pwdata),
+      .pstrb            (apb.pstrb),
+      .prdata           (apb.prdata),
+      .pready           (apb.pready),
+      .pslverr          (apb.pslverr),
+      .irq              (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,6 +169,9 @@ module tdpd_tb;
   int                record_fd = 0;
   int                obs_record_fd = 0;
   int                obs_record_until = 0;
+  int                env_record_fd = 0;
+  int                env_record_first                [$];
+  int                env_record_last                 [$];
 
   // ---------------------------------------------------------------------------
   // Per-cycle drivers, scoreboard and watchdog
@@ -194,6 +201,19 @@ module tdpd_tb;
     if (obs_record_fd != 0 && cycle < obs_record_until)
       $fwrite(obs_record_fd, "%0d %b %032h\n", cycle, s_axis_obs_tvalid, s_axis_obs_tdata);
 
+    // supply beats of the recorded windows, numbered as the output lines
+    // that leave with them
+    if (env_record_fd != 0 && tx_stream.started) begin
+      int line;
+      line = cycle - tx_stream.edge_of(0) - int'(OutLatency);
+      foreach (env_record_first[w]) begin
+        if (line >= env_record_first[w] && line <= env_record_last[w]) begin
+          $fwrite(env_record_fd, "%0d %b %016h\n", line, m_axis_env_tvalid, m_axis_env_tdata);
+          break;
+        end
+      end
+    end
+
     if (!rst_n) last_reset_edge <= cycle;
 
     if (cycle >= max_cycles && !finished) begin
@@ -218,6 +238,7 @@ module tdpd_tb;
     env_board.close();
     if (read_log != 0) $fclose(read_log);
     if (obs_record_fd != 0) $fclose(obs_record_fd);
+    if (env_record_fd != 0) $fclose(env_record_fd);
     $display(
         "case %s: %0d cycles, %0d output lines compared, %0d APB transfers, %0d beats in, %0d out",
         case_name, cycle, board.compared, u_apb_chk.transfers, u_port_chk.beats_in,
@@ -427,6 +448,17 @@ module tdpd_tb;
     obs_record_until = cycle + edges;
   endtask
 
+  // Supply beats of output lines first to last, appended to env_record.txt
+  task automatic do_env_record(input int first, input int last);
+    if (env_record_fd == 0) env_record_fd = $fopen(join_path(case_dir, "env_record.txt"), "w");
+    if (env_record_fd == 0) begin
+      fail_loud($sformatf("%s: cannot open env_record.txt", where_text()));
+      finish_case();
+    end
+    env_record_first.push_back(first);
+    env_record_last.push_back(last);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stream and reset commands
   // ---------------------------------------------------------------------------
@@ -538,6 +570,9 @@ module tdpd_tb;
     end else if (word == "obsrecord") begin
       good = parse_args(words, "d", hex, dec, name);
       if (good) do_obs_record(dec[0]);
+    end else if (word == "envrecord") begin
+      good = parse_args(words, "dd", hex, dec, name) && dec[1] >= dec[0];
+      if (good) do_env_record(dec[0], dec[1]);
     end else if (word == "poll") begin
       good = parse_args(words, "hhhd", hex, dec, name);
       if (good) do_poll(hex[0], hex[1], hex[2], dec[0]);

@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import obs
+from . import envelope, etplant, obs
 from .actuator import ActConfig
 from .cfr import CfrConfig, cfr_front
 from .stream import LANES
@@ -20,6 +20,8 @@ WELCH_SEGMENT = 4096
 PRE_ROLL = 256
 
 PA_KINDS = {"arctan": obs.PA_ARCTAN, "wh": obs.PA_WH}
+# the tracked PA takes its supply from the codes that the case recorded
+TRACKED = "wh_et"
 
 _NIBBLE = np.full(256, 255, np.uint8)
 for _digit in range(10):
@@ -75,13 +77,28 @@ def dump_lines(dump, lo, hi):
 class LoopModel:
     """Input, CFR and PA of a loop case, evaluated over a window of lines."""
 
-    def __init__(self, meta, arrays):
+    def __init__(self, meta, arrays, outdir=None):
         self.meta = meta
         self.loop = meta["loop"]
         self.segment = arrays["segment"]
         regime = meta["regimes"][0]
         self.cfr = CfrConfig.from_dict(regime["cfr"])
         self.act = ActConfig(**regime["act"])
+        self.codes = {}
+        if self.loop["pa"] == TRACKED:
+            self.et = etplant.build(etplant.design_from_dict(self.loop["et"]),
+                                    self.cfr.clip_level if self.cfr.clip_enable else None)
+            path = os.path.join(outdir, "env_record.txt")
+            if os.path.exists(path):
+                index, valid, codes = envelope.read_dump(path)
+                self.codes = {int(i): c for i, v, c in zip(index.tolist(), valid.tolist(), codes)
+                              if v}
+
+    def supply_codes(self, lo, hi):
+        """Recorded codes of output lines lo..hi-1, flat, or None where one is missing."""
+        if any(line not in self.codes for line in range(lo, hi)):
+            return None
+        return np.concatenate([self.codes[line] for line in range(lo, hi)])
 
     def actuator_input(self, lo, hi):
         """u of output lines lo..hi-1 (the CFR output of the same input lines)."""
@@ -92,8 +109,19 @@ class LoopModel:
         u = cfr_front(lines.ravel(), valid, self.cfr).u
         return u[(lo - first) * LANES:]
 
-    def pa_output(self, y, gain=1.0, phase=0.0):
-        """PA output over its ideal gain, for flat block output samples at full scale 32768."""
+    def pa_output(self, y, gain=1.0, phase=0.0, first=None):
+        """PA output over its ideal gain, for flat block output samples at full scale 32768.
+
+        The tracked PA runs on the supply of the recorded codes of the lines
+        from `first` on, and gives None where a code was not recorded.
+        """
+        if self.loop["pa"] == TRACKED:
+            codes = self.supply_codes(first, first + y.size // LANES)
+            if codes is None:
+                return None
+            supply = etplant.Modulator(self.et.modulator).run(codes)
+            pa = etplant.plant.SupplyWienerHammersteinPa(self.et.pa)
+            return pa.run(y / obs.FULL_SCALE, supply) / pa.gain
         pa = obs.PaModel(kind=PA_KINDS[self.loop["pa"]], out_gain=gain, out_phase_deg=phase)
         i, q = pa.run(y.real / obs.FULL_SCALE, y.imag / obs.FULL_SCALE)
         return i + 1j * q
@@ -106,7 +134,10 @@ def window_signals(dump, model, span, gain=1.0, phase=0.0):
     valid, y, known = dump_lines(dump, first, hi)
     if not (known.all() and valid.all()):
         return None
-    d = model.pa_output(y.ravel(), gain, phase)[(lo - first) * LANES:]
+    d = model.pa_output(y.ravel(), gain, phase, first)
+    if d is None:
+        return None
+    d = d[(lo - first) * LANES:]
     u = model.actuator_input(lo, hi) / obs.FULL_SCALE
     return u, d
 
@@ -213,7 +244,11 @@ def twin_figure(meta):
         stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], cfr=cfr)
     else:
         stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
-    pa = plant.make_pa(loop["pa"])
+    if loop["pa"] == TRACKED:
+        level = stimulus.envelope_level
+        pa = etplant.EtPlant(etplant.build(etplant.design_from_dict(loop["et"]), level))
+    else:
+        pa = plant.make_pa(loop["pa"])
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
                                  snr_db=loop["snr"], seed=meta["seed"])
     runner = twin.Twin(settings, stimulus, pa, path)
@@ -232,9 +267,9 @@ def twin_figure(meta):
         record.verdict == "rolled back" for record in runner.records)
 
 
-def check_nmse(dump, meta, arrays, twin_nmse=None):
+def check_nmse(dump, meta, arrays, twin_nmse=None, outdir=None):
     loop = meta["loop"]
-    model = LoopModel(meta, arrays)
+    model = LoopModel(meta, arrays, outdir)
     signals = window_signals(dump, model, loop["after"])
     if signals is None:
         return False, "final window not known and valid in the dump"
@@ -262,9 +297,9 @@ def check_nmse(dump, meta, arrays, twin_nmse=None):
     return ok, message
 
 
-def check_acpr(dump, meta, arrays):
+def check_acpr(dump, meta, arrays, outdir=None):
     loop = meta["loop"]
-    model = LoopModel(meta, arrays)
+    model = LoopModel(meta, arrays, outdir)
     before = window_signals(dump, model, loop["before"])
     after = window_signals(dump, model, loop["after"])
     if before is None or after is None:
@@ -326,9 +361,9 @@ def run(name, meta, arrays, outdir):
     if dump is None:
         return False, "no dump"
     if name == "loop_nmse":
-        return check_nmse(dump, meta, arrays)
+        return check_nmse(dump, meta, arrays, outdir=outdir)
     if name == "loop_acpr":
-        return check_acpr(dump, meta, arrays)
+        return check_acpr(dump, meta, arrays, outdir)
     if name == "loop_recovery":
         return check_recovery(dump, meta, arrays)
     return False, "unknown check"

@@ -82,6 +82,9 @@ class WienerHammersteinPa:
         self.output_state = 0j
 
     def run(self, y):
+        return self._run(y, arctan_nl)
+
+    def _run(self, y, nonlinearity):
         y = np.asarray(y, complex)
         if y.size == 0:
             return y.copy()
@@ -93,7 +96,7 @@ class WienerHammersteinPa:
         self.input_history = padded[-2:].copy()
         self.input_state = w[-1]
 
-        d = arctan_nl(w)
+        d = nonlinearity(w)
 
         # output section
         previous = np.concatenate([[self.nl_history], d[:-1]])
@@ -121,6 +124,41 @@ class WienerHammersteinPa:
         self.nl_history = d1
         self.output_state = v1
         return out
+
+
+@dataclass(frozen=True)
+class SupplyPaSettings:
+    """Nonlinearity of the ET plant's PA.
+
+    At the nominal supply it is the arctangent nonlinearity. At a supply
+    s times the nominal one its input and output amplitudes scale by s, so
+    compression and AM/PM follow |w| / s, and the output turns by
+    phase_deg times (1 - s) as well.
+    """
+
+    nominal: float = 30.0
+    phase_deg: float = 30.0
+
+
+def supply_nl(w, supply, settings):
+    """Supply-dependent arctangent nonlinearity for the supply in volts of each sample."""
+    s = np.asarray(supply, float) / settings.nominal
+    turn = np.exp(1j * np.deg2rad(settings.phase_deg) * (1.0 - s))
+    return s * arctan_nl(np.asarray(w, complex) / s) * turn
+
+
+class SupplyWienerHammersteinPa(WienerHammersteinPa):
+    """H(z), the supply-dependent nonlinearity and G(z), ideal gain 15."""
+
+    def __init__(self, settings):
+        self.settings = settings
+        super().__init__()
+
+    def run(self, y, supply):
+        supply = np.asarray(supply, float)
+        if supply.size != np.asarray(y).size:
+            raise ValueError("one supply value per sample is needed")
+        return self._run(y, lambda w: supply_nl(w, supply, self.settings))
 
 
 class DriftingPa:

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import align, cfr, obs, ofdm, plant
+from . import align, cfr, etplant, obs, ofdm, plant
 
 MAX_ORDER = 13
 SLOTS = 160
@@ -328,23 +328,48 @@ class Stimulus:
         self.cfr = cfr
         self.chunk = chunk
         self.samples = np.zeros(0, complex)
+        self.inputs = np.zeros(0, complex)
+        self.taken = 0
         self.power = 10 ** (rms_dbfs / 10)
+
+    @property
+    def envelope_level(self):
+        """Level of the hard clip in 16-bit units, None with the clip off."""
+        if self.cfr is not None:
+            return self.cfr.clip_level if self.cfr.clip_enable else None
+        return self.clip_level
 
     def _extend(self):
         fixed = ofdm.to_fixed(ofdm.nr_ofdm(self.chunk, self.rng), self.rms_dbfs)
+        clip_input = fixed
         if self.cfr is not None:
             valid = np.ones(fixed.size // 4, bool)
-            fixed = cfr.cfr_front(fixed, valid, self.cfr).u
+            result = cfr.cfr_front(fixed, valid, self.cfr)
+            last = result.stages[-1]
+            clip_input = last.y_re + 1j * last.y_im
+            fixed = result.u
         elif self.clip_level is not None:
             fixed, _ = cfr.hard_clip(fixed, self.clip_level)
         self.samples = np.concatenate([self.samples, fixed / ofdm.FULL_SCALE])
+        self.inputs = np.concatenate([self.inputs, clip_input])
 
-    def take(self, count):
+    def take_pair(self, count):
+        """The next samples u at full scale 1 and the clip input v of each in 16-bit units."""
         while self.samples.size < count:
             self._extend()
         out = self.samples[:count]
+        inputs = self.inputs[:count]
         self.samples = self.samples[count:]
-        return out
+        self.inputs = self.inputs[count:]
+        self.taken += count
+        return out, inputs
+
+    def joins(self, first, last):
+        """True when a chunk ends between the samples first and last, counted from the start."""
+        return first // self.chunk != last // self.chunk
+
+    def take(self, count):
+        return self.take_pair(count)[0]
 
 
 @dataclass
@@ -417,16 +442,21 @@ def capture(stimulus, w, structure, pa, path, length):
     An alignment error of the path shifts the observation against u, and
     the block then takes DELAY_TAPS more samples to feed the shift.
     """
+    tracked = getattr(pa, "tracked", False)
     if isinstance(path, AlignedPath):
+        if tracked:
+            raise ValueError("the aligned path has no supply-tracked PA")
         return path.capture(stimulus, w, structure, pa, length)
     delta = path.delay_error()
     extra = plant.DELAY_TAPS if delta else 0
-    raw = stimulus.take(WARM_UP + length + extra)
+    if tracked:
+        extra += etplant.LOOKAHEAD
+    raw, inputs = stimulus.take_pair(WARM_UP + length + extra)
     pa.reset()
     y, _ = actuate(raw, w, structure)
     block = slice(WARM_UP, WARM_UP + length)
     _, saturations = saturate(basis(raw, structure)[block] @ w)
-    out = pa.run(y)
+    out = pa.run(y, inputs) if tracked else pa.run(y)
     seen = path.shift(out, delta) if delta else out
     z, overrange = path.observe(seen[block])
     return Capture(raw[block], y[block], z, out[block] / pa.gain, saturations, overrange)

@@ -8,7 +8,7 @@ from dataclasses import asdict, dataclass, field
 
 import numpy as np
 
-from tdpd_model import cfr, obs, ofdm, regmap, transmit, twin
+from tdpd_model import cfr, envelope, etplant, loopcheck, obs, ofdm, regmap, transmit, twin
 from tdpd_model.actuator import ActConfig, identity_set
 from tdpd_model.case import CommandFile
 from tdpd_model.cfr import CfrConfig
@@ -250,6 +250,7 @@ class LoopCase(CommandFile):
         self.compare_lines = 0
         self.segment = None
         self.max_cycles = 0
+        self.env_regime = None
 
     # commands
     def obspath(self, settings):
@@ -358,6 +359,18 @@ class LoopCase(CommandFile):
         result = transmit.run(valid, data, regime)
         with open(os.path.join(outdir, "expect.txt"), "w") as handle:
             handle.write("\n".join(expect_lines(valid, result.data, valid)) + "\n")
+
+        # Supply codes of the same lines, from the clip input of the model.
+        # The codes of the last lines look ahead into the stream, so the
+        # input runs on for the padding of the path.
+        if self.env_regime is not None:
+            ahead = count + envelope.PAD_LINES
+            v = envelope.clip_input(np.ones(ahead, bool), self.input_lines(0, ahead),
+                                    self.settings.cfr)
+            env = envelope.run(v, envelope.EnvSchedule(regimes=[self.env_regime]))
+            with open(os.path.join(outdir, "env_expect.txt"), "w") as handle:
+                handle.write("\n".join(envelope.expect_lines(env.valid[:count], env.codes[:count],
+                                                              valid)) + "\n")
 
         np.savez_compressed(os.path.join(outdir, "model.npz"), valid=valid[:0], data=data[:0],
                             coef0=identity_set(), segment=self.segment)
@@ -682,19 +695,20 @@ def learn_plan(case, commits, rollbacks):
     return verify, char, learn, budget
 
 
-def stop_verified(case, verify):
+def stop_verified(case, verify, recheck=False):
     """Wait for the verdict on the last commit, then stop before the next one.
 
     The stop comes during the engine pass that follows the verdict, so the
     set on air is the verified last commit, or the last good set after a
-    rollback.
+    rollback. With recheck the verdict may also wait for the capture and
+    evaluate pass of one recheck.
     """
     case.comment("the verifying capture of the last commit is evaluated")
     case.poll(SUP_STATUS, (STATE_EVALUATE_PASS << STATE_SHIFT) | VERIFY_PENDING,
               STATE_MASK | VERIFY_PENDING, verify)
-    case.poll(SUP_STATUS, 0, VERIFY_PENDING, verify)
+    case.poll(SUP_STATUS, 0, VERIFY_PENDING, (2 if recheck else 1) * verify)
     case.stop()
-    return 2 * verify + 6000
+    return (3 if recheck else 2) * verify + 6000
 
 
 def build_learn_wh(name, seed, peak_cancellation=False):
@@ -751,6 +765,110 @@ def build_learn_wh(name, seed, peak_cancellation=False):
     }
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
+    return Built(case)
+
+
+# -----------------------------------------------------------------------------
+# Learning on a tracked supply
+# -----------------------------------------------------------------------------
+# The PA model is fitted along the tracking curve, where the supply rises
+# with |u|, and is steeper in the compressed segments than the slope that a
+# weight change meets at a fixed supply, so each pass corrects less than
+# the model predicts. Orders 2 and up therefore take twice the step of the
+# other learn cases. On this plant and seed the float twin's final set
+# measured -49.1 dB against G u with the raise and -47.1 dB without, and
+# raising order 1 as well, or every order, added rollbacks and ended worse.
+ET_LEARN_STEPS = (4, 3) + (2,) * 11
+
+
+def write_envelope(case, settings):
+    """Shaping table into bank 1, which reset leaves writable, and the mode fields."""
+    regime = settings.regime
+    case.comment("shaping table into bank 1, then the envelope mode fields")
+    for index, word in enumerate(regime.table):
+        case.write(envelope.table_address(1, index), word)
+    config = envelope.EnvConfig(enable=True, bank=1, delay=regime.env.delay,
+                                floor=regime.env.floor, ceiling=regime.env.ceiling,
+                                fir=regime.env.fir).check()
+    for field_name, value in config.fields().items():
+        case.write(envelope.SHADOW[field_name], value)
+    return config
+
+
+def build_learn_et(name, seed):
+    settings = learn_settings()
+    settings.window = 4096
+    settings.cfr = papr_settings(((0.0, 3276, "64qam"),))
+    settings.learn_steps = [(13 * q + k, ET_LEARN_STEPS[k]) for q in range(4) for k in range(13)]
+    level = settings.cfr.clip_level if settings.cfr.clip_enable else None
+    design = etplant.Design()
+    et = etplant.build(design, level)
+
+    description = ("learn from a cold start on the ET plant, supply from m_axis_env, order 13, "
+                   "memory 3, CFR on, 2^19 updates")
+    case = LoopCase(name, seed, description, settings)
+    case.read(regmap.ID, 0x54445044)
+    case.comment("the supply leaves the reset code at the apply, before its expect file")
+    case.commands.append("env_nocheck")
+    oob_configure(case)
+    config = write_envelope(case, et)
+    case.configure(MODE_LEARN)
+    for field_name, value in config.fields().items():
+        case.read(envelope.SHADOW[field_name] + envelope.ACTIVE_OFFSET, value)
+
+    case.env_regime = etplant.regime(config, et.regime.table, level)
+    case.commands.append("env_expect env_expect.txt 0")
+    case.obspath(path_settings(etplant.PA_WH_ET))
+    modulator = et.modulator
+    for key, value in (("pa_nominal", et.pa.nominal), ("pa_supply_phase", et.pa.phase_deg),
+                       ("et_vmin", modulator.vmin), ("et_vmax", modulator.vmax),
+                       ("et_bandwidth", modulator.bandwidth), ("et_delay", modulator.delay)):
+        case.obskey(key, repr(float(value)))
+
+    # The float twin rechecks the last commit on this plant, so the stop
+    # allows for the further capture that a recheck takes.
+    verify, char, learn, budget = learn_plan(case, LEARN_COMMITS, LEARN_ROLLBACKS)
+    start = SETTLE_LINES + MEASURE_LINES
+    measure = start + budget + 3 * verify + 6000 + 20000
+    lines = measure + MEASURE_LINES + 1000
+    before = [SETTLE_LINES, SETTLE_LINES + MEASURE_LINES]
+    after = [measure, measure + MEASURE_LINES]
+    for lo, hi in (before, after):
+        case.commands.append("envrecord %d %d" % (lo - loopcheck.PRE_ROLL, hi - 1))
+    case.start_stream(loop_stimulus(seed, lines))
+    oob_measure(case, SETTLE_LINES, "before learning")
+
+    case.at(start)
+    case.comment("cold start in learn mode")
+    case.command(regmap.CMD_COLD_START)
+    case.comment("%d commits of %d updates" % (LEARN_COMMITS, BLOCK))
+    case.poll(SUP_COMMITS, LEARN_COMMITS, 0xFFFFFFFF, budget)
+    stop_verified(case, verify, recheck=True)
+    case.comment("the last commit was verified, fewer than eight rollbacks, no timeout")
+    case.read(SUP_COMMITS, LEARN_COMMITS)
+    case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(regmap.STATUS, 0x400, 0x400)
+    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
+        case.log(counter)
+    oob_measure(case, measure, "after learning")
+    case.finish(start + 2 * BLOCK)
+    case.max_cycles = lines + 3 * learn
+    case.checks = ["loop_clean", "loop_nmse", "loop_acpr", "stat_oob", "stat_oob_fall"]
+    case.loop = {
+        "pa": "wh_et", "before": before, "after": after, "nmse_target": -40.0,
+        "twin_margin": 1.5, "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
+        "pa_steps": list(settings.pa_steps), "learn_steps": list(ET_LEARN_STEPS),
+        "clip_level": settings.cfr.clip_level, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
+        "block": BLOCK, "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
+        "rollback_limit": settings.rollback_limit, "recheck_db": settings.recheck_db,
+        "accept_db": settings.accept_db, "measure_samples": MEASURE_LINES * LANES,
+        "oob_fall_db": OOB_FALL_DB, "twin_cfr": True, "et": etplant.design_dict(design),
+    }
+    case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
+    case.figures["lines"] = lines
+    case.figures["ENV_DELAY"] = config.delay
     return Built(case)
 
 
@@ -859,6 +977,8 @@ CASES = {
     "loop_learn_wh": Entry(build_learn_wh, 14, "learn 2^19 updates, WH PA 13/3, NMSE and ACPR"),
     "loop_learn_cfr": Entry(lambda name, seed: build_learn_wh(name, seed, peak_cancellation=True), 16,
                             "learn 2^19 updates, WH PA 13/3, peak cancellation on, NMSE and ACPR"),
+    "loop_learn_et": Entry(build_learn_et, 18, "learn 2^19 updates on the ET plant, WH PA 13/3 on "
+                           "the supply of m_axis_env, CFR on, NMSE and ACPR"),
     "loop_pa_step": Entry(build_pa_step, 15, "PA step in mid-learning, rollback and resume"),
     "loop_diverge": Entry(build_diverge, 17, "PA step in a learning pass, rollback at the first "
                           "verifying capture"),
