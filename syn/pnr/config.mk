@@ -50,10 +50,11 @@ ifeq ($(DESIGN_NAME),tdpd_cap)
 export CORE_UTILIZATION = 35
 endif
 
-# The bank drives every coefficient of the actuator in parallel (6,511 ports),
-# which need a die edge longer than 45 % utilization gives.
+# The bank drives every coefficient of the actuator in parallel and takes the
+# whole configuration (6,750 ports), which need a die edge longer than 45 %
+# utilization gives.
 ifeq ($(DESIGN_NAME),tdpd_coef)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 28
 endif
 
 # The actuator's coefficient mask has 11,539 ports and few cells, so its die

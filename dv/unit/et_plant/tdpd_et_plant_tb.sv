@@ -62,7 +62,12 @@ module tdpd_et_plant_tb;
         failures++;
         if (failures <= 10)
           $error(
-              "sample %0d: PA output %f%+fj, model %f%+fj", samples, out_i, out_q, want_i, want_q
+              "sample %0d: PA output (%f, %f), model (%f, %f)",
+              samples,
+              out_i,
+              out_q,
+              want_i,
+              want_q
           );
       end
       samples++;
