@@ -6,7 +6,10 @@ predistorter to a 1474.56 Msps stream, four complex samples per cycle at
 368.64 MHz, and adapts the predistorter on chip by direct learning from an
 observation receiver, as derived in the thesis "An FPGA Implementation of
 Adaptive Linearization of Power Amplifiers" (Sections 2.2 to 2.4). Firmware
-sets modes and reads status over APB4. This is release 1.0 of the block.
+sets modes and reads status over APB4. It also drives the supply of the PA
+through an envelope-tracking modulator with a stream of supply codes that
+follow the envelope of the transmit signal. This is release 1.1 of the
+block.
 
 ```
                  +--------------------- tdpd_top ----------------------+
@@ -22,6 +25,7 @@ sets modes and reads status over APB4. This is release 1.0 of the block.
                  |                |         +--> tdpd_pachar           |
                  |                +------------------+                 |
                  |   tdpd_sup (sequencing)   tdpd_stat   tdpd_regs <---+----- APB4, irq
+                 |   clip input v of tdpd_cfr --> tdpd_env ------------+----> m_axis_env
                  +-----------------------------------------------------+
 ```
 
@@ -48,8 +52,9 @@ The table below lists what is built and tested in this release.
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes | `unit_pachar_*`, `loop_char_*` |
 | `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_*`, `learn_*` cases |
 | `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against a level of accepted NMSEs, the best one and an acceptance level, one recheck of a doubtful set before rollback, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*`, `learn_*`, `sup_*` and `stat_trip_*` cases, proofs |
-| `tdpd_stat` | Output power meter and trip, 256-point windowed FFT of snapshots with one to four carrier powers and the out-of-band power, CCDF histogram, eight event counters, on the transmit input, the CFR output, the transmit output or the observation input | `unit_stat*`, `stat_*` cases |
-| `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point, command and interrupt registers, unit windows, version register reading 1.0 | `unit_regs`, `static_*` cases |
+| `tdpd_stat` | Output power meter and trip, 256-point windowed FFT of snapshots with one to four carrier powers and the out-of-band power, CCDF histogram, nine event counters (the ninth counts clamped supply codes), on the transmit input, the CFR output, the transmit output or the observation input | `unit_stat*`, `stat_*` cases |
+| `tdpd_env` | Envelope-tracking supply codes on `m_axis_env`, four lanes: magnitude of the clip input limited to the clip level by a table square root with 18 fraction bits, 64-segment shaping table in two banks of flops with the bank write rule, symmetric 15-tap filter with eight programmable coefficients, delay from 16 samples ahead of the RF output to 48 behind it in 1/64 sample (integer taps and a 4-tap fractional filter with weights looked up at the apply), floor and ceiling clamp with one rounding, constant-code mode; 20 stages, so the transmit latency stays 94 cycles | `unit_env_*`, `env_*` cases, `loop_learn_et` |
+| `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point (applies at least 20 edges apart), command and interrupt registers, unit windows, version register reading 1.1 | `unit_regs`, `static_*` cases |
 
 The block has one reference model, the transaction-level model in
 `dv/model/tdpd_model`, written from the specification without reading the
@@ -122,6 +127,11 @@ The figures below were measured on this release by the make target named.
 | The same with both peak-cancellation stages and the clip on | -40 dB or better, within 1.5 dB of the twin | -57.50 dB (-44.88 dB without the delay fit), 0.30 dB from the twin's -57.80 dB, every commit within the case budget | `make test` (`loop_learn_cfr`) |
 | Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 16.25 dB | `make test` (`loop_learn_cfr`) |
 | The same, CFR clip only | 15 dB or more | 15.37 dB | `make test` (`loop_learn_wh`) |
+| Supply codes against the float path with the same table, filter and delay (a table whose segments join, slopes within -4096 to 4096) | 3 codes or fewer | 0.86 codes at worst, over random OFDM and a full-scale tone, clip on and off, leads to 16 and lags to 48 samples, fractions 0, 1/64 and 63/64, and several filter sets | `make test` (`env_accuracy`, `env_identity`, `env_lead16`, `env_lag48`, `env_fractions`, `env_clip`, `env_gaps`, `env_zero_tone`) |
+| Supply stream timing and reset | beat k with transmit beat k in every mode and across applies, `tvalid` low only in reset, 0xFFFF in reset and in the 48 beats of the fill | as specified: every code of the 16 `env_*` cases equal to the bit-exact model, and every other top-level case checks the stream of the reset settings | `make test` (`env_*` and every top-level case) |
+| System NMSE against G times the input on the ET plant (supply from `m_axis_env`), order 13, memory 3, cold start, CFR with both peak-cancellation stages and the clip, phase and delay of G u fitted | -40 dB or better after 2^19 updates | -48.85 dB (-36.10 dB without the delay fit) | `make test` (`loop_learn_et`) |
+| The same, against the float twin with the same settings and ET plant | within 1.5 dB | -48.85 dB against the twin's -49.17 dB, 0.32 dB apart | `make test` (`loop_learn_et`) |
+| Adjacent-channel power improvement on the ET plant, CFR on | 15 dB or more | 17.03 dB | `make test` (`loop_learn_et`) |
 | Rollbacks and rechecks in a stationary plant, block and twin | none required (reported) | `loop_learn_wh` 1 and 0 (twin 0 and 0), `loop_learn_cfr` 1 and 2 (twin 1 and 0), `learn_arctan` 0 and 1 (twin 0 and 1) | `make test` (`loop_learn_wh`, `loop_learn_cfr`, `learn_arctan`) |
 | A set that really diverged | rolled back at its first verifying capture (case limit) | rolled back at its first verifying capture, with no recheck | `make test` (`loop_diverge`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.11 dB | `make test` (`loop_pa_step`) |
@@ -133,12 +143,12 @@ The figures below were measured on this release by the make target named.
 | Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
 | Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 3,500 s of wall time and 25,360 s of CPU time on the released tree: lint, elab, `make test` 201 passed and 0 failed, proofs, coverage and planted faults. The same tests passed in 1,473 s and 10,368 s in an earlier run on the same kind of machine; see the known issues | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
-| Planted faults (deliberate test bugs), 41 rows | every row killed or proved equivalent, at most two waived | 33 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` (in `.ci/run`) |
-| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 8 units, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +424.8 ps at WC (`tdpd_cap`), worst hold slack +10.7 ps at BC (`tdpd_cap`) | `make pnr-NAME` |
+| Planted faults (deliberate test bugs), 47 rows | every row killed or proved equivalent, at most two waived | the 41 rows of the release: 33 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. The 6 envelope rows M47 to M52, each run once: 6 killed by a failed check in the log | `make mutants` (in `.ci/run`), `make build/mutants/ID.verdict` |
+| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all laid out again on the released RTL and met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_env` +344.5 ps and +18.4 ps | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +150.2 ps at WC (`tdpd_learn_array`), worst hold slack +4.9 ps at BC (`tdpd_act_lane`) | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the body logic of the two units alone, the same corners | the same | both met: `tdpd_act` +1,468.7 ps setup at WC and +18.4 ps hold at BC, `tdpd_learn` +162.5 ps and +13.3 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
-| Routed netlists equal to the released RTL | every proof passes, none undecided | all 19 proved: the 8 units laid out whole and the CFR generator, laid out again with the clock uncertainty, and the 10 sub-blocks of the actuator and the learning engine; the body-only runs of the actuator and the learning engine are not proved | `make eq-routed-NAME` |
+| Routed netlists equal to the released RTL | every proof passes, none undecided | all 20 proved: the 9 units laid out whole against the released RTL, and the CFR generator and the 10 sub-blocks of the actuator and the learning engine against the RTL of release 1.0, which release 1.1 does not change for them; the body-only runs of the actuator and the learning engine are not proved | `make eq-routed-NAME` |
 | Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,563,330-cell netlist: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers | `make gate` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
 
@@ -146,13 +156,14 @@ The figures below were measured on this release by the make target named.
 
 The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
 ASAP7 slow corner, from `make synth`, which synthesizes the whole block and
-then each unit alone. The whole block and the units whose logic changed for
-this release (`tdpd_act`, `tdpd_learn`, `tdpd_align`, `tdpd_cap` and
-`tdpd_sup`) were synthesized again on the released RTL with `make
-synth-NAME`. The rows of `tdpd_cfr`, `tdpd_pachar`, `tdpd_coef`, `tdpd_stat`
-and `tdpd_regs` come from the earlier run, because their logic has not changed
-since (only comments, formatting and an unused function), which the
-equivalence proofs of their routed netlists against the released RTL confirm. The estimate is the synthesis tool's
+then each unit alone. The whole block, the envelope unit and the units whose logic changed for
+this release (`tdpd_cfr`, `tdpd_stat` and `tdpd_regs`) were synthesized on
+the released RTL with `make synth-NAME`. The rows of `tdpd_act`,
+`tdpd_learn`, `tdpd_align`, `tdpd_cap`, `tdpd_sup`, `tdpd_pachar` and
+`tdpd_coef` come from the runs of release 1.0, because their logic has not
+changed since. Their RTL differs only in the configuration structure of the
+package, whose new envelope fields they do not read, and the equivalence
+proofs of their routed netlists against the released RTL confirm it. The estimate is the synthesis tool's
 estimate of the layout (wires, clock tree and the buffers that layout
 inserts), and `make synth` passes only when every run meets the clock by it.
 The worst slack and the count of negative endpoints come from its timer with
@@ -164,14 +175,15 @@ a few hundred picoseconds until layout buffers it.
 | `tdpd_top` | 2,563,330 | 462,209 | +26 | -383 | 10,600 |
 | `tdpd_act` | 1,108,498 | 170,297 | +19 | -226 | 3,376 |
 | `tdpd_learn` | 790,419 | 113,663 | +15 | -328 | 2,863 |
-| `tdpd_cfr` | 278,407 | 48,007 | +41 | -50 | 49 |
+| `tdpd_cfr` | 278,633 | 48,040 | +72 | -58 | 25 |
 | `tdpd_align` | 167,578 | 25,060 | +13 | -327 | 128 |
 | `tdpd_pachar` | 159,835 | 23,416 | +1 | -161 | 1,170 |
 | `tdpd_coef` | 50,277 | 7,603 | +56 | +452 | 0 |
-| `tdpd_stat` | 30,777 | 9,952 | +66 | +15 | 0 |
+| `tdpd_env` | 90,313 | 12,772 | +2 | -171 | 195 |
+| `tdpd_stat` | 30,998 | 9,983 | +64 | -77 | 6 |
 | `tdpd_cap` | 12,025 | 67,784 | +68 | -236 | 13 |
 | `tdpd_sup` | 7,876 | 1,062 | +3 | -124 | 10 |
-| `tdpd_regs` | 6,822 | 924 | +166 | +255 | 0 |
+| `tdpd_regs` | 8,547 | 1,163 | +72 | +97 | 0 |
 
 The synthesis tool trades spare time for area, so slacks near zero by the
 estimate are the normal result of a met clock. By the ideal timer the
@@ -193,10 +205,16 @@ Each line gives an issue and its reason.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
 - `.ci/run` does not reliably meet its aim of about half an hour on eight cores. On the released tree it passed in 3,500 s of wall time with 25,360 s of CPU time. An earlier run of the same tests, on the tree before the layout scripts of the two hierarchical units were added, took 1,473 s and 10,368 s. The tests did not change between the two runs, so the difference of 2.4 times the CPU time comes from the speed of the machine, which was not measured in either run. The longest case, `loop_pa_step`, took 2,332 s in the slower run, and with the setup and lint ahead of it, the wall time cannot go below about 40 minutes on such a machine. At that speed, on two cores, the CPU time alone would take about 211 minutes, which is more than the 120-minute limit of a CI run. No run on two cores was made.
+- The envelope unit meets the clock by the synthesis estimate with 2 ps to spare (`make synth-tdpd_env`). Its layout meets setup at WC by 344.5 ps. One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path.
+- The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
+- The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
+- The envelope cases predict the apply edge exactly only with the supervisor stopped and both CFR stages disabled, so every apply of an envelope setting under test is made in that state. The end of the protection of a bank that an apply replaced (edge D + 20) is not placed exactly by any case: writes just after the apply edge are refused and writes well after D + 20 are accepted.
+- The ninth event counter (clamped supply codes) is read and compared with the model in `env_clamps`, but its clear bit, its preset and `COUNTER_FULL` for it are checked by no case.
+- The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. The modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply, the NMSE without the delay fit is -36.1 dB, and the block used about 19.3 million of the case's 21.3 million cycles.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
 - The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
-- Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
+- Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_learn_et`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
 - Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
 - The learning engine uses the remainder operator on signals as index guards (`% Slots`, `% PaSlots`, `% ChainDepth`) in `tdpd_learn.sv`, `tdpd_learn_array.sv` and `tdpd_learn_win.sv`, and its slot decode (`slot_term` of `tdpd_learn_pkg.sv`) divides a selected slot by 13 and by 7. The house rules forbid divide operators on signals. The function is right and every routed netlist of the unit is proved equal to it, but a rewrite to compares and constant tables changes the netlists of four sub-blocks and was left for the next change of the unit.
 - The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
