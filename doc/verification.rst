@@ -95,8 +95,10 @@ File                       Content
 ``tdpd_tb_apb_if.sv``      APB4 bus between the master and the block
 ``tdpd_tb_apb_master.sv``  APB4 master with optional random idle cycles
 ``tdpd_tb_port_chk.sv``    Reset, ready and output valid checks at the ports
+``tdpd_tb_env_chk.sv``     Reset, fill and valid checks of the supply stream
 ``tdpd_tb_apb_chk.sv``     APB4 protocol checks seen from the master
 ``tdpd_pa_model.sv``       PA models of the observation path
+``tdpd_et_plant.sv``       Supply modulator of the envelope-tracking plant
 ``tdpd_obs_path.sv``       Observation path
 ``tdpd_tb.sv``             Clock, reset, block, per-cycle drivers, watchdog and the
                            command interpreter
@@ -185,6 +187,23 @@ Command                        Action
                                edges to ``obs_record.txt`` as ``EDGE V DATA``, with
                                ``s_axis_obs_tvalid`` as V and the edge counted as for
                                ``log``. A later ``obsrecord`` sets a new end.
+``write_strb_err A D S``       APB write of data D to address A with ``pstrb`` = S
+                               that must complete with ``pslverr``.
+``env_expect FILE P``          Compare ``m_axis_env`` with FILE from transmit output
+                               line -P on. Line i of the file holds ``V DATA`` (16
+                               hexadecimal digits, lane 3 first) or ``X`` for the
+                               beat sampled with transmit output line i - P. It
+                               turns off the check of the reset codes and must come
+                               before the ``tx`` command.
+``env_dump FILE``              Write ``LINE V DATA`` of every supply beat from the
+                               first line of ``env_expect`` on (from line 0 without
+                               it).
+``env_nocheck``                Turn off the check of the reset codes for a case that
+                               changes the supply settings without an expected
+                               stream. The reset, fill and valid checks remain.
+``envrecord FIRST LAST``       Append ``LINE V DATA`` of the supply beat that leaves
+                               with each transmit output line FIRST to LAST to
+                               ``env_record.txt``. Further windows may follow.
 =============================  ======================================================
 
 An APB transfer that samples ``rst_n`` low at one of its edges is dropped:
@@ -223,6 +242,13 @@ Completing edge                             ``pslverr`` is known, and so is ``pr
 Every edge                                  ``paddr``, ``pwrite``, ``pstrb`` and
                                             ``pwdata`` are held through a transfer, and
                                             every access phase follows a setup phase
+Every edge                                  ``m_axis_env_tvalid`` equals ``rst_n`` as
+                                            sampled on the edge before, and
+                                            ``m_axis_env`` is known
+Beat loaded in reset or at edges 0 to 47    Every code of ``m_axis_env_tdata`` is 0xFFFF
+after it
+Later beats, no ``env_expect``              Every code is 0xFFFF, the code of the reset
+                                            settings
 ==========================================  =============================================
 
 A ``read_err`` also checks that ``prdata`` is zero. A transfer that gets no
@@ -355,6 +381,8 @@ Port              Dir   Width  Function
 ``obs_tvalid``    out   1      To ``s_axis_obs_tvalid``
 ``obs_tdata``     out   128    To ``s_axis_obs_tdata``
 ``active``        out   1      The path drives the observation input
+``env_tvalid``    in    1      ``m_axis_env_tvalid`` of the block
+``env_tdata``     in    64     ``m_axis_env_tdata`` of the block
 ================  ====  =====  ====================================================
 
 The delay is counted in samples from the block output to the observation
@@ -371,29 +399,37 @@ The settings are listed in the table below. Each can be given at time zero
 as the plusarg ``+obspath_KEY=VALUE`` or changed at run time through the
 function ``set_param(KEY, VALUE)`` of the instance. Values are real numbers.
 
-=================  =========  =======================================================
-Key                Default    Meaning
-=================  =========  =======================================================
-``enable``         0          1 selects the path as the observation source
-``pa``             0          0 pass-through, 1 arctangent PA, 2 Wiener-Hammerstein PA
-``pa_drive``       1          Linear scale of the PA input
-``pa_gain``        1          Linear gain of the PA output, for a drifting PA
-``pa_phase``       0          Phase of the PA output in degrees, for a drifting PA
-``delay_cycles``   0          Delay in cycles
-``delay_samples``  4          Delay in samples
-``fraction``       0          Fractional delay in samples
-``gain``           1          Linear gain of the coupler and receiver
-``phase``          0          Phase of the coupler and receiver in degrees
-``noise_dbfs``     off        Noise power in dB relative to a full-scale complex sample
-``snr``            off        Noise set as ``signal_dbfs`` - ``snr``, used before ``noise_dbfs``
-``signal_dbfs``    -15        Nominal observation power for ``snr``
-``adc_bits``       14         ADC resolution
-``dead``           0          1 observation zero with tvalid high, 2 tvalid low
-``valid_mode``     0          0 tvalid always high, 1 tvalid follows the delayed block tvalid
-``drop``           0          Number of coming cycles with tvalid low (missing beats)
-``seed``           1          Restarts the noise generator
-``clear``          -          Clears the PA filter state
-=================  =========  =======================================================
+===================  =========  =======================================================
+Key                  Default    Meaning
+===================  =========  =======================================================
+``enable``           0          1 selects the path as the observation source
+``pa``               0          0 pass-through, 1 arctangent PA, 2 Wiener-Hammerstein PA,
+                                3 Wiener-Hammerstein PA on the tracked supply
+``pa_drive``         1          Linear scale of the PA input
+``pa_gain``          1          Linear gain of the PA output, for a drifting PA
+``pa_phase``         0          Phase of the PA output in degrees, for a drifting PA
+``delay_cycles``     0          Delay in cycles
+``delay_samples``    4          Delay in samples
+``fraction``         0          Fractional delay in samples
+``gain``             1          Linear gain of the coupler and receiver
+``phase``            0          Phase of the coupler and receiver in degrees
+``noise_dbfs``       off        Noise power in dB relative to a full-scale complex sample
+``snr``              off        Noise set as ``signal_dbfs`` - ``snr``, used before ``noise_dbfs``
+``signal_dbfs``      -15        Nominal observation power for ``snr``
+``adc_bits``         14         ADC resolution
+``dead``             0          1 observation zero with tvalid high, 2 tvalid low
+``valid_mode``       0          0 tvalid always high, 1 tvalid follows the delayed block tvalid
+``drop``             0          Number of coming cycles with tvalid low (missing beats)
+``seed``             1          Restarts the noise generator
+``clear``            -          Clears the PA filter state and the modulator
+``pa_nominal``       30         Supply in volts at which PA 3 is the Wiener-Hammerstein PA
+``pa_supply_phase``  30         Phase turn of PA 3 in degrees per unit of supply below
+                                nominal
+``et_vmin``          5          Modulator supply in volts at code 0
+``et_vmax``          30         Modulator supply in volts at code 0xFFFF
+``et_bandwidth``     150e6      Modulator bandwidth in Hz
+``et_delay``         3.375      Modulator delay in samples after its filter
+===================  =========  =======================================================
 
 The arctangent PA is the memoryless model of the thesis (Section 3.1) with
 its gamma and zeta values, and its output is divided by the ideal gain 10
@@ -436,8 +472,15 @@ the path is not enabled, so cases that use ``obs FILE`` are unaffected.
 The file driver then writes ``file_obs_tvalid`` and ``file_obs_tdata`` in
 place of the block inputs. The PA file is a package (``tdpd_pa_model``) and
 must be compiled before the path, so ``dv/tb/tdpd_tb.f`` lists
-``dv/tb/tdpd_pa_model.sv`` and ``dv/tb/tdpd_obs_path.sv`` ahead of
-``dv/tb/tdpd_tb.sv``.
+``dv/tb/tdpd_pa_model.sv``, ``dv/tb/tdpd_et_plant.sv`` and
+``dv/tb/tdpd_obs_path.sv`` ahead of ``dv/tb/tdpd_tb.sv``.
+
+PA 3 takes the supply code of each sample from ``env_tdata``, lane l of the
+beat that the path samples with the transmit beat being the code of sample
+l of that beat. The modulator of ``tdpd_et_plant`` turns the code into
+volts, filters it and delays it, and a beat sampled with ``env_tvalid`` low
+or unknown drives the highest supply. The plant is described in "Learning
+on a tracked supply".
 
 Capture and alignment model
 ---------------------------
@@ -1029,6 +1072,9 @@ Case                     Checks
                          ``cfr_papr_100m``, so the adjacent-channel figure is
                          measured with CFR on. The float twin takes its input
                          through the bit-exact CFR model with the same settings
+``loop_learn_et``        As ``loop_learn_cfr`` on the envelope-tracking plant, with
+                         the PA supplied from ``m_axis_env`` ("Learning on a tracked
+                         supply")
 ``loop_pa_step``         Learn as above, rollback limit 0. After six commits the PA
                          gain steps by -1 dB and its phase by 20 degrees. A rollback
                          event and then an accepted event must follow. Adaptation is
@@ -1138,6 +1184,151 @@ Case                    Block                         Twin
 ``loop_learn_cfr``      1 rollback, 2 rechecks        1 rollback, no recheck
 ``learn_arctan``        No rollback, 1 recheck        No rollback, 1 recheck
 ======================  ============================  ============================
+
+Learning on a tracked supply
+----------------------------
+
+The case ``loop_learn_et`` runs the loop of ``loop_learn_cfr`` on an
+envelope-tracking (ET) plant, in which the PA takes its supply from
+``m_axis_env`` through a modulator model. The block learns the PA as it
+runs on a supply that follows u, as the specification sets out
+(Envelope-tracking supply output).
+
+The plant is placed between the block outputs and the observation path.
+Code c of lane l of a supply beat is the supply of sample l of the transmit
+beat that leaves with it. The modulator turns the code into
+Vdd = Vmin + (Vmax - Vmin) c / 65535, passes it through one pole,
+x(n) = a x(n - 1) + (1 - a) Vdd(n) with a = exp(-2 pi B / 1474.56 MHz), and
+delays it by a whole number of samples and a fraction by linear
+interpolation. The PA is the Wiener-Hammerstein PA whose arctangent
+nonlinearity takes the supply s = Vdd / Vnom of each sample,
+d = s N(w / s) exp(j theta (1 - s)), with N the nonlinearity of the thesis
+and w the output of H(z). Its saturation amplitude therefore scales with
+the supply, its compression and AM/PM follow \|w\| / s, and its phase turns
+with the supply as well. At Vnom it is the Wiener-Hammerstein PA, and its
+small-signal gain and G = 15 do not depend on the supply. The parameters
+are listed in the table below.
+
+===========================  ==================================================
+Parameter                    Value
+===========================  ==================================================
+Modulator range              Vmin 5 V at code 0, Vmax 30 V at code 0xFFFF
+Modulator bandwidth          B = 150 MHz (a = 0.528), group delay 1.117 samples
+Modulator delay              3.375 samples, 4.492 samples in all
+PA nominal supply            Vnom = 30 V
+Supply phase                 theta = 30 degrees per unit of s below one
+Shaping table (bank 1)       Vdd = min(30 V, sqrt(12^2 + (30^2 - 12^2)
+                             (\|u\| / 1.1 L)^2) V), L the clip level of
+                             ``cfr_papr_100m`` (19,519, \|u\| 0.596), sampled
+                             at \|u\| = i / 64 and joined linearly. Code
+                             18,350 (12 V) at zero, 59,577 (27.73 V) at L
+``ENV_FLOOR``                18,350, the table's value at zero
+``ENV_CEILING``              0xFFFF (reset value)
+``ENV_FIR0`` to ``7``        Reset values, so the filter passes the shaped envelope
+``ENV_DELAY``                -280 (the supply leads by 4.375 samples)
+===========================  ==================================================
+
+``ENV_DELAY`` compensates the modulator. Its low-frequency delay of 4.492
+samples, less the 0.114 samples of H(z) ahead of the nonlinearity, is 4.378
+samples, rounded to 1/64 sample. The supply of the table stays below 30 V
+up to the clip level, so the PA is compressed along the whole tracking
+curve. With the low-frequency gains of H(z) and G(z), its gain along the
+curve lies 0.4 dB below the small-signal gain at \|u\| = 0.1 and 3.5 dB
+below it at the clip level, where the supply is 27.73 V. There the PA
+delivers the output of G u at \|y\| = 0.571, and the largest output it can
+deliver within the 16-bit range is 0.812, 2.7 dB more, so it stays short of
+hard saturation.
+
+The case writes the table into bank 1, which reset leaves writable, selects
+it in ``ENV_BANK``, enables ET and applies these settings with the mode
+fields of ``loop_learn_cfr``, and reads the active values back. The float
+twin of the check runs the same plant with the float envelope path of the
+specification on the clip input of its own stimulus. The other settings
+and the budget of three characterization passes, six rollbacks and 34 learn
+cycles are those of ``loop_learn_cfr``. The stop after the 34th commit
+allows for one recheck of it, which the float twin makes on this plant, so
+the stream is one verifying cycle (103,884 lines) longer, 21,780,311 lines
+in all. The case also differs in the steps of the learning engine,
+2^-4 for order 0, 2^-3 for order 1 and 2^-2 above. The PA model is fitted
+along the tracking curve, and in the compressed segments it is steeper
+than the slope that a weight change meets at a fixed supply, so each pass
+corrects less than the model predicts (the architecture, "Learning on a
+tracked supply"). The raise of orders 2 and up was chosen with the float
+twin, whose runs are listed in the table below. The PA
+characterization engine keeps 2^-4 and 2^-3.
+
+In addition to the checks of ``loop_learn_cfr``, the supply stream of the
+first 100,248 lines (the lines compared with the expect file) must equal the
+bit-exact envelope model (``env_expect``), and the post-checks compute the
+PA output from the dumped transmit output and the codes that ``envrecord``
+logged for both measurement windows and their 256 lines of pre-roll. A
+window without every code fails. The targets are those of the closed
+loop: NMSE against G u of -40 dB or better (phase and delay fitted) and
+within 1.5 dB of the float twin, and an adjacent-channel improvement of
+15 dB or more.
+
+The post-checks take the plant from ``dv/model/tdpd_model/etplant.py``, so
+the unit test ``unit_et_plant`` holds the testbench's modulator and tracked
+PA to it. It drives 20,000 samples of codes that hold, jump, ramp and drop
+``tvalid``, with PA input up to full scale, and passes when every output is
+within 1e-9 of the model. Its make target
+``$(BUILD)/test/unit_et_plant/result`` measured a largest difference of
+5.1e-16.
+
+The float twin runs on the ET plant with ``run_twin.py --pa et`` and
+the options ``--peak-cancellation --round-bank --accept-level -48
+--pa-limit -25 --rollback-limit 4 --pa-steps 4,3,3,3,3,3,3,3,3,3,3,3,3
+--acpr``. The runs are listed below, each with its learning steps. The
+NMSE is of the final set over four fresh blocks with the phase and delay
+of G u not fitted, and the adjacent-channel figure is measured at the PA
+output on 17 fresh blocks, the same ones for the identity set and the final
+set, against -49.7 to -50.7 dBc of the actuator input on those blocks.
+
+======================  =====================  ========  ==========  =============
+Seed (stimulus, path)   Learning steps         NMSE      Rollbacks   ACPR
+======================  =====================  ========  ==========  =============
+18, 18                  4, 3, then 2           -49.14    3           -31.84 to
+                                                                     -49.09 dBc
+18, 18                  4, then 3              -47.13    3           -31.89 to
+                                                                     -49.59 dBc
+1, 1001                 4, 3, then 2           -47.84    5           -31.91 to
+                                                                     -49.03 dBc
+1, 1001                 4, then 3              -46.88    4           -31.91 to
+                                                                     -48.51 dBc
+1, 1001                 4, then 2              -47.44    6           -31.92 to
+                                                                     -49.07 dBc
+1, 1001                 3, then 2              -46.55    11          -31.89 to
+                                                                     -49.22 dBc
+======================  =====================  ========  ==========  =============
+
+The raise of orders 2 and up ends 1 to 2 dB better than the steps of the
+other learn cases. Raising order 1 as well, or every order, adds
+rollbacks and ends worse.
+
+The figures of ``loop_learn_et`` are listed in the table below. They come
+from its make target ``$(BUILD)/test/loop_learn_et/result``, which passed
+in 13 minutes with at most one other simulation beside it.
+
+======================================  ====================================================
+Figure                                  Value
+======================================  ====================================================
+Supply stream                           100,248 lines equal to the bit-exact model
+Capture cycles to the stop              50, with 30 sets accepted, 4 rollbacks and 6
+                                        rechecks. The float twin of the check rolled back 3
+                                        times
+NMSE against G u, phase and delay       -48.85 dB at a delay of -0.126 sample. The float
+fitted                                  twin gives -49.17 dB, 0.32 dB apart
+NMSE against G u, phase fitted          -36.10 dB, with the phase of G at 14.35 degrees
+Adjacent-channel power at the PA        -31.79 dBc before learning and -48.83 dBc after,
+output                                  an improvement of 17.03 dB. The CFR output is at
+                                        -50.48 dBc
+Out-of-band estimate of the             -31.01 dB before learning and -51.81 dB after, a
+observation tap                         fall of 20.81 dB
+======================================  ====================================================
+
+The loop settles at a delay of 0.126 sample against G u, so without the
+delay fit the NMSE is limited to about -36 dB, as the paragraph on
+``loop_nmse`` explains.
 
 Capture scatter and case settings
 ---------------------------------
@@ -1396,6 +1587,14 @@ Schedule                        200 samples with steps of 2^-3 give the same wei
                                 term, within 1e-12, and 200 updates
 PA characterization             A memory polynomial of order 3 and memory 1 is identified
                                 from white input to an NMSE below -60 dB
+Tracked PA                      At its nominal supply it equals the Wiener-Hammerstein
+                                PA within 1e-12, across two calls, and at 0.4 of it the
+                                small-signal gain is that of the arctangent PA turned by
+                                0.6 theta
+Modulator                       The vectorized modulator equals its difference
+                                equations within 1e-9 V, across two calls
+Shaping table                   The codes at the segment starts hold the tracking curve
+                                within half a code
 ==============================  ==========================================================
 
 Plant
@@ -1417,6 +1616,9 @@ Wiener-Hammerstein  H(z) = (1/1.5)(1 + 0.25 z^-2)/(1 + 0.4 z^-1), the           
 Drifting            The Wiener-Hammerstein PA whose output, from a chosen           15
                     sample on, is scaled by -1 dB and turned by 20 degrees
                     plus 10 degrees times \|y\|^2
+ET                  The Wiener-Hammerstein PA on the supply of the float            15
+                    envelope path and the modulator ("Learning on a tracked
+                    supply")
 ==================  ==============================================================  =====
 
 The observation is the PA output divided by G, plus complex white Gaussian
@@ -1510,6 +1712,9 @@ Command                                            Run
 ``python3 dv/model/run_twin.py --pa wh``           Wiener-Hammerstein PA, seed 1
 ``python3 dv/model/run_twin.py --pa arctan``       Arctangent PA, seed 1
 ``python3 dv/model/run_twin.py --pa drift``        Drifting PA, step at capture 12
+``python3 dv/model/run_twin.py --pa et``           ET plant of ``loop_learn_et``, with
+                                                   the options given in "Learning on a
+                                                   tracked supply"
 =================================================  ====================================
 
 Crest factor reduction
@@ -1736,6 +1941,119 @@ Case                     Figures                                                
                          tables after it
 =======================  ===================================================================  ========
 
+Envelope-tracking supply output
+===============================
+
+Model
+-----
+
+The supply codes are computed by ``dv/model/tdpd_model/envelope.py`` as the
+section "Envelope-tracking supply output" of the specification defines them,
+in integers. It builds the square-root table and the fractional weights from
+their formulas and reads neither from the RTL. Its input is the clip input v
+of every line, taken from the CFR model (the output of stage B, zero on lines
+without ``tvalid``), and a schedule of settings over the edges, numbered like
+the transmit lines. A group of v whose input line is g takes its settings at
+its clip input edge g + 67. Its clip setting and shaping bank give h, and
+the output group g - 7 takes the filter, delay, weights, mode and clamp of
+the same settings. F(n) is filtered with the coefficients of the output
+group of n, so after a filter change the delay reads old F values in the
+groups ahead of a lead and new ones in the groups behind a lag. Beats
+loaded in reset or at edges 0 to 47 after it carry 0xFFFF, and v is zero for
+every group that reaches the clip from the first reset edge up to the first
+line taken after reset. The same code with real arithmetic, an exact square
+root and no rounding gives the float path of the accuracy check.
+
+An apply is predicted exactly. A case writes the apply command with
+``logw`` after ``at N``, so the transfer completes at the edge of line
+N + 1, and with the supervisor stopped and the CFR stages disabled the apply
+edge is line N + 3, or 20 edges after the previous apply edge if that is
+later. The post-check ``env_edges`` compares the logged edges with the
+prediction. The case builder keeps the shaping banks, the applied and
+shadow settings and the bank replaced by an apply, and expects ``pslverr``
+for every table write to a bank in use.
+
+Checks
+------
+
+A case that changes no supply setting checks through
+``tdpd_tb_env_chk.sv`` that every code is 0xFFFF and that ``tvalid`` follows
+reset, so every existing case checks the stream of the reset settings. A
+supply case gives ``env_expect`` with the model's stream from 90 lines
+ahead of transmit line 0 to 5 lines after the last, sampled on the same edge
+as the transmit output line, so a beat that leaves one cycle early or late
+fails. The post-checks are listed in the table below.
+
+================  ==========================================================
+Post-check        Pass condition
+================  ==========================================================
+``env_expect``    Every line of the supply dump equals the expected line
+``env_edges``     Every logged apply command completed at the predicted edge
+``env_accuracy``  Every dumped code is within 3 LSB of the float path with
+                  the same settings, tables, coefficients and weights
+================  ==========================================================
+
+The model self-check (``dv/model/selftest_env.py``, part of
+``model_selftest``) compares the tables with their closed forms, and checks
+the identity settings, whole-sample delays as exact shifts, the filter on a
+constant envelope, both saturations of F, the clamps, constant mode, reset
+and fill, the group at which each setting changes, the float path, and the
+post-checks on ideal and faulty dumps.
+
+Cases
+-----
+
+The cases are defined in ``dv/tests/cases/env_cases.py`` and run alone with
+``make env``. Each compares every supply and transmit line with the model.
+They are listed in the table below.
+
+=====================  ===================================================================
+Case                   Checks
+=====================  ===================================================================
+``env_reset_values``   Reset values of the settings and of both banks, 0xFFFF through
+                       fill and stream, clamped-code count zero
+``env_identity``       ET on with the reset table and filter, OFDM, corner and full-range
+                       samples, \|u\| at and above one
+``env_lead16``         Delay -1024 with a low-pass filter and a detrough shape
+``env_lag48``          Delay 3072 with the same settings
+``env_fractions``      Twelve delays under traffic: fractions 0, 1/64 and 63/64 at whole
+                       parts from -16 to 47 samples
+``env_fir_sets``       Seven filter sets under traffic: two low-pass sets, negative taps,
+                       F saturated high and low, a sparse set and the identity
+``env_banks``          Bank 1 written by byte strobes, both banks rewritten and switched
+                       by applies under traffic
+``env_const``          Constant codes 0x0000, 0x8000, 0xFFFF and 0x00FF, ET switched on
+                       and off, a floor of 0xFFFF
+``env_clamps``         Floor and ceiling clamps on a shape that dips below the floor, a
+                       ceiling below the floor, a filter that overshoots, and the
+                       clamped-code counter ``STAT_COUNT8`` equal to the model
+``env_gaps``           Bursts of 20 to 400 lines between gaps of 1 to 60, supply leading
+                       by 16 samples, both peak-cancellation stages and the clip on
+``env_zero_tone``      Zero input, tones at full scale, half scale and 0.01, and a
+                       constant sample of magnitude above one
+``env_clip``           Clip levels 32767, 20000, 6000 and 40000 and clip off, applied
+                       under traffic, with the transmit switch checked by ``windows``
+``env_reset_traffic``  Reset of 3 cycles in traffic with the supply lagging 48 samples
+                       and the settings applied again at edge 12 after reset
+``env_applies``        An apply of every field under traffic, and two applies 6 lines
+                       apart of which the second waits 20 edges
+``env_refusals``       Writes refused to the applied bank, to the shadow-selected bank
+                       with an apply held pending, and to the bank just replaced, an
+                       accepted write to the free bank, delays out of range, unmapped
+                       words, then both banks on air
+``env_accuracy``       20,000 lines of OFDM at five levels and four settings, every code
+                       within 3 LSB of the float path
+=====================  ===================================================================
+
+Results
+-------
+
+Every supply case passes against the design. The worst distance from the
+float path was 0.86 LSB (``env_accuracy``), and 0.88 LSB in the model
+self-check over three tables and four settings. The square root stays
+within 1.86 units of 8 sqrt(S). Each case takes 5 to 12 s from generator to
+post-check.
+
 Line and branch coverage
 ========================
 
@@ -1763,6 +2081,8 @@ Run                  Reason
                      engines' unit tests
 ``loop_learn_cfr``   About 20 million cycles, as ``loop_learn_wh``. The peak-cancellation
                      stages run in the ``cfr_*`` cases
+``loop_learn_et``    About 21 million cycles, as ``loop_learn_wh``. The envelope unit runs
+                     in the ``env_*`` cases
 ``loop_pa_step``     About 10 million cycles, for the same reason
 ``loop_diverge``     Eight capture cycles of the closed loop (11 minutes in the
                      simulator), for the same reason. The supervisor's rollback runs in
@@ -1781,7 +2101,8 @@ kept in ``dv/cov_exclusions.txt``, one reason a line. Every entry must match
 a file or a unit folder of the merged data, and an entry ``FILE:FUNCTION``
 must name a function of that file that holds a ``coverage_off`` region. An
 entry that matches nothing fails the summary. Verilator gives the power
-table package (``tdpd_pow_table.sv``) no point, so it has no entry.
+table package (``tdpd_pow_table.sv``) and the envelope table package
+(``tdpd_env_tables.sv``) no point, so they have no entry.
 Two functions of the configuration registers are excluded in the RTL by
 Verilator's ``coverage_off`` comments, each with its reason. The reset values
 are evaluated once at elaboration for a constant, and the range check is
@@ -1804,7 +2125,8 @@ Functional cover points
 The cover points are SystemVerilog covergroups in
 ``dv/tb/tdpd_tb_cover.sv``, which the top-level testbench instantiates beside
 its checkers. They look only at the ports: every APB transfer that
-completes, ``rst_n``, the transmit ``tvalid`` and ``irq``. A point is
+completes, ``rst_n``, the transmit ``tvalid``, the supply stream
+``m_axis_env`` and ``irq``. A point is
 therefore counted when software could see it. A configuration is counted at
 an apply once a later read of ``STATUS`` shows ``APPLY_PENDING`` low, or a
 read of ``IRQ_STATUS0`` shows ``APPLY_DONE`` after software cleared it, and
@@ -1828,73 +2150,99 @@ names a bin that does not exist, and when the runs hold no covergroup data.
 The cover points are listed in the table below. A bin name is
 ``group.coverpoint.bin``, and ``b[n]`` is the bin of value n.
 
-==================================  =============================  =====================================
-Cover point                         Bins                           Counted when
-==================================  =============================  =====================================
-``apply_group.act_order``           ``p1`` to ``p13``              Apply seen, ``ACT_ORDER``
-``apply_group.act_memory``          ``m[0]`` to ``m[7]``           Apply seen, ``ACT_MEMORY``
-``apply_group.act_lag``             ``lag[0]`` to ``lag[4]``       Apply seen, ``ACT_LAG``
-``apply_group.act_lead``            ``lead[0]`` to ``lead[4]``     Apply seen, ``ACT_LEAD``
-``apply_group.act_cross_order``     ``k1`` to ``k7``               Apply seen, ``ACT_CROSS_ORDER``
-``apply_group.cfr_stages``          ``enabled[0]`` to              Apply seen, number of enabled CFR
-                                    ``enabled[2]``                 stages
-``apply_group.cfr_a_generators``    ``g1`` to ``g8``               Apply seen with stage A enabled,
-                                                                   ``CFR_A_GENERATORS``
-``apply_group.cfr_b_generators``    ``g1`` to ``g8``               The same for stage B
-``apply_group.stat_carriers``       ``c1`` to ``c4``               Apply seen, ``STAT_CARRIERS``
-``apply_group.mode_transition``     Six changes of ``SUP_MODE``    Apply seen that changes the mode
-``apply_group.apply_kind``          ``structure_while_learning``,  Structure change while learning runs
-                                    ``structure_while_stopped``,   under traffic, structure change while
-                                    ``cfr_under_traffic``,         stopped, change of CFR settings only
-                                    ``no_change``                  under traffic, apply that changes
-                                                                   nothing
-``start_group.start_mode``          ``frozen``, ``characterize``,  Start or cold start command while
-                                    ``learn``                      stopped, with the mode of the last
-                                                                   apply seen
-``start_group.start_kind``          ``start_command``,             The same
-                                    ``cold_start``
-``event_group.supervisor_event``    ``commit``, ``accepted``,      ``SUP_COMMITS`` and the other
-                                    ``baseline``,                  counters, ``SUP_STATUS`` flags,
-                                    ``rolled_back``, ``frozen``,   ``STATUS`` or ``BANK_STATUS`` with a
-                                    ``retry``,                     learned set unverified, the
-                                    ``learning_stopped``,          supervisor and bank events in
-                                    ``trip``, ``timeout``,         ``IRQ_STATUS0`` and ``IRQ_STATUS1``.
-                                    ``saturated``,                 ``baseline`` is ``BASELINE`` read
-                                    ``start_refused``,             low, and ``retry`` a capture cycle
-                                    ``swap_refused``               state read while ``FROZEN`` is set
-``freeze_group.freeze_reason``      Reasons 1 to 6                 ``SUP_STATUS.FREEZE_REASON`` read
-``align_group.align_result``        ``ok`` and five reasons        Alignment ``STATUS`` read with done
-                                                                   set
-``capture_group.capture_result``    ``ok`` and four reasons        ``CAP_STATUS`` read with ``DONE`` set
-``bank_group.bank_change``          ``swap_under_traffic``,        Swap command by traffic and running
-                                    ``swap_without_traffic``,      state, and a new ``SUP_COMMITS``
-                                    ``swap_while_running``,        value read under traffic
-                                    ``commit_under_traffic``
-``response_group.response``         ``read_ok``, ``write_ok``,     Every completed transfer. An error is
-                                    ``unaligned``,                 classed by address in the order given
-                                    ``unmapped_window``,           by the Registers section, and every
-                                    ``unmapped_word``,             error of a unit window counts as
-                                    ``read_only``,                 ``unit_refusal``
-                                    ``out_of_range``,
-                                    ``unit_refusal``
-``response_group.error_window``     Windows 0x1 to 0xC             ``pslverr`` from a unit window
-``reset_group.reset_context``       ``traffic``,                   First edge of a reset other than the
-                                    ``apb_transfer``,              initial one, for each context that
-                                    ``running``,                   holds, or ``quiet`` when none does
-                                    ``apply_pending``,
-                                    ``capture_armed``, ``quiet``
-``reset_group.reset_length``        ``one``, ``few`` (2 to 4),     First edge after the reset
-                                    ``many``
-``reset_group.after_reset``         ``read``, ``write``, ``beat``  Setup phase or transmit beat in the
-                                                                   first cycle after the reset
-``irq_group.event_window``          Windows with events            ``IRQ_STATUS`` read with a bit set in
-                                                                   the window's byte
-``irq_group.irq_edge``              ``rise``, ``fall``             ``irq`` changes out of reset
-==================================  =============================  =====================================
+===================================  =============================  =====================================
+Cover point                          Bins                           Counted when
+===================================  =============================  =====================================
+``apply_group.act_order``            ``p1`` to ``p13``              Apply seen, ``ACT_ORDER``
+``apply_group.act_memory``           ``m[0]`` to ``m[7]``           Apply seen, ``ACT_MEMORY``
+``apply_group.act_lag``              ``lag[0]`` to ``lag[4]``       Apply seen, ``ACT_LAG``
+``apply_group.act_lead``             ``lead[0]`` to ``lead[4]``     Apply seen, ``ACT_LEAD``
+``apply_group.act_cross_order``      ``k1`` to ``k7``               Apply seen, ``ACT_CROSS_ORDER``
+``apply_group.cfr_stages``           ``enabled[0]`` to              Apply seen, number of enabled CFR
+                                     ``enabled[2]``                 stages
+``apply_group.cfr_a_generators``     ``g1`` to ``g8``               Apply seen with stage A enabled,
+                                                                    ``CFR_A_GENERATORS``
+``apply_group.cfr_b_generators``     ``g1`` to ``g8``               The same for stage B
+``apply_group.stat_carriers``        ``c1`` to ``c4``               Apply seen, ``STAT_CARRIERS``
+``apply_group.mode_transition``      Six changes of ``SUP_MODE``    Apply seen that changes the mode
+``apply_group.apply_kind``           ``structure_while_learning``,  Structure change while learning runs
+                                     ``structure_while_stopped``,   under traffic, structure change while
+                                     ``cfr_under_traffic``,         stopped, change of CFR settings only
+                                     ``no_change``                  under traffic, apply that changes
+                                                                    nothing
+``start_group.start_mode``           ``frozen``, ``characterize``,  Start or cold start command while
+                                     ``learn``                      stopped, with the mode of the last
+                                                                    apply seen
+``start_group.start_kind``           ``start_command``,             The same
+                                     ``cold_start``
+``event_group.supervisor_event``     ``commit``, ``accepted``,      ``SUP_COMMITS`` and the other
+                                     ``baseline``,                  counters, ``SUP_STATUS`` flags,
+                                     ``rolled_back``, ``frozen``,   ``STATUS`` or ``BANK_STATUS`` with a
+                                     ``retry``,                     learned set unverified, the
+                                     ``learning_stopped``,          supervisor and bank events in
+                                     ``trip``, ``timeout``,         ``IRQ_STATUS0`` and ``IRQ_STATUS1``.
+                                     ``saturated``,                 ``baseline`` is ``BASELINE`` read
+                                     ``start_refused``,             low, and ``retry`` a capture cycle
+                                     ``swap_refused``               state read while ``FROZEN`` is set
+``freeze_group.freeze_reason``       Reasons 1 to 6                 ``SUP_STATUS.FREEZE_REASON`` read
+``align_group.align_result``         ``ok`` and five reasons        Alignment ``STATUS`` read with done
+                                                                    set
+``capture_group.capture_result``     ``ok`` and four reasons        ``CAP_STATUS`` read with ``DONE`` set
+``bank_group.bank_change``           ``swap_under_traffic``,        Swap command by traffic and running
+                                     ``swap_without_traffic``,      state, and a new ``SUP_COMMITS``
+                                     ``swap_while_running``,        value read under traffic
+                                     ``commit_under_traffic``
+``response_group.response``          ``read_ok``, ``write_ok``,     Every completed transfer. An error is
+                                     ``unaligned``,                 classed by address in the order given
+                                     ``unmapped_window``,           by the Registers section, and every
+                                     ``unmapped_word``,             error of a unit window counts as
+                                     ``read_only``,                 ``unit_refusal``
+                                     ``out_of_range``,
+                                     ``unit_refusal``
+``response_group.error_window``      Windows 0x1 to 0xD             ``pslverr`` from a unit window
+``reset_group.reset_context``        ``traffic``,                   First edge of a reset other than the
+                                     ``apb_transfer``,              initial one, for each context that
+                                     ``running``,                   holds, or ``quiet`` when none does
+                                     ``apply_pending``,
+                                     ``capture_armed``, ``quiet``
+``reset_group.reset_length``         ``one``, ``few`` (2 to 4),     First edge after the reset
+                                     ``many``
+``reset_group.after_reset``          ``read``, ``write``, ``beat``  Setup phase or transmit beat in the
+                                                                    first cycle after the reset
+``irq_group.event_window``           Windows with events            ``IRQ_STATUS`` read with a bit set in
+                                                                    the window's byte
+``irq_group.irq_edge``               ``rise``, ``fall``             ``irq`` changes out of reset
+``env_apply_group.env_enable``       ``off``, ``on``                Apply seen, ``ENV_ENABLE``
+``env_apply_group.env_bank``         ``bank0``, ``bank1``           Apply seen, ``ENV_BANK``
+``env_apply_group.env_delay``        ``lead_max`` (-1024),          Apply seen, ``ENV_DELAY``
+                                     ``zero``, ``lag_max`` (3072)
+``env_apply_group.env_fraction``     ``f0``, ``f1``, ``f63``        Apply seen, ``ENV_DELAY`` modulo 64
+``env_apply_group.env_fir``          ``reset``, ``other``           Apply seen, ``ENV_FIR0`` to
+                                                                    ``ENV_FIR7`` at or off their reset
+                                                                    values
+``env_apply_group.env_apply_kind``   ``under_traffic``,             Apply seen that changes an envelope
+                                     ``without_traffic``            field, by traffic
+``env_code_group.env_code``          ``constant``,                  Supply code with ET disabled equal to
+                                     ``floor_clamp``,               ``ENV_CONST_CODE``, or with ET
+                                     ``ceiling_clamp``              enabled equal to ``ENV_FLOOR`` or
+                                                                    ``ENV_CEILING``
+``env_table_group.env_table_write``  ``accepted``, ``refused``      Write to a listed word of the
+                                                                    envelope window, by ``pslverr``
+===================================  =============================  =====================================
 
 A swap command while adaptation runs is counted as ``swap_while_running``
 whatever the supervisor does with it. ``capture_armed`` means an arm written
 to ``CAP_CONTROL`` whose end no read of ``CAP_STATUS`` has shown yet.
+
+The envelope settings are counted at an apply seen, from the shadow values
+of 0x400 to 0x43C written before the apply command. The fraction is
+``ENV_DELAY`` modulo 64. Supply codes are judged against the active settings
+only while no apply is pending and from 64 cycles after the last apply seen,
+because the apply edge comes before software sees it. A code equal to an
+active bound counts as clamped there, since the port cannot tell a clamped
+code from a computed one of the same value. A floor counts only above zero
+and below the ceiling, a ceiling only below 0xFFFF, and a constant code only
+other than 0xFFFF.
 
 The bins in the table below are left out of the target, for the reason
 given. The list is kept in ``dv/cov_point_exclusions.txt``, one reason a
@@ -2053,7 +2401,10 @@ or by its text, is never drawn again.
 The rows M35 to M46 were drawn with seed 2612 from the lines given in the
 table below. The CFR draw leaves out the stage's delay line, which holds the
 earlier rows M04 to M06. M45 and M46 were drawn in a second draw on the
-supervisor with the acceptance level and the recheck of a doubtful set.
+supervisor with the acceptance level and the recheck of a doubtful set. The
+rows M47 to M52 were drawn in one draw with seed 3107 over the envelope unit
+and the files of its register and CFR hooks, taken whole, so a row may fall
+outside the envelope lines of those files, as M49 does.
 
 ======================  =======================================================  ====  =======
 Rows                    Lines drawn from                                         Rows  Control
@@ -2071,6 +2422,9 @@ M45, M46                Verdict lines: bounds, acceptance and recheck in        
                         ``tdpd_sup_seq.sv``, and the references, the
                         verdict level and the recheck flag in
                         ``tdpd_sup_state.sv``
+M47 to M52              ``rtl/env/*.sv`` without the generated tables,           6     3
+                        ``rtl/regs/tdpd_regs_cfg.sv`` and
+                        ``rtl/cfr/tdpd_cfr.sv``
 ======================  =======================================================  ====  =======
 
 Finding a row's line
@@ -2089,7 +2443,7 @@ without running a test, which is the check to make after a merge.
 Results
 -------
 
-The table holds 41 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
+The table holds 47 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
 its line is gone, since the slot read of the generator takes its index
 modulo eight. The last runs of ``python3 dv/mutants/mutate.py run`` over
 every row gave 33 killed, 6 proved equivalent (M04, M06, M27, M36, M39 and
@@ -2098,7 +2452,10 @@ results are listed below. These runs counted any failure of the test as a
 kill, and each kill below was confirmed by hand in the test's log as a
 failed check or assertion. Since the verdict reads the log, only row M08 has
 been run again, and its assertions in the coefficient checker killed it. The
-table as a whole has not been run again.
+table as a whole has not been run again. The rows M47 to M52 were each run
+once with the command of the target ``$(BUILD)/mutants/ID.verdict``
+(``mutate.py one``), and every one was killed by a failed check in its
+test's log, the test passing on the unmutated tree.
 
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
@@ -2114,6 +2471,12 @@ M43    ``rtl/stat/tdpd_stat_fft.sv``       datapath  Killed by ``unit_stat_spect
 M44    ``rtl/stat/tdpd_stat_bfly.sv``      datapath  Killed by ``unit_stat_spectrum``
 M45    ``rtl/sup/tdpd_sup_state.sv``       control   Killed by ``sup_cold_reference``
 M46    ``rtl/sup/tdpd_sup_state.sv``       datapath  Killed by ``unit_sup``
+M47    ``rtl/regs/tdpd_regs_cfg.sv``       control   Killed by ``env_refusals``
+M48    ``rtl/env/tdpd_env_table.sv``       control   Killed by ``unit_env_window``
+M49    ``rtl/regs/tdpd_regs_cfg.sv``       control   Killed by ``unit_regs``
+M50    ``rtl/env/tdpd_env_delay.sv``       datapath  Killed by ``unit_env_sweep``
+M51    ``rtl/env/tdpd_env_table.sv``       datapath  Killed by ``unit_env_window``
+M52    ``rtl/env/tdpd_env_delay.sv``       datapath  Killed by ``unit_env_mixed``
 =====  ==================================  ========  ==============================================
 
 M35 resets the flag that holds the cancellation sum at zero in the first
@@ -2147,6 +2510,12 @@ a negative NMSE. The transmit output is compared with the model throughout.
 
 The proof of M42 black-boxes the meters, the spectrum, the histogram and the
 counters in both designs and compares the rest of the unit.
+
+M49 marks every apply as a structure change, which lies outside the
+envelope lines of the register file. With the identity set active and
+adaptation stopped, as in the envelope cases, the extra structure change
+leaves the output unchanged, so the row is given to ``unit_regs``, which
+checks the flag of a plain apply.
 
 Continuous integration
 ======================
@@ -2241,3 +2610,13 @@ longest coverage run, ``learn_mode_changes``, 1,560 s. At the second run's
 speed, the CPU time alone would take about 211 minutes on two cores, more
 than the 120-minute limit of a CI run, and at the first run's speed about 86
 minutes. No run on two cores was made.
+
+A third run of the release 1.0 tree, on a clean clone of it with Debian's
+Python from ``PATH`` and other work on the machine, passed in 3,733 s of
+wall time and 14,383 s of CPU time (user 13,513 s, system 870 s). The
+release 1.1 tree, with the envelope cases, ``loop_learn_et`` and the
+envelope coverage and planted faults, passed on a clean clone in the same
+way in 2,506 s of wall time and 18,938 s of CPU time (user 17,803 s, system
+1,134 s): 225 tests passed and none failed, coverage 99.3 % of lines and
+98.5 % of branches with 172 of 173 cover bins hit, every proof passed, and
+39 planted faults were killed, 6 proved equivalent and 2 waived.

@@ -139,17 +139,18 @@ The figures below were measured on this release by the make target named.
 | PAPR at 1e-4 CCDF and EVM with CFR, four stimulus seeds for each signal, every output sample equal to the model | 7.5 dB and 3 % or below | 7.44 to 7.45 dB and at most 2.88 % (100 MHz carrier), 7.44 to 7.45 dB and at most 2.80 % (four carriers over 400 MHz), at most 2 and 3 peaks of 2^20 samples dropped by stages A and B | `make test` (`cfr_papr_100m*`, `cfr_papr_400m*`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
-| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.2 % of lines and 98.4 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`) |
-| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 152 of 153 bins hit, the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
-| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 3,500 s of wall time and 25,360 s of CPU time on the released tree: lint, elab, `make test` 201 passed and 0 failed, proofs, coverage and planted faults. The same tests passed in 1,473 s and 10,368 s in an earlier run on the same kind of machine; see the known issues | `.ci/run` |
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.3 % of lines and 98.5 % of branches over all units, `tdpd_env` 100 % of both, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`) |
+| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 172 of 173 bins hit, including the 20 bins of the envelope settings, codes and table writes; the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
+| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 2,506 s of wall time and 18,938 s of CPU time on the released tree: lint, elab, `make test` 225 passed and 0 failed, proofs, coverage and planted faults. Release 1.0 passed in 1,473 s to 3,733 s on the same kind of machine; see the known issues | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
-| Planted faults (deliberate test bugs), 47 rows | every row killed or proved equivalent, at most two waived | the 41 rows of the release: 33 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. The 6 envelope rows M47 to M52, each run once: 6 killed by a failed check in the log | `make mutants` (in `.ci/run`), `make build/mutants/ID.verdict` |
+| Planted faults (deliberate test bugs), 47 rows | every row killed or proved equivalent, at most two waived | 39 killed by a failed check, assertion or watchdog in the log (the six envelope rows M47 to M52 among them), 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all laid out again on the released RTL and met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_env` +344.5 ps and +18.4 ps | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +150.2 ps at WC (`tdpd_learn_array`), worst hold slack +4.9 ps at BC (`tdpd_act_lane`) | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the body logic of the two units alone, the same corners | the same | both met: `tdpd_act` +1,468.7 ps setup at WC and +18.4 ps hold at BC, `tdpd_learn` +162.5 ps and +13.3 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
 | Routed netlists equal to the released RTL | every proof passes, none undecided | all 20 proved: the 9 units laid out whole against the released RTL, and the CFR generator and the 10 sub-blocks of the actuator and the learning engine against the RTL of release 1.0, which release 1.1 does not change for them; the body-only runs of the actuator and the learning engine are not proved | `make eq-routed-NAME` |
-| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,563,330-cell netlist: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers | `make gate` |
+| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,659,228-cell netlist of the released RTL: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
+| The same netlist with envelope tracking on | the codes of the model | `env_identity` passes: 6,000 output lines and every supply code equal to the model | `make gate GATE_CASE=env_identity` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
 
 ### Synthesis and layout
@@ -172,7 +173,7 @@ a few hundred picoseconds until layout buffers it.
 
 | Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints, ideal |
 |---|---|---|---|---|---|
-| `tdpd_top` | 2,563,330 | 462,209 | +26 | -383 | 10,600 |
+| `tdpd_top` | 2,659,228 | 476,342 | -2 | -394 | 14,321 |
 | `tdpd_act` | 1,108,498 | 170,297 | +19 | -226 | 3,376 |
 | `tdpd_learn` | 790,419 | 113,663 | +15 | -328 | 2,863 |
 | `tdpd_cfr` | 278,633 | 48,040 | +72 | -58 | 25 |
@@ -199,13 +200,13 @@ actuator and the learning engine by sub-block and body logic.
 
 Each line gives an issue and its reason.
 
-- `make synth` meets 368.64 MHz by the synthesis estimate of the layout in every run, but with little margin in some (the PA engine by 1 ps, the supervisor by 3 ps, the alignment unit by 13 ps), and runs of one unit on nearly the same RTL have moved by up to 40 ps. The layout runs, which synthesize with 400 ps held back, meet setup after routing with the clock uncertainty by 424.8 ps or more in the units laid out whole.
+- `make synth` fails on the released RTL: the whole block misses 368.64 MHz by 2 ps by the synthesis estimate of the layout, on a path of the learning engine's MAC array whose RTL release 1.1 did not change. The run before it, on the same RTL but for the constant of the version register, met the clock with 38 ps to spare, and the run of release 1.0 with 26 ps. Runs on nearly the same RTL move by up to 40 ps. Two runs at the higher synthesis effort, which the synthesis tool proposes for such a miss, ran out of memory beside the CI run and have no result. Every unit alone meets the clock, some with little margin (the envelope unit by 2 ps, the PA engine by 1 ps, the supervisor by 3 ps, the alignment unit by 13 ps). The layout runs, which synthesize with 400 ps held back, meet setup after routing with the clock uncertainty by 41.6 ps or more in the units laid out whole.
 - The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout: the actuator's ended in global routing with its channels short of tracks and 43.8 ps of setup missing into the gain, and the learning engine's in global placement. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none, and the routed netlists of the body runs are not proved equal to the RTL ("Synthesis", section "Actuator and learning engine").
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
-- `.ci/run` does not reliably meet its aim of about half an hour on eight cores. On the released tree it passed in 3,500 s of wall time with 25,360 s of CPU time. An earlier run of the same tests, on the tree before the layout scripts of the two hierarchical units were added, took 1,473 s and 10,368 s. The tests did not change between the two runs, so the difference of 2.4 times the CPU time comes from the speed of the machine, which was not measured in either run. The longest case, `loop_pa_step`, took 2,332 s in the slower run, and with the setup and lint ahead of it, the wall time cannot go below about 40 minutes on such a machine. At that speed, on two cores, the CPU time alone would take about 211 minutes, which is more than the 120-minute limit of a CI run. No run on two cores was made.
-- The envelope unit meets the clock by the synthesis estimate with 2 ps to spare (`make synth-tdpd_env`). Its layout meets setup at WC by 344.5 ps. One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path.
+- `.ci/run` does not reliably meet its aim of about half an hour on eight cores. On the released tree it passed in 2,506 s of wall time with 18,938 s of CPU time. The tree of release 1.0 took 1,473 s, 3,500 s and 3,733 s in three runs with 10,368 s, 25,360 s and 14,383 s of CPU time, with the same tests, so the time depends on the speed of the machine, which no run measured. At the slowest speed seen, on two cores, the CPU time alone would take about 211 minutes, more than the 120-minute limit of a CI run. No run on two cores was made.
+- One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
 - The envelope cases predict the apply edge exactly only with the supervisor stopped and both CFR stages disabled, so every apply of an envelope setting under test is made in that state. The end of the protection of a bank that an apply replaced (edge D + 20) is not placed exactly by any case: writes just after the apply edge are refused and writes well after D + 20 are accepted.
