@@ -711,6 +711,46 @@ def stop_verified(case, verify, recheck=False):
     return (3 if recheck else 2) * verify + 6000
 
 
+LEARN_CHECKS = ["loop_clean", "loop_nmse", "loop_acpr", "stat_oob", "stat_oob_fall"]
+
+
+def learn_to_commits(case, start, budget, verify, measure, recheck=False):
+    """Cold start at line `start`, stop once the last commit is verified, read
+    the end state and measure the out-of-band power from line `measure`."""
+    case.at(start)
+    case.comment("cold start in learn mode")
+    case.command(regmap.CMD_COLD_START)
+    case.comment("%d commits of %d updates" % (LEARN_COMMITS, BLOCK))
+    case.poll(SUP_COMMITS, LEARN_COMMITS, 0xFFFFFFFF, budget)
+    stop_verified(case, verify, recheck)
+    case.comment("the last commit was verified, fewer than eight rollbacks, no timeout")
+    case.read(SUP_COMMITS, LEARN_COMMITS)
+    case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
+    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
+    case.read(SUP_TIMEOUTS, 0)
+    case.read(regmap.STATUS, 0x400, 0x400)
+    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
+        case.log(counter)
+    oob_measure(case, measure, "after learning")
+    # the first commit needs a char pass and a learn pass, each of B tuples at most one per cycle
+    case.finish(start + 2 * BLOCK)
+
+
+def learn_loop(settings, pa, measure, learn_steps, twin_cfr):
+    """Settings and targets of a closed learn loop for its post-checks."""
+    return {
+        "pa": pa, "before": [SETTLE_LINES, SETTLE_LINES + MEASURE_LINES],
+        "after": [measure, measure + MEASURE_LINES], "nmse_target": -40.0, "twin_margin": 1.5,
+        "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
+        "pa_steps": list(settings.pa_steps), "learn_steps": learn_steps,
+        "clip_level": settings.cfr.clip_level, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
+        "block": BLOCK, "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
+        "rollback_limit": settings.rollback_limit, "recheck_db": settings.recheck_db,
+        "accept_db": settings.accept_db, "measure_samples": MEASURE_LINES * LANES,
+        "oob_fall_db": OOB_FALL_DB, "twin_cfr": twin_cfr,
+    }
+
+
 def build_learn_wh(name, seed, peak_cancellation=False):
     settings = learn_settings()
     # The widest correlation window scatters the fractional delay least
@@ -732,37 +772,11 @@ def build_learn_wh(name, seed, peak_cancellation=False):
     case.start_stream(loop_stimulus(seed, lines))
     oob_measure(case, SETTLE_LINES, "before learning")
 
-    case.at(start)
-    case.comment("cold start in learn mode")
-    case.command(regmap.CMD_COLD_START)
-    case.comment("%d commits of %d updates" % (LEARN_COMMITS, BLOCK))
-    case.poll(SUP_COMMITS, LEARN_COMMITS, 0xFFFFFFFF, budget)
-    stop_verified(case, verify)
-    case.comment("the last commit was verified, fewer than eight rollbacks, no timeout")
-    case.read(SUP_COMMITS, LEARN_COMMITS)
-    case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
-    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
-    case.read(SUP_TIMEOUTS, 0)
-    case.read(regmap.STATUS, 0x400, 0x400)
-    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
-        case.log(counter)
-    oob_measure(case, measure, "after learning")
-    # the first commit needs a char pass and a learn pass, each of B tuples at most one per cycle
-    case.finish(start + 2 * BLOCK)
+    learn_to_commits(case, start, budget, verify, measure)
     case.max_cycles = lines + 3 * learn
-    case.checks = ["loop_clean", "loop_nmse", "loop_acpr"]
-    case.checks += ["stat_oob", "stat_oob_fall"]
-    case.loop = {
-        "pa": "wh", "before": [SETTLE_LINES, SETTLE_LINES + MEASURE_LINES],
-        "after": [measure, measure + MEASURE_LINES], "nmse_target": -40.0, "twin_margin": 1.5,
-        "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
-        "pa_steps": list(settings.pa_steps), "learn_steps": [s for _, s in settings.learn_steps[:13]],
-        "clip_level": settings.cfr.clip_level, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
-        "block": BLOCK, "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
-        "rollback_limit": settings.rollback_limit, "recheck_db": settings.recheck_db,
-        "accept_db": settings.accept_db, "measure_samples": MEASURE_LINES * LANES, "oob_fall_db": OOB_FALL_DB,
-        "twin_cfr": peak_cancellation,
-    }
+    case.checks = list(LEARN_CHECKS)
+    case.loop = learn_loop(settings, "wh", measure, [s for _, s in settings.learn_steps[:13]],
+                           peak_cancellation)
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
     return Built(case)
@@ -838,34 +852,11 @@ def build_learn_et(name, seed):
     case.start_stream(loop_stimulus(seed, lines))
     oob_measure(case, SETTLE_LINES, "before learning")
 
-    case.at(start)
-    case.comment("cold start in learn mode")
-    case.command(regmap.CMD_COLD_START)
-    case.comment("%d commits of %d updates" % (LEARN_COMMITS, BLOCK))
-    case.poll(SUP_COMMITS, LEARN_COMMITS, 0xFFFFFFFF, budget)
-    stop_verified(case, verify, recheck=True)
-    case.comment("the last commit was verified, fewer than eight rollbacks, no timeout")
-    case.read(SUP_COMMITS, LEARN_COMMITS)
-    case.read(SUP_ROLLBACKS, 0, 0xFFFFFFFF ^ 0x7)
-    case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK | FROZEN)
-    case.read(SUP_TIMEOUTS, 0)
-    case.read(regmap.STATUS, 0x400, 0x400)
-    for counter in (SUP_CYCLES, SUP_ACCEPTED, SUP_ROLLBACKS, SUP_RECHECKS):
-        case.log(counter)
-    oob_measure(case, measure, "after learning")
-    case.finish(start + 2 * BLOCK)
+    learn_to_commits(case, start, budget, verify, measure, recheck=True)
     case.max_cycles = lines + 3 * learn
-    case.checks = ["loop_clean", "loop_nmse", "loop_acpr", "stat_oob", "stat_oob_fall"]
-    case.loop = {
-        "pa": "wh_et", "before": before, "after": after, "nmse_target": -40.0,
-        "twin_margin": 1.5, "acpr_improvement": 15.0, "updates": LEARN_TARGET_UPDATES,
-        "pa_steps": list(settings.pa_steps), "learn_steps": list(ET_LEARN_STEPS),
-        "clip_level": settings.cfr.clip_level, "rms_dbfs": RMS_DBFS, "snr": SNR_DB,
-        "block": BLOCK, "pa_limit_db": settings.pa_limit_db, "margin_db": settings.margin_db,
-        "rollback_limit": settings.rollback_limit, "recheck_db": settings.recheck_db,
-        "accept_db": settings.accept_db, "measure_samples": MEASURE_LINES * LANES,
-        "oob_fall_db": OOB_FALL_DB, "twin_cfr": True, "et": etplant.design_dict(design),
-    }
+    case.checks = list(LEARN_CHECKS)
+    case.loop = learn_loop(settings, "wh_et", measure, list(ET_LEARN_STEPS), True)
+    case.loop["et"] = etplant.design_dict(design)
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]
     case.figures["lines"] = lines
     case.figures["ENV_DELAY"] = config.delay
