@@ -30,6 +30,9 @@ FINAL_BLOCKS = 4
 # at least the 2^18 samples of the measurement window of a closed-loop case
 FITTED_BLOCKS = 17
 CLIP_LEVEL = 23198
+# step exponents of the loop cases at R = 1 and of the learning engine at R = 4
+LOOP_STEPS = (4,) + (3,) * 12
+DECIMATED_LEARN_STEPS = (2,) + (1,) * 12
 
 
 def parse():
@@ -60,6 +63,16 @@ def parse():
                    help="recheck margin in dB over the verdict level, 0 for none")
     p.add_argument("--accept-level", type=float, default=-128.0,
                    help="NMSE in dB at or below which a set is always accepted")
+    p.add_argument("--decimation", type=int, choices=plant.DECIMATIONS, default=1,
+                   help="observation ADC at 1474.56/R Msps, the error formed at one tuple in R")
+    p.add_argument("--sample-phase", type=int, default=0,
+                   help="block position of the first observed tuple, 0 to R - 1")
+    p.add_argument("--lag", type=int, default=16,
+                   help="fraction of the observation delay in 1/64 sample, taken up by the "
+                   "Farrow on u and y_c when R > 1")
+    p.add_argument("--farrow", action="store_true",
+                   help="Farrow error on u and y_c and the learning difference term it leaves "
+                   "at the start of a block, with the final set")
     p.add_argument("--aligned-path", action="store_true",
                    help="observe through the testbench path model and the bit-exact alignment")
     p.add_argument("--obs-seed", type=int, help="seed of the observation noise, the seed plus 1000 if not given")
@@ -106,7 +119,7 @@ def parse():
 # -----------------------------------------------------------------------------
 # Self-checks of the twin
 # -----------------------------------------------------------------------------
-def spec_learn(w, h, structure, pa_structure, mu, u, yc, z, lag):
+def spec_learn(w, h, structure, pa_structure, mu, u, yc, z, lag, observed=None):
     """The learning loop written out term by term, for checking twin.Learn."""
     count = u.size
     depth = pa_structure.memory
@@ -132,6 +145,8 @@ def spec_learn(w, h, structure, pa_structure, mu, u, yc, z, lag):
                         min(max(y.imag, -1.0), 1.0 - 2.0 ** -15))
             yw[i] = y
             e = u[i] - z[i] - (model(yw, i) - model(yc, i))
+            if observed is not None and not observed[i]:
+                e = 0
             for r in range(depth + 1):
                 if i - r < 0:
                     continue
@@ -253,6 +268,48 @@ def self_check():
           "regrouped update with a lag of 4 equals the written-out loop (%.1e, %d updates)"
           % (error, updates))
 
+    # decimated observation: every engine sees every tuple, the error only where observed
+    observed = (np.arange(u.size) - 1) % 4 == 0
+    moved, updates = engine.run_block(w, h, pa_structure, u, yc, z, observed=observed)[:2]
+    reference = spec_learn(w, h, structure, pa_structure, 2.0 ** -3, u, yc, z, 4, observed)
+    error = np.max(np.abs(moved - reference))
+    check(error < 1e-12 and updates == u.size,
+          "update at R = 4, phase 1, equals the written-out loop with e zero where unobserved "
+          "(%.1e, %d updates)" % (error, updates))
+    every = engine.run_block(w, h, pa_structure, u, yc, z, observed=np.ones(u.size, bool))[0]
+    plain = engine.run_block(w, h, pa_structure, u, yc, z)[0]
+    check(np.array_equal(every, plain), "update with every tuple observed equals the plain update")
+
+    # Farrow against the exact delay, in the band of the alignment unit's table
+    n = np.arange(2048)
+    worst = -np.inf
+    for lag in range(64):
+        for f in (0.05, 0.2):
+            x = np.exp(2j * np.pi * f * n)
+            moved = twin.farrow(x, lag)[64:-64]
+            exact = np.exp(2j * np.pi * f * (n - lag / 64.0))[64:-64]
+            worst = max(worst, twin.db(np.mean(np.abs(moved - exact) ** 2)))
+    check(worst < -57, "Farrow moves a tone at 0.05 and 0.2 fs by lag / 64 for every lag, "
+          "worst error %.1f dB" % worst)
+
+    # decimated path: exact instants at one position in four, quantized there alone
+    x = sum(0.2 * np.exp(2j * np.pi * (f * n + f)) for f in (0.013, -0.17, 0.41))
+    path = plant.ObservationPath(gain=1.0, reference_power=0.1, bits=0, decimation=4, phase=3,
+                                 lag=37)
+    block = slice(64, 64 + 1024)
+    z, flags, _ = path.observe_decimated(x, block)
+    exact = sum(0.2 * np.exp(2j * np.pi * (f * (n - 37 / 64.0) + f)) for f in (0.013, -0.17, 0.41))
+    error = np.max(np.abs(z[flags] - exact[block][flags]))
+    positions = np.flatnonzero(flags)
+    check(error < 1e-5 and np.all(z[~flags] == 0) and positions[0] == 3
+          and np.all(np.diff(positions) == 4),
+          "R = 4 observation is the signal at its instants up to 0.41 fs (%.1e), zero between"
+          % error)
+    path = plant.ObservationPath(gain=1.0, reference_power=0.1, decimation=2)
+    loud = np.full(n.size, 1.5 + 0j)
+    _, _, overrange = path.observe_decimated(loud, block)
+    check(overrange == 512, "overrange counts the observed samples alone (%d of 1024)" % overrange)
+
     # PA characterization identifies a memory polynomial
     pa_structure = twin.Structure(3, 1)
     truth = np.array([1.2 - 0.1j, -0.2 + 0.05j, -0.3j, 0.1, 0.05j, 0.02])
@@ -264,6 +321,35 @@ def self_check():
     error = np.max(np.abs(engine.h - truth))
     check(twin.db(err / ref) < -60 and error < 1e-2,
           "PA model NMSE %.1f dB, largest coefficient error %.1e" % (twin.db(err / ref), error))
+    engine.reset()
+    # as many updates as above, from four times the tuples
+    observed = np.arange(4000) % 4 == 0
+    for _ in range(48):
+        y = noise(4000, 0.5)
+        target = twin.basis(y, pa_structure) @ truth
+        err, ref, _ = engine.run_block(y, np.where(observed, target, 0), observed)
+    error = np.max(np.abs(engine.h - truth))
+    check(twin.db(err / ref) < -60 and error < 1e-2,
+          "PA model at R = 4 NMSE %.1f dB, largest coefficient error %.1e"
+          % (twin.db(err / ref), error))
+
+    # short decimated loop from a cold start
+    start = time.time()
+    structure = twin.Structure(13, 3)
+    stimulus = twin.Stimulus(1, DRIVE_DBFS, CLIP_LEVEL)
+    pa = plant.make_pa("wh")
+    path = plant.ObservationPath(gain=pa.gain, reference_power=stimulus.power, snr_db=60.0,
+                                 seed=1001, decimation=4, phase=1, lag=16)
+    settings = twin.LoopSettings(structure=structure, pa_structure=structure,
+                                 pa_steps=np.tile(LOOP_STEPS, 4),
+                                 learn_steps=np.tile(DECIMATED_LEARN_STEPS, 4),
+                                 target_updates=4 * twin.BLOCK_MAX, bank_rounding=True)
+    loop = twin.Twin(settings, stimulus, pa, path)
+    records = loop.run()
+    final = records[-1]
+    check(loop.final_set is not None and final.true_nmse < -40,
+          "R = 4 loop, 4 commits from a cold start: %.2f dB against G u, %.2f dB over the "
+          "observed tuples (%.1f s)" % (final.true_nmse, final.system_nmse, time.time() - start))
 
     print("%d passed, %d failed" % (len(passes), len(failures)))
     return 1 if failures else 0
@@ -309,6 +395,52 @@ def block_acpr(loop, weights, blocks):
         lower = total[(freq > -spacing - half) & (freq < -spacing + half)].sum()
         figures.append(twin.db(max(upper, lower) / main))
     return figures
+
+
+def farrow_report(loop, decimation, phase):
+    """Farrow error on u and y_c, and the difference term it leaves at the start of a block.
+
+    The figures are taken on one fresh block with the final set, against
+    the exact delay of plant.fractional_delay, over every tuple and over
+    the observed ones. The difference term is the PA model (the engine's
+    last h) on the recomputed actuator output of the moved u less the model
+    on the moved y_c, which the learning engine's error carries while the
+    weights are still those of y_c.
+    """
+    st = loop.settings
+    margin = plant.INSTANT_TAPS
+    raw = loop.stimulus.take(twin.WARM_UP + st.block + margin)
+    yc, _ = twin.actuate(raw, loop.active, st.structure)
+    block = slice(twin.WARM_UP, twin.WARM_UP + st.block)
+    observed = (np.arange(st.block) - phase) % decimation == 0
+    h = loop.pachar.h
+    print("Farrow error against the exact delay, dB of the signal power; difference term "
+          "against |u|^2 at the start of a block")
+    print("%8s %10s %10s %10s %10s %10s" % ("fraction", "u", "u obs", "y_c", "y_c obs",
+                                            "difference"))
+    worst = [-np.inf] * 5
+    for lag in range(0, 64, 4):
+        row = []
+        moved = {}
+        for name, x in (("u", raw), ("yc", yc)):
+            exact = plant.fractional_delay(x, lag / 64.0)[block]
+            moved[name] = twin.farrow(x, lag)[block]
+            error = np.abs(moved[name] - exact) ** 2
+            power = np.abs(exact) ** 2
+            row += [twin.db(error.sum() / power.sum()),
+                    twin.db(error[observed].sum() / power[observed].sum())]
+        # y_w from the moved u with the weights of y_c, against the moved y_c
+        yw, _ = twin.actuate(moved["u"], loop.active, st.structure)
+        difference = twin.basis(yw, st.pa_structure) @ h - twin.basis(moved["yc"],
+                                                                      st.pa_structure) @ h
+        # the first tuples also see the zero history of the block
+        kept = observed.copy()
+        kept[:st.pa_structure.memory + 8] = False
+        row.append(twin.db(np.sum(np.abs(difference[kept]) ** 2)
+                           / np.sum(np.abs(moved["u"][kept]) ** 2)))
+        worst = [max(a, b) for a, b in zip(worst, row)]
+        print("%8d %10.2f %10.2f %10.2f %10.2f %10.2f" % ((lag,) + tuple(row)))
+    print("%8s %10.2f %10.2f %10.2f %10.2f %10.2f" % (("worst",) + tuple(worst)))
 
 
 def step_vector(text, structure):
@@ -368,8 +500,11 @@ def main():
                                  snr_db=args.snr if args.snr > 0 else None,
                                  bits=args.adc_bits,
                                  seed=args.seed + 1000 if args.obs_seed is None else args.obs_seed,
-                                 delay_errors=errors)
+                                 delay_errors=errors, decimation=args.decimation,
+                                 phase=args.sample_phase, lag=args.lag)
     if args.aligned_path:
+        if args.decimation > 1:
+            raise SystemExit("the aligned path has no decimated observation")
         path = twin.AlignedPath(args.pa, args.rms, args.snr, path.seed)
     settings = twin.LoopSettings(
         structure=structure, pa_structure=pa_structure, pa_steps=pa_steps,
@@ -385,6 +520,9 @@ def main():
     print("PA step exponents    %s" % " ".join(str(v) for v in pa_steps[:structure.order]))
     print("learn step exponents %s" % " ".join(str(v) for v in learn_steps[:structure.order]))
     print("update form %s, delay %d, tail %s" % (args.form, args.delay, args.tail))
+    if args.decimation > 1:
+        print("observation at one tuple in %d, phase %d, fraction %d/64 sample on u and y_c"
+              % (args.decimation, args.sample_phase, args.lag))
     if args.pa == "et":
         env = et_settings.regime.env
         print("ET: table codes %d at zero to %d, ENV_DELAY %d, modulator %.0f MHz and %.3f "
@@ -446,6 +584,8 @@ def main():
         values, counts = np.unique(path.refined, return_counts=True)
         print("refined delays in 1/64 sample: %s" % ", ".join("%d (%d)" % pair
                                                          for pair in zip(values, counts)))
+    if args.farrow:
+        farrow_report(loop, args.decimation, args.sample_phase)
     if args.acpr:
         # both sets on the same fresh blocks, so that the input's own ACPR cancels
         stimulus = copy.deepcopy(loop.stimulus)

@@ -26,6 +26,10 @@ OUTPUT_POLE = 0.2
 ADC_BITS = 14
 # half length of the windowed-sinc delay filter of an observation error
 DELAY_TAPS = 32
+# sampling instants of a decimated observation, error below -100 dB up to 0.45 fs
+INSTANT_TAPS = 64
+INSTANT_BETA = 10.0
+DECIMATIONS = (1, 2, 4, 8)
 
 # a one-pole tail below this is dropped from the scan
 SCAN_FLOOR = 1e-40
@@ -228,8 +232,18 @@ class ObservationPath:
     bits: int = ADC_BITS
     seed: int = 1
     delay_errors: tuple = ()
+    decimation: int = 1
+    phase: int = 0
+    lag: int = 0
 
     def __post_init__(self):
+        if self.decimation not in DECIMATIONS:
+            raise ValueError("decimation %r is not one of %s" % (self.decimation, DECIMATIONS))
+        if not 0 <= self.phase < self.decimation:
+            raise ValueError("sampling phase %r outside 0 to %d"
+                             % (self.phase, self.decimation - 1))
+        if not 0 <= self.lag < 64:
+            raise ValueError("fraction %r outside 0 to 63 in 1/64 sample" % self.lag)
         self.rng = np.random.default_rng(self.seed)
         self.delay_rng = np.random.default_rng(self.seed + 1)
 
@@ -246,11 +260,45 @@ class ObservationPath:
         h = np.sinc(taps + delta) * np.kaiser(taps.size, 8.0)
         return np.convolve(x, h / h.sum(), mode="same")
 
-    def observe(self, d):
+    def noisy(self, d):
         z = np.asarray(d, complex) / self.gain
         if self.snr_db is not None:
             sigma = np.sqrt(self.reference_power * 10 ** (-self.snr_db / 10) / 2)
             z = z + sigma * (self.rng.standard_normal(z.size) + 1j * self.rng.standard_normal(z.size))
+        return z
+
+    def observe(self, d):
+        z = self.noisy(d)
         if self.bits:
             return adc(z, self.bits)
         return z, 0
+
+    def observed(self, count):
+        """Flags of the block positions that the decimated ADC samples."""
+        return (np.arange(count) - self.phase) % self.decimation == 0
+
+    def observe_decimated(self, d, block):
+        """Observation of the block at one position in R, zero elsewhere.
+
+        d is the PA output over a stretch that holds INSTANT_TAPS samples
+        either side of the block. Each observed sample is d at its instant,
+        lag / 64 sample behind the position, over G, with noise, and only
+        those samples are quantized and counted for overrange.
+        """
+        instant = fractional_delay(d, self.lag / 64.0)[block]
+        flags = self.observed(instant.size)
+        z = self.noisy(instant)
+        if self.bits:
+            kept, overrange = adc(z[flags], self.bits)
+        else:
+            kept, overrange = z[flags], 0
+        out = np.zeros(instant.size, complex)
+        out[flags] = kept
+        return out, flags, overrange
+
+
+def fractional_delay(x, lag, half=INSTANT_TAPS, beta=INSTANT_BETA):
+    """x(n - lag) by a Kaiser-windowed sinc, `half` samples either side."""
+    taps = np.arange(-half, half + 1)
+    h = np.sinc(taps - lag) * np.kaiser(taps.size, beta)
+    return np.convolve(np.asarray(x, complex), h / h.sum(), mode="same")

@@ -149,11 +149,14 @@ class PaChar:
         phi = basis(yc, self.structure)
         return phi, self.mu * np.conj(phi), np.asarray(z, complex)
 
-    def run_block(self, yc, z):
+    def run_block(self, yc, z, observed=None):
+        """One pass. With `observed` given, the positions flagged low make no update."""
         phi, step_phi, z = self.prepare(yc, z)
         h = self.h
         err = 0.0
         for n in range(z.size):
+            if observed is not None and not observed[n]:
+                continue
             e = complex(z[n] - phi[n] @ h)
             h += e * step_phi[n]
             err += e.real * e.real + e.imag * e.imag
@@ -192,13 +195,15 @@ class Learn:
         self.limit = structure.limit()
         self.settings = settings or LearnSettings()
 
-    def run_block(self, w, h, pa_structure, u, yc, z, pachar=None):
+    def run_block(self, w, h, pa_structure, u, yc, z, pachar=None, observed=None):
         """One learn block from weights w with the PA snapshot h.
 
         pachar, when given, runs beside the learning engine on the same
-        tuples, one sample each, as in the lockstep pass. Returns the new
-        weights, the number of updates, the PA-model error and reference
-        energies of the block and the saturation flags.
+        tuples, one sample each, as in the lockstep pass. observed, when
+        given, flags the tuples that carry an observation; elsewhere e(n)
+        and so every beta_r(n) is zero, and the PA engine makes no update.
+        Returns the new weights, the number of updates, the PA-model error
+        and reference energies of the block and the saturation flags.
         """
         s = self.settings
         u = np.asarray(u, complex)
@@ -241,7 +246,8 @@ class Learn:
         r_range = range(taps)
 
         for n in range(count):
-            if pachar is not None:
+            seen = observed is None or observed[n]
+            if pachar is not None and seen:
                 e_pa = complex(z[n] - pa_phi[n] @ pa_h)
                 pa_h += e_pa * pa_step_phi[n]
                 pa_err += e_pa.real * e_pa.real + e_pa.imag * e_pa.imag
@@ -263,11 +269,14 @@ class Learn:
             b_rows.append(row[2 * taps:])
 
             # error corrected by the PA model for the weights moved in the block
-            model_w = 0j
-            for m in r_range:
-                if n - m >= 0:
-                    model_w += forward_rows[n - m][m]
-            e = u[n] - z[n] - (model_w - model_c[n])
+            if seen:
+                model_w = 0j
+                for m in r_range:
+                    if n - m >= 0:
+                        model_w += forward_rows[n - m][m]
+                e = u[n] - z[n] - (model_w - model_c[n])
+            else:
+                e = 0j
             ec = e.conjugate()
             learn_err += e.real * e.real + e.imag * e.imag
 
@@ -300,7 +309,8 @@ class Learn:
 
         w, saturated = clamp(w, self.limit)
         self.err_energy = learn_err
-        self.ref_energy = float(np.sum(np.abs(u) ** 2))
+        kept = u if observed is None else u[observed]
+        self.ref_energy = float(np.sum(np.abs(kept) ** 2))
         pa_saturated = False
         ref = float(np.sum(np.abs(z) ** 2))
         if pachar is not None:
@@ -374,6 +384,13 @@ class Stimulus:
 
 @dataclass
 class Capture:
+    """One block. u and yc are as sent, d is the PA output over G.
+
+    A decimated capture also holds the flags of its observed positions and
+    the tuples' u and y_c, which the Farrow has moved to the observation
+    instants. The engines and the evaluate sums take the tuples.
+    """
+
     u: np.ndarray
     yc: np.ndarray
     z: np.ndarray
@@ -381,6 +398,39 @@ class Capture:
     act_saturations: int
     overrange: int
     system: float = None
+    observed: np.ndarray = None
+    u_tuple: np.ndarray = None
+    yc_tuple: np.ndarray = None
+
+    def tuples(self):
+        if self.observed is None:
+            return self.u, self.yc, self.z
+        return self.u_tuple, self.yc_tuple, self.z
+
+    def system_nmse(self):
+        """The evaluate pass's NMSE, over the observed tuples alone."""
+        if self.system is not None:
+            return self.system
+        if self.observed is None:
+            return nmse(self.u, self.z)
+        return nmse(self.u_tuple[self.observed], self.z[self.observed])
+
+
+def farrow(x, lag):
+    """x(n - lag / 64) by the 8-tap Farrow of the alignment unit, taps in float.
+
+    Samples outside x are taken as zero.
+    """
+    x = np.asarray(x, complex)
+    whole, fraction = divmod(-int(lag), align.FRAC_ONE)
+    taps = np.array(align.farrow_taps(fraction), float) / 65536.0
+    reach = 8
+    padded = np.concatenate([np.zeros(reach, complex), x, np.zeros(reach, complex)])
+    out = np.zeros(x.size, complex)
+    for tap, k in zip(taps, align.FARROW_K):
+        start = reach + whole + int(k)
+        out += tap * padded[start:start + x.size]
+    return out
 
 
 @dataclass
@@ -451,6 +501,9 @@ def capture(stimulus, w, structure, pa, path, length):
     extra = plant.DELAY_TAPS if delta else 0
     if tracked:
         extra += etplant.LOOKAHEAD
+    decimated = getattr(path, "decimation", 1) > 1
+    if decimated:
+        extra += plant.INSTANT_TAPS
     raw, inputs = stimulus.take_pair(WARM_UP + length + extra)
     pa.reset()
     y, _ = actuate(raw, w, structure)
@@ -458,8 +511,15 @@ def capture(stimulus, w, structure, pa, path, length):
     _, saturations = saturate(basis(raw, structure)[block] @ w)
     out = pa.run(y, inputs) if tracked else pa.run(y)
     seen = path.shift(out, delta) if delta else out
-    z, overrange = path.observe(seen[block])
-    return Capture(raw[block], y[block], z, out[block] / pa.gain, saturations, overrange)
+    if not decimated:
+        z, overrange = path.observe(seen[block])
+        return Capture(raw[block], y[block], z, out[block] / pa.gain, saturations, overrange)
+
+    # the fractional delay moves to u and y_c, which meet the observation instants
+    z, observed, overrange = path.observe_decimated(seen, block)
+    return Capture(raw[block], y[block], z, out[block] / pa.gain, saturations, overrange,
+                   observed=observed, u_tuple=farrow(raw, path.lag)[block],
+                   yc_tuple=farrow(y, path.lag)[block])
 
 
 def nmse(u, out):
@@ -540,7 +600,7 @@ class Twin:
         for cycle in range(st.max_cycles):
             on_air = round_bank(active, st.structure) if st.bank_rounding else active
             cap = capture(self.stimulus, on_air, st.structure, self.pa, self.path, st.block)
-            system = nmse(cap.u, cap.z) if cap.system is None else cap.system
+            system = cap.system_nmse()
             true = nmse(cap.u, cap.d)
             committed = updates
 
@@ -602,8 +662,9 @@ class Twin:
                     break
                 continue
 
+            u_tuple, yc_tuple, z_tuple = cap.tuples()
             if not pa_ready:
-                err, ref, saturated = self.pachar.run_block(cap.yc, cap.z)
+                err, ref, saturated = self.pachar.run_block(yc_tuple, z_tuple, cap.observed)
                 pa_nmse = db(err / ref)
                 pa_ready = (not saturated) and pa_nmse < st.pa_limit_db
                 kind = "char"
@@ -611,7 +672,8 @@ class Twin:
                 snapshot = self.pachar.h.copy()
                 start = round_bank(active, st.structure) if st.working_rounding else active
                 new, count, err, ref, saturated, pa_saturated = self.learn.run_block(
-                    start, snapshot, st.pa_structure, cap.u, cap.yc, cap.z, self.pachar)
+                    start, snapshot, st.pa_structure, u_tuple, yc_tuple, z_tuple, self.pachar,
+                    cap.observed)
                 pa_nmse = db(err / ref)
                 kind = "learn"
                 if saturated or pa_saturated:
@@ -647,7 +709,7 @@ class Twin:
         figures = []
         for _ in range(captures):
             cap = capture(self.stimulus, weights, st.structure, self.pa, self.path, st.block)
-            figures.append(nmse(cap.u, cap.z) if cap.system is None else cap.system)
+            figures.append(cap.system_nmse())
         return figures
 
     def _log(self, record, report):
