@@ -1717,6 +1717,161 @@ Command                                            Run
                                                    tracked supply"
 =================================================  ====================================
 
+Decimated observation
+~~~~~~~~~~~~~~~~~~~~~
+
+The option ``--decimation R`` (2, 4 or 8) runs the twin with an observation
+ADC at 1474.56/R Msps and no anti-alias filter. Each observation sample is
+then the PA output at its instant, and only its spectrum aliases. The path
+delays the PA output by the fraction ``--lag`` in 1/64 sample (16 unless
+given) with a Kaiser-windowed sinc of 129 taps (beta 10, error below -100 dB
+up to 0.45 of the sample rate), divides it by G, adds the noise and keeps
+one block position in R, the first at ``--sample-phase``. Only the kept
+samples are rounded to 14 bits and counted for overrange. The Farrow
+interpolator of the alignment unit, as the specification gives it (Farrow
+interpolator), moves u and y_c by the same fraction, with its integer taps
+over 2^16 and the data in float64. Every tuple then lines up with an
+observation instant, and z is zero in the tuples whose observed flag is
+low.
+
+Both engines take every tuple of the block, so their histories and the pass
+schedule are those of R = 1, and the twin still counts B updates for every
+committed learn pass. Where the flag is low, the PA engine makes no update
+and the learning engine's e(n), and with it every beta_r(n), is zero. The
+evaluate pass and the verdict sum \|u - z\|^2 and \|u\|^2 over the
+observed tuples. The NMSE against G u is taken over every sample of the
+block with u as sent, as at R = 1. At R = 1 the twin takes none of these
+steps. ``run_twin.py --pa wh`` ends at -54.43 dB as in the results above,
+and the twins of ``loop_learn_wh`` and ``loop_learn_cfr`` end at -57.25 and
+-57.80 dB as their figures give.
+
+The step vectors for R = 4 were chosen for the release target, which is the
+target of ``loop_learn_cfr``: the Wiener-Hammerstein PA at order 13 and
+memory 3, both CFR stages and the clip, a cold start, 2^19 updates counted
+as B per committed pass, and -40 dB or better against G u. The runs use the
+settings of that case (``--peak-cancellation --accept-level -48
+--round-bank``). The chosen exponents are listed below with those of the
+loop cases at R = 1, in the form of the ``STEP`` registers of both engines.
+Each value applies to every memory tap.
+
+=====================  ==================================  ============  ============
+Engine                 ``STEP`` slots                      R = 1         R = 4
+=====================  ==================================  ============  ============
+PA characterization    13 m + p, m = 0 to 3, p = 0 to 12   4 for p = 0,  4 for p = 0,
+                                                           3 above       3 above
+Predistorter learning  13 q + k, q = 0 to 3, k = 0 to 12   4 for k = 0,  2 for k = 0,
+                                                           3 above       1 above
+=====================  ==================================  ============  ============
+
+A block at R = 4 holds a quarter of the errors, so the learning exponents
+are those of R = 1 less log2 R = 2, and a pass moves the weights about as
+far as a pass at R = 1. The PA exponents stay at the R = 1 values, because
+3 is the least that the PA engine's ``STEP`` accepts and order 0 at 3 gave
+3 rollbacks on seed 3. The final NMSE against G u and the rollbacks of the
+chosen vectors and of their neighbours are listed below for seeds 16 (the
+seed of ``loop_learn_cfr``, observation seed 16), 1, 2 and 3 (observation
+seed 1000 plus the seed). The vectors one step larger have exponents that
+the ``STEP`` registers refuse (0 for learning, 2 for the PA), and were run
+in the twin only.
+
+====================================  ===  ================================  ==========
+PA and learning exponents (k = 0,     R    Final NMSE in dB, seeds 16, 1,    Rollbacks
+then above)                                2, 3
+====================================  ===  ================================  ==========
+4, 3 and 2, 1 (chosen)                4    -57.20, -55.96, -55.30, -58.40    0, 0, 0, 1
+4, 3 and 1, 0 (learning one larger)   4    -53.57, -60.09, -56.20, -52.88    4, 5, 5, 6
+3, 2 and 2, 1 (PA one larger)         4    -57.14, -56.17, -55.29, -58.21    0, 0, 0, 1
+4, 3 and 4, 3 (R = 1 values)          4    -52.66, -52.39, -52.73, -52.93    0, 0, 0, 0
+6, 5 and 6, 5 (R = 1 values plus 2)   4    -48.68, -49.55, -49.01, -48.28    0, 0, 0, 0
+4, 3 and 4, 3 (loop cases)            1    -57.39, -55.19, -52.20, -57.84    1, 2, 0, 0
+====================================  ===  ================================  ==========
+
+The chosen vectors also end at -58.32 and -58.12 dB on seeds 4 and 5, at
+-58.45, -57.93 and -58.40 dB with sampling phases 1, 2 and 3, and at -57.38
+and -56.67 dB with fractions of 0 and 40/64 (seed 16, no rollback in any of
+these). The NMSE against G u in dB on the capture after 1 to 34 commits on
+seed 16 is listed below.
+
+====================================  =====  =====  =====  =====  =====  =====
+Exponents, R; commits                 1      2      4      8      16     34
+====================================  =====  =====  =====  =====  =====  =====
+Chosen, 4                             -41.2  -45.2  -49.3  -52.1  -54.7  -57.2
+Learning one larger, 4                -39.3  -41.6  -50.2  -53.1  -54.2  -53.6
+R = 1 values, 4                       -38.5  -41.8  -44.4  -49.0  -51.0  -52.7
+Loop cases, 1                         -31.9  -46.1  -48.7  -52.2  -53.3  -57.4
+====================================  =====  =====  =====  =====  =====  =====
+
+The learning update reaches the forward pass M_pa + 5 samples late, as at
+R = 1. At the chosen steps 1 pass of the 136 in the four seeds committed a
+worse set (-40.95 dB after -53.58 dB on seed 3), which the verification
+rolled back, against 3 rollbacks in the same seeds at R = 1 with the loop
+cases' steps. With the learning step one larger, 4 to 6 passes on every seed
+committed sets between -24.3 and -47.8 dB, and 6 is the number of
+rollbacks that the cycle budget of the learn cases allows. With the chosen
+steps and a further delay of the update (``--delay``) of 0 or 12 samples
+instead of 4, seed 16 ends at -54.63 and -53.37 dB with 1 and 2 rollbacks.
+
+The Farrow error on u and on y_c for the 100 MHz carrier at R = 4 is listed
+below. It was taken with the final set of seed 16 on one fresh block, as the
+power of the moved signal less the signal delayed by the 129-tap sinc, over
+the power of the latter, over every tuple (the observed tuples agree within
+0.1 dB). The difference term is the PA model (the engine's last h) on the
+actuator output recomputed from the moved u with the weights of y_c, less
+the model on the moved y_c. The learning engine's error carries it from the
+start of a block, where at R = 1 it is zero.
+
+=========================  ========  ========  ========  ========  ==========================
+Figure in dB, at fraction  0         16/64     32/64     48/64     Worst of 0, 4/64 to 60/64
+=========================  ========  ========  ========  ========  ==========================
+Farrow error on u          -115.0    -85.9     -86.0     -92.3     -85.9
+Farrow error on y_c        -114.8    -85.8     -85.9     -92.0     -85.8
+Difference term over       -129.8    -103.4    -103.6    -109.5    -103.4
+\|u\|^2
+=========================  ========  ========  ========  ========  ==========================
+
+The difference term lies 63 dB below the target and 46 dB below the NMSE
+reached, so the Farrow does not limit the loop at this carrier. The twin
+does not round the moved u and y_c to 16 bits. Rounding them would add
+about -86 dB at -12 dBFS RMS, as much as the Farrow's error.
+
+The decimated path has not been run with the block's alignment. The
+fraction is known exactly to the twin, and ``--aligned-path`` refuses
+R > 1. R = 2 and R = 8, the drifting PA, the ET plant and the ACPR at R > 1
+have not been run. The noise has the same SNR per sample as at R = 1. The
+checks that ``--check`` adds for the decimated path (make target
+``twin_check``) are listed below.
+
+==============================  ==========================================================
+Check                           Pass condition
+==============================  ==========================================================
+Decimated update                200 samples at R = 4 and phase 1 give the same weights as
+                                the loop written out with e zero where unobserved, within
+                                1e-12, and every tuple observed gives the weights of the
+                                plain update exactly
+Farrow                          Tones at 0.05 and 0.2 of the sample rate are moved by
+                                every fraction m / 64 within -57 dB
+Decimated path                  At R = 4 and phase 3, tones up to 0.41 of the sample rate
+                                are sampled at their instants within 1e-5, with zeros
+                                between, and at R = 2 only the observed samples count
+                                for overrange
+Decimated PA characterization   The memory polynomial of the PA check is identified
+                                to an NMSE below -60 dB at R = 4, from 48 blocks of
+                                4,000 samples, as many updates as at R = 1
+Decimated loop                  Four commits from a cold start at R = 4 and phase 1, with
+                                the chosen steps and the clip alone, reach -40 dB or
+                                better against G u (-49.26 dB)
+==============================  ==========================================================
+
+The figures come from one command, with ``--seed``, ``--obs-seed``,
+``--pa-steps``, ``--learn-steps``, ``--sample-phase``, ``--lag`` and
+``--delay`` for the other rows. One run of the twin at R = 4 took 13 to 41
+seconds on the shared machine (14 seconds for the chosen vectors on seed
+16), and ``--check`` takes about 5 seconds. The command is::
+
+   python3 dv/model/run_twin.py --pa wh --peak-cancellation --accept-level -48 \
+       --round-bank --seed 16 --obs-seed 16 --decimation 4 --farrow \
+       --pa-steps 4,3,3,3,3,3,3,3,3,3,3,3,3 --learn-steps 2,1,1,1,1,1,1,1,1,1,1,1,1
+
 Crest factor reduction
 ======================
 
