@@ -49,6 +49,7 @@ COUNT_COMMITS = 4
 COUNT_ROLLBACKS = 5
 COUNT_FREEZES = 6
 COUNT_TRIPS = 7
+COUNT_ENV_CLAMPED = 8
 
 
 # -----------------------------------------------------------------------------

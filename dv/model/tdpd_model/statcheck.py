@@ -7,8 +7,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import actuator, regmap, stat, transmit
-from .case import Window as case_window
+from . import actuator, envelope, regmap, stat, transmit
+from .case import Window as case_window, env_schedule_from
 from .stream import LANES, parse_lines, read_stream
 
 CHECKS = {"stat_reads", "stat_ccdf", "stat_trip", "stat_oob", "stat_oob_fall", "stat_straddle",
@@ -20,6 +20,11 @@ CFR_DELAY = 72
 OUT_DELAY = transmit.LATENCY
 SAT_EDGES = (19, 21)
 CLIP_EDGE = 70
+# The clamp line of a supply beat is taken within these edges of the beat's
+# load into the output register, because the specification gives the cycle
+# of the beat and not the edge at which the counter samples its clamp.
+ENV_CLAMP_EDGES = (-1, 2)
+COUNTER_INDICES = range(stat.COUNT_ENV_CLAMPED + 1)
 # the trip flag clears at the edge after the clear command completes
 CLEAR_TRIP_EDGES = (1, 1)
 # With the supervisor stopped and no CFR stage allocating peaks, the apply
@@ -72,6 +77,7 @@ class Taps:
     clip_edges: list
     obs_known: np.ndarray = None
     stages_enabled: bool = False
+    env_clamps: object = None
 
     def require(self, tap, lo, hi):
         """Fail when the observation tap is read at an edge that was not recorded."""
@@ -131,6 +137,37 @@ def owners(lines, windows, context):
         owner[window.hi:] = index + 1
         open_lines[max(0, window.lo - context[0]):window.hi + context[1]] = True
     return owner, open_lines
+
+
+@dataclass
+class EnvClamps:
+    """Load edges of the clamped supply beats of the model, and the edges the model covers."""
+    edges: np.ndarray
+    first: int
+    last: int
+
+    def counts(self, clear, edge):
+        """Clamped beats from edge clear to edge, one count for each offset of the clamp line.
+
+        The offset is one pipeline constant, so it moves every beat alike.
+        Counts that reach outside the modelled beats are left open (None).
+        """
+        if clear + ENV_CLAMP_EDGES[0] < self.first or edge + ENV_CLAMP_EDGES[1] > self.last:
+            return None
+        return {int(np.sum((self.edges + shift >= clear) & (self.edges + shift <= edge)))
+                for shift in range(ENV_CLAMP_EDGES[0], ENV_CLAMP_EDGES[1] + 1)}
+
+
+def env_clamps(meta, arrays, line0):
+    """Clamped supply beats of the model, None without a supply model."""
+    if "env" not in meta:
+        return None
+    schedule, resets = env_schedule_from(meta)
+    first = meta["env"]["first_line"]
+    result = envelope.run(arrays["env_v"], schedule, first_line=first, resets=resets)
+    load = line0 + first + envelope.LOAD_EDGE
+    return EnvClamps(edges=load + np.flatnonzero(result.clamped), first=load,
+                     last=load + len(result.clamped) - 1)
 
 
 def build_taps(regimes, windows, context, arrays, dump, line0, resets, last_edge, record=None):
@@ -325,12 +362,12 @@ class Segment:
     # counters -----------------------------------------------------------------
     def _counters(self):
         """(edge, value) at which each counter was cleared or preset, reset first."""
-        self.counter_bases = {i: [(0, 0)] for i in range(stat.COUNTERS)}
+        self.counter_bases = {i: [(0, 0)] for i in COUNTER_INDICES}
         for t in self.writes(regmap.STAT_COUNTER_CLEAR):
-            for i in range(stat.COUNTERS):
+            for i in COUNTER_INDICES:
                 if t.data >> i & 1:
                     self.counter_bases[i].append((t.take, 0))
-        for i in range(stat.COUNTERS):
+        for i in COUNTER_INDICES:
             for t in self.writes(regmap.address("STAT_COUNT", i)):
                 self.counter_bases[i].append((t.take, t.data))
             self.counter_bases[i].sort()
@@ -343,6 +380,11 @@ class Segment:
             counted = self._count_events(self.taps.saturation_edges, clear, edge)
         elif index == stat.COUNT_CFR_CLIPPED:
             counted = self._count_events(self.taps.clip_edges, clear, edge)
+        elif index == stat.COUNT_ENV_CLAMPED:
+            clamps = self.taps.env_clamps
+            counts = None if clamps is None else clamps.counts(clear + self.release, edge + self.release)
+            values = None if counts is None else {min(base + c, stat.COUNT_MAX) for c in counts}
+            return values.pop() if values and len(values) == 1 else None
         elif index == stat.COUNT_CFR_DROPPED and self.taps.stages_enabled:
             # the edge of a dropped peak is the CFR unit's, and is not replayed
             counted = None
@@ -619,7 +661,7 @@ def expected(segment, transfer, high_bits):
     if regmap.address("STAT_HIST", 0) <= addr <= regmap.address("STAT_HIST", stat.HIST_BINS - 1):
         index = (addr - regmap.address("STAT_HIST", 0)) // 4
         return segment.decided(lambda timeline: int(timeline.hist_counts(edge)[0][index]), histogram=True)
-    if regmap.address("STAT_COUNT", 0) <= addr <= regmap.address("STAT_COUNT", stat.COUNTERS - 1):
+    if regmap.address("STAT_COUNT", 0) <= addr <= regmap.address("STAT_COUNT", COUNTER_INDICES[-1]):
         return segment.counter((addr - regmap.address("STAT_COUNT", 0)) // 4, edge)
     return None
 
@@ -640,6 +682,7 @@ def segments(meta, arrays, regimes, outdir):
     record_path = os.path.join(outdir, "obs_record.txt")
     record = read_obs_record(record_path) if os.path.exists(record_path) else None
     taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last, record)
+    taps.env_clamps = env_clamps(meta, arrays, line0)
     configs = [as_config(c) for c in meta["stat_config"]]
     built = []
     for index, release in enumerate(releases):

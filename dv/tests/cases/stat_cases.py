@@ -7,11 +7,12 @@ import os
 
 import numpy as np
 
-from tdpd_model import actuator, measure, obs, ofdm, regmap, stat, stimulus, transmit
+from tdpd_model import actuator, envelope, measure, obs, ofdm, regmap, stat, stimulus, transmit
 from tdpd_model.actuator import ActConfig
 from tdpd_model.banks import Banks
 from tdpd_model.case import Case, Window
 from tdpd_model.cfr import CfrConfig
+from tdpd_model.envelope import EnvConfig
 from tdpd_model.stat import StatConfig, carrier_field
 
 from .common import Entry, install
@@ -654,6 +655,135 @@ def counters_reset(name, seed):
 
 
 # -----------------------------------------------------------------------------
+# Clamped-code counter: clear, preset and full event
+# -----------------------------------------------------------------------------
+# Every supply code of a zero input sits below the floor and is clamped, and
+# every code of the half-scale tone lies far above it, so the counter's
+# source is constant over each stretch of the stream.
+CLAMP_FLOOR = 0x4000
+CLAMP_TONE = 0.5
+CLAMP_STRETCHES = ((0, True), (1000, False), (3000, True), (5000, False), (7000, True))
+CLAMP_LINES = 8000
+CLAMPED = regmap.address("STAT_COUNT", stat.COUNT_ENV_CLAMPED)
+CLEAR_CLAMPED = 1 << stat.COUNT_ENV_CLAMPED
+
+
+def clamp_stream(rng):
+    valid = np.zeros(CLAMP_LINES, bool)
+    data = np.zeros((CLAMP_LINES, 4), complex)
+    bounds = [line for line, _ in CLAMP_STRETCHES[1:]] + [CLAMP_LINES]
+    for (line, tone), end in zip(CLAMP_STRETCHES, bounds):
+        if tone:
+            valid[line:end] = True
+            data[line:end] = ofdm.tone((end - line) * 4, 37e6, amplitude=CLAMP_TONE).reshape(-1, 4)
+    return valid, stimulus.with_garbage(rng, valid, data)
+
+
+def full_event(case, expected):
+    case.read(regmap.IRQ_STATUS2, regmap.IRQ_STAT_COUNTER_FULL if expected else 0,
+              regmap.IRQ_STAT_COUNTER_FULL)
+
+
+def clear_full_event(case):
+    case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_COUNTER_FULL)
+    full_event(case, False)
+
+
+def env_clamped_counter(name, seed):
+    case = StatCase(name, seed, "clamped-code counter: clear, preset and COUNTER_FULL on and off its source")
+    case.stat_configs.append(StatConfig())
+    # Write the settings before the supply check starts, because the case
+    # builder counts clamps outside the stream only for idle codes that are
+    # not clamped. The first clear drops every count before the stream.
+    settings = EnvConfig(enable=True, floor=CLAMP_FLOOR)
+    for field, value in settings.fields().items():
+        if value != EnvConfig().fields()[field]:
+            case.write(envelope.SHADOW[field], value)
+    case.shadow_env = settings
+    case.apply()
+    case.env_check()
+    case.read_env(active=True)
+    valid, data = clamp_stream(case.rng)
+    case.start_stream(valid, data)
+
+    case.comment("clear with the source low, which also drops the beats clamped before the stream")
+    case.at(300)
+    case.logw(regmap.STAT_COUNTER_CLEAR, CLEAR_CLAMPED)
+    case.log(CLAMPED)
+    case.at(700)
+    case.log(CLAMPED)
+    case.read_counters()
+
+    case.comment("counting, then a clear with the source high")
+    case.at(1500)
+    case.log(CLAMPED)
+    case.at(1600)
+    case.logw(regmap.STAT_COUNTER_CLEAR, CLEAR_CLAMPED)
+    case.log(CLAMPED)
+    case.log(CLAMPED)
+
+    case.comment("bits 7:0 and a bit 8 without pstrb[1] leave the counter")
+    case.at(1700)
+    case.log(CLAMPED)
+    case.logw(regmap.STAT_COUNTER_CLEAR, 0xFF)
+    case.log(CLAMPED)
+    case.write_strb(regmap.STAT_COUNTER_CLEAR, CLEAR_CLAMPED, 0x1)
+    case.log(CLAMPED)
+    case.read_counters()
+
+    case.comment("preset with the source high, then next to the limit")
+    case.at(2000)
+    case.logw(CLAMPED, 0x12345678)
+    case.log(CLAMPED)
+    case.at(2200)
+    clear_full_event(case)
+    case.logw(CLAMPED, 0xFFFFFFF0)
+    case.log(CLAMPED)
+    case.wait(40)
+    case.log(CLAMPED)
+    full_event(case, True)
+
+    case.comment("2^32 - 2 held with the source low, taken to the limit when the clamps return")
+    case.at(3500)
+    clear_full_event(case)
+    case.logw(CLAMPED, 0xFFFFFFFE)
+    case.log(CLAMPED)
+    case.at(4500)
+    case.log(CLAMPED)
+    full_event(case, False)
+    case.at(5200)
+    case.log(CLAMPED)
+    full_event(case, True)
+
+    case.comment("a preset of 2^32 - 1 raises no event, one of 2^32 - 2 on a clamped edge does")
+    case.at(5400)
+    clear_full_event(case)
+    case.logw(CLAMPED, 0xFFFFFFFF)
+    case.wait(20)
+    case.log(CLAMPED)
+    full_event(case, False)
+    case.at(5600)
+    case.logw(CLAMPED, 0xFFFFFFFE)
+    case.wait(20)
+    case.log(CLAMPED)
+    full_event(case, True)
+    case.write(regmap.IRQ_STATUS2, regmap.IRQ_STAT_COUNTER_FULL)
+
+    case.comment("a preset and a clear with the source low")
+    case.at(7200)
+    case.logw(CLAMPED, 0x00001000)
+    case.log(CLAMPED)
+    case.at(7400)
+    case.logw(regmap.STAT_COUNTER_CLEAR, CLEAR_CLAMPED)
+    case.log(CLAMPED)
+    case.end_stream()
+    case.log(CLAMPED)
+    case.read_counters()
+    full_event(case, False)
+    return case
+
+
+# -----------------------------------------------------------------------------
 # Trips while the supervisor runs
 # -----------------------------------------------------------------------------
 # The path delay of 172 samples plus the 88 of the block matches the coarse
@@ -944,4 +1074,5 @@ CASES = {
     "stat_trip_capture": Entry(trip_capture, 8109, "trip during a capture of a frozen-mode cycle"),
     "stat_trip_learn": Entry(trip_learn, 8110, "trip during the learning pass of a learn-mode cycle"),
     "stat_drift_pa": Entry(drift_pa, 8111, "drifting PA seen in the meters and the counters"),
+    "stat_env_clamped": Entry(env_clamped_counter, 8114, "clamped-code counter: clear, preset, COUNTER_FULL"),
 }
