@@ -170,6 +170,7 @@ module tdpd_tb;
   int                obs_record_fd = 0;
   int                obs_record_until = 0;
   int                env_record_fd = 0;
+  int                try_fd = 0;
   int                env_record_first                [$];
   int                env_record_last                 [$];
 
@@ -237,6 +238,7 @@ module tdpd_tb;
     board.close();
     env_board.close();
     if (read_log != 0) $fclose(read_log);
+    if (try_fd != 0) $fclose(try_fd);
     if (obs_record_fd != 0) $fclose(obs_record_fd);
     if (env_record_fd != 0) $fclose(env_record_fd);
     $display(
@@ -402,6 +404,25 @@ module tdpd_tb;
               tx_stream.started ? tx_stream.edge_of(0) : -1);
   endtask
 
+  // Write whose outcome the post-check decides, written to tries.txt with the
+  // edges of its transfer counted as for log
+  task automatic do_try(input logic [31:0] addr, input logic [31:0] data);
+    int setup_edge = cycle + 1;
+    apb_transfer(1'b1, addr, data, 4'hF);
+    if (master.aborted) return;
+    if (master.slverr !== 1'b0 && master.slverr !== 1'b1) begin
+      fail($sformatf("%s: pslverr is %b", where_text(), master.slverr));
+      return;
+    end
+    if (try_fd == 0) try_fd = $fopen(join_path(case_dir, "tries.txt"), "w");
+    if (try_fd == 0) begin
+      fail_loud($sformatf("%s: cannot open tries.txt", where_text()));
+      finish_case();
+    end
+    $fdisplay(try_fd, "%0d %0d %05h %08h %b %0d", setup_edge, cycle, addr[ApbAddrWidth-1:0], data,
+              master.slverr, last_reset_edge + 1);
+  endtask
+
   // Read data whose expected value the post-check decides, written to record.txt
   task automatic do_record(input logic [31:0] addr);
     apb_transfer(1'b0, addr, 32'h0, 4'h0);
@@ -561,6 +582,9 @@ module tdpd_tb;
     end else if (word == "logw") begin
       good = parse_args(words, "hh", hex, dec, name);
       if (good) do_log(1'b1, hex[0], hex[1]);
+    end else if (word == "try") begin
+      good = parse_args(words, "hh", hex, dec, name);
+      if (good) do_try(hex[0], hex[1]);
     end else if (word == "read_err") begin
       good = parse_args(words, "h", hex, dec, name);
       if (good) do_read(hex[0], 32'h0, 32'h0, 1'b1);

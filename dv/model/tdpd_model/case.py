@@ -124,6 +124,7 @@ class Case(CommandFile):
         self.env_replaced_until = None
         self.env_idle_clamped = 0
         self.env_count_read = False
+        self.meta_extra = {}
 
     # -------------------------------------------------------------------------
     # configuration and banks
@@ -547,6 +548,7 @@ class Case(CommandFile):
                 "applies": self.env_applies,
                 "resets": [asdict(r) for r in self.resets],
             }
+        meta.update(self.meta_extra)
         with open(os.path.join(outdir, "case.json"), "w") as handle:
             json.dump(meta, handle, indent=1)
 

@@ -9,7 +9,7 @@ import numpy as np
 from . import envelope
 from .case import env_schedule_from
 
-CHECKS = {"env_expect", "env_edges", "env_accuracy"}
+CHECKS = {"env_expect", "env_edges", "env_accuracy", "env_protection"}
 ACCURACY_LIMIT = 3.0
 
 
@@ -124,7 +124,94 @@ def check_accuracy(meta, arrays, outdir, limit=ACCURACY_LIMIT):
     return error <= limit, text
 
 
+# With the supervisor stopped and no CFR peak to drain, the apply edge follows
+# the edge that completes the apply command by two edges.
+APPLY_EDGE = 2
+COMMAND = 0x0000C
+
+
+def _tries(outdir):
+    """(setup, done, addr, data, pslverr) of every logged try."""
+    tries = []
+    with open(os.path.join(outdir, "tries.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 6:
+                raise ValueError("bad line in tries.txt: %r" % line)
+            tries.append((int(fields[0]), int(fields[1]), int(fields[2], 16), int(fields[3], 16),
+                          fields[4] == "1"))
+    return tries
+
+
+def _logged(outdir):
+    with open(os.path.join(outdir, "reads.txt")) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def check_protection(meta, outdir):
+    """Writes to a replaced bank: refused up to edge D + 20, accepted from D + 21.
+
+    The specification gives the apply edge D = X + 2 for the apply command
+    completed at edge X, but not the edge at which the unit takes a table
+    write within its transfer. That take edge lies at a fixed offset c from
+    the edge that samples the setup phase, at least that edge and before the
+    completing edge. Every offset c that the outcomes allow is reported, and
+    the check fails unless exactly one fits every write of both banks and
+    each bank's sweep turns from refused to accepted between two waits one
+    edge apart.
+    """
+    trials = meta.get("env_protection", [])
+    if not trials:
+        return False, "the case plans no write"
+    if not os.path.exists(os.path.join(outdir, "tries.txt")) or not os.path.exists(os.path.join(outdir, "reads.txt")):
+        return False, "tries.txt or reads.txt missing"
+    tries = _tries(outdir)
+    logged = _logged(outdir)
+    applies = [int(f[2]) for f in logged if f[0] == "w" and int(f[3], 16) == COMMAND]
+    readback = [(int(f[3], 16), int(f[4], 16)) for f in logged if f[0] == "r"]
+    if not len(tries) == len(applies) == len(readback) == len(trials):
+        return False, "%d writes, %d apply commands and %d reads logged for %d planned" % (
+            len(tries), len(applies), len(readback), len(trials))
+    spans = {done - setup for setup, done, _, _, _ in tries}
+    if len(spans) != 1:
+        return False, "table writes took %s edges" % sorted(spans)
+    span = spans.pop()
+
+    failures = []
+    rows = []
+    for trial, (setup, done, addr, data, refused), apply, (read_addr, read_data) in zip(
+            trials, tries, applies, readback):
+        if addr != read_addr or data != trial["word"]:
+            return False, "logged write %05x %08x does not follow the plan" % (addr, data)
+        kept = trial["before"] if refused else data
+        if read_data != kept:
+            failures.append("bank %d word %d reads %08x after a %s write, expected %08x" % (
+                trial["bank"], trial["index"], read_data, "refused" if refused else "accepted", kept))
+        rows.append((trial["bank"], trial["wait"], setup - (apply + APPLY_EDGE), refused))
+    offsets = [c for c in range(0, span)
+               if all(refused == (setup_from_d + c <= 20) for _, _, setup_from_d, refused in rows)]
+    for bank in (0, 1):
+        mine = sorted((wait, refused) for b, wait, _, refused in rows if b == bank)
+        outcome = [refused for _, refused in mine]
+        turns = [i for i in range(1, len(outcome)) if outcome[i] != outcome[i - 1]]
+        if len(turns) != 1 or not outcome[0] or outcome[-1]:
+            failures.append("bank %d: outcomes over waits %s are not refused then accepted" % (
+                bank, "".join("r" if r else "a" for r in outcome)))
+    if len(offsets) != 1:
+        failures.append("%d take offsets within the transfer fit every outcome" % len(offsets))
+    if failures:
+        return False, "; ".join(failures)
+    c = offsets[0]
+    last = max(s + c for _, _, s, refused in rows if refused)
+    first = min(s + c for _, _, s, refused in rows if not refused)
+    return True, ("%d writes, refused up to edge D + %d and accepted from D + %d with the write "
+                  "taken %d edge(s) after the edge that samples its setup phase (%d edges to completion)"
+                  % (len(rows), last, first, c, span))
+
+
 def run(name, meta, arrays, outdir):
+    if name == "env_protection":
+        return check_protection(meta, outdir)
     if "env" not in meta:
         return False, "the case has no supply stream"
     if name == "env_expect":

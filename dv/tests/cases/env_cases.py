@@ -469,6 +469,37 @@ def env_accuracy(name, seed):
     return case
 
 
+PROTECT_WAITS = range(12, 29)
+assert len(PROTECT_WAITS) % 2 == 1
+PROTECT_SPACING = 40
+
+
+def env_protect_end(name, seed):
+    case = new_case(name, seed, "end of the protection of a replaced bank: writes swept over edge D + 20")
+    case.comment("ET stays disabled, so the supply keeps the reset code through every apply")
+    trials = case.meta_extra["env_protection"] = []
+    bank = 0
+    # an odd number of waits, so the second sweep replaces the other bank at each wait
+    for sweep in (0, 1):
+        for index, wait in enumerate(PROTECT_WAITS):
+            case.comment("bank %d replaced, write %d edges after the apply command" % (bank, wait))
+            case.write(envelope.SHADOW["ENV_BANK"], 1 - bank)
+            case.logw(regmap.COMMAND, regmap.CMD_APPLY)
+            case.wait(wait)
+            word = envelope.table_word(0x100 * wait + sweep, 0x40 + index)
+            case.commands.append("try %05x %08x" % (envelope.table_address(bank, index), word))
+            case.log(envelope.table_address(bank, index))
+            trials.append({"bank": bank, "wait": wait, "index": index, "word": word,
+                                    "before": envelope.RESET_TABLE[index]})
+            case.wait(PROTECT_SPACING)
+            bank = 1 - bank
+    case.read(envelope.SHADOW["ENV_BANK"] + envelope.ACTIVE_OFFSET, bank)
+    case.start_stream(np.zeros(64, bool), np.zeros((64, LANES), complex))
+    case.end_stream()
+    case.checks.append("env_protection")
+    return case
+
+
 CASES = {
     "env_reset_values": Entry(env_reset_values, 1, "ET disabled after reset: constant 0xFFFF, fill, tvalid"),
     "env_identity": Entry(env_identity, 2, "reset table and filter with ET on, |u| at and above one"),
@@ -488,4 +519,5 @@ CASES = {
     "env_applies": Entry(env_applies, 14, "an apply of every field under traffic"),
     "env_refusals": Entry(env_refusals, 15, "refused and accepted shaping table writes"),
     "env_accuracy": Entry(env_accuracy, 16, "codes within 3 LSB of the float path"),
+    "env_protect_end": Entry(env_protect_end, 17, "writes to a replaced bank swept over edge D + 20"),
 }
