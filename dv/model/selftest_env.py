@@ -339,7 +339,7 @@ def post_checks(check):
         reads = os.path.join(outdir, "reads.txt")
         write_env_dump(dump, meta, valid, codes)
         write_reads(reads, meta)
-        for name in sorted(envcheck.CHECKS):
+        for name in ("env_expect", "env_edges", "env_accuracy"):
             ok, text = envcheck.run(name, meta, arrays, outdir)
             check(ok, "%s passes an ideal dump: %s" % (name, text))
 
@@ -362,6 +362,45 @@ def post_checks(check):
         check(not envcheck.run("env_edges", meta, arrays, outdir)[0], "env_edges fails an apply one edge late")
 
 
+def write_tries(outdir, meta, end=20, offset=1, changed=None):
+    """Logged apply commands, table writes and read-backs of a protection sweep.
+
+    A write is refused when it is taken at or before D + end, taken `offset`
+    edges after the edge that samples its setup phase. The read-back of trial
+    `changed` returns the written word whatever the outcome.
+    """
+    with open(os.path.join(outdir, "tries.txt"), "w") as tries, \
+            open(os.path.join(outdir, "reads.txt"), "w") as reads:
+        for number, trial in enumerate(meta["env_protection"]):
+            done = 1000 + 100 * number
+            setup = done + trial["wait"] + 1
+            refused = setup + offset <= done + envcheck.APPLY_EDGE + end
+            addr = envelope.table_address(trial["bank"], trial["index"])
+            word = trial["before"] if refused and number != changed else trial["word"]
+            reads.write("w %d %d 0000c 00000020 0 -1\n" % (done - 1, done))
+            tries.write("%d %d %05x %08x %d 0\n" % (setup, setup + 3, addr, trial["word"], refused))
+            reads.write("r %d %d %05x %08x 0 -1\n" % (setup + 4, setup + 7, addr, word))
+
+
+def protection_check(check):
+    print("envelope protection post-check on synthetic outcomes")
+    with tempfile.TemporaryDirectory() as folder:
+        outdir = os.path.join(folder, "env_protect_end")
+        subprocess.run([sys.executable, os.path.join(HERE, "make_case.py"), "env_protect_end", outdir],
+                       check=True, stdout=subprocess.DEVNULL)
+        with open(os.path.join(outdir, "case.json")) as handle:
+            meta = json.load(handle)
+        write_tries(outdir, meta)
+        ok, text = envcheck.run("env_protection", meta, None, outdir)
+        check(ok, "env_protection passes the outcomes of D + 20: %s" % text)
+        write_tries(outdir, meta, end=23)
+        check(not envcheck.run("env_protection", meta, None, outdir)[0],
+              "env_protection fails a protection to D + 23")
+        write_tries(outdir, meta, changed=0)
+        check(not envcheck.run("env_protection", meta, None, outdir)[0],
+              "env_protection fails a refused write that changed its word")
+
+
 def run(check):
     rng = np.random.default_rng(11)
     tables(check)
@@ -376,3 +415,4 @@ def run(check):
     clip_input(check, rng)
     registers(check)
     post_checks(check)
+    protection_check(check)

@@ -6,10 +6,12 @@ import os
 
 import numpy as np
 
-from . import envelope
+from . import cfrcheck, envelope
 from .case import env_schedule_from
+from .envelope import EnvConfig, EnvRegime, EnvSchedule
+from .stream import read_stream
 
-CHECKS = {"env_expect", "env_edges", "env_accuracy", "env_protection"}
+CHECKS = {"env_expect", "env_edges", "env_accuracy", "env_protection", "env_found"}
 ACCURACY_LIMIT = 3.0
 
 
@@ -209,9 +211,148 @@ def check_protection(meta, outdir):
                   % (len(rows), last, first, c, span))
 
 
+STATUS = 0x00010
+APPLY_PENDING = 0x1
+DRAINING = 0x2
+SAFE = 0x4
+# output lines ahead of an apply edge that its settings can reach: the
+# look-ahead of the path, the filter and a lead of 16 samples
+APPLY_REACH = envelope.CLIP_LOAD + envelope.LOOKAHEAD + 2 + 4
+
+
+def _brackets(logged, count):
+    """Per apply command: completing edge X and the edges between which the status saw the apply end.
+
+    A read that shows the pending bit saw the value of a cycle from its setup
+    cycle on, and one that shows it clear saw a cycle up to its completing
+    edge, so D lies from the setup edge of the last read with the bit set
+    minus one to the completing edge of the first read with it clear.
+    """
+    commands = [i for i, f in enumerate(logged) if f[0] == "w" and int(f[3], 16) == COMMAND]
+    if len(commands) != count:
+        return None, "%d apply commands logged for %d planned" % (len(commands), count)
+    brackets = []
+    for number, position in enumerate(commands):
+        following = commands[number + 1] if number + 1 < len(commands) else len(logged)
+        reads = [f for f in logged[position + 1:following] if f[0] == "r" and int(f[3], 16) == STATUS]
+        done = int(logged[position][2])
+        pending = [int(f[1]) for f in reads if int(f[4], 16) & APPLY_PENDING]
+        clear = [int(f[2]) for f in reads if not int(f[4], 16) & APPLY_PENDING]
+        if not clear:
+            return None, "apply %d: no status read after it saw the pending bit clear" % number
+        if pending and max(pending) > min(clear):
+            return None, "apply %d: the pending bit set again after it cleared" % number
+        low = max(pending) - 1 if pending else done
+        waits = set()
+        for f in reads:
+            status = int(f[4], 16)
+            if status & APPLY_PENDING and not status & SAFE:
+                waits.add("supervisor")
+            if status & DRAINING:
+                waits.add("drain")
+        brackets.append((done, low, min(clear), waits))
+    return brackets, ""
+
+
+def check_found(meta, arrays, outdir):
+    """Supply stream against the model, with each apply edge found from the status and the stream.
+
+    The clip input comes from the CFR model with the drain edges that explain
+    the transmit dump. For each apply in turn, every edge that the status
+    reads allow is tried, and the ones whose model matches the supply dump
+    up to the reach of the next apply are kept. The whole dump must then
+    equal the model with the first kept edge of each apply, every apply edge
+    must follow its command by two edges or more and the previous apply edge
+    by 20 or more.
+    """
+    plan = meta.get("env_found")
+    if not plan:
+        return False, "the case plans no apply"
+    valid = np.asarray(arrays["valid"], bool)
+    data = arrays["data"]
+    lines = len(valid)
+    for name in ("dump.txt", "env_dump.txt", "reads.txt"):
+        if not os.path.exists(os.path.join(outdir, name)):
+            return False, "no %s" % name
+    logged = _logged(outdir)
+    line0 = max(int(f[6]) for f in logged)
+    brackets, text = _brackets(logged, plan["steps"])
+    if brackets is None:
+        return False, text
+
+    dump = read_stream(os.path.join(outdir, "dump.txt"))
+    segments, _ = cfrcheck.load_plan(meta)
+    if len(segments) != 1:
+        return False, "the check takes one segment"
+    lost = cfrcheck.lost_lines(segments, lines)
+    drains, text = cfrcheck.find_drains(dump, valid, data, segments[0], lost, lines)
+    if drains is None:
+        return False, "transmit dump: " + text
+    _, schedule = cfrcheck.segment_front(valid, data, segments[0], drains)
+    v = envelope.clip_input(valid, data, schedule)
+
+    index, d_valid, d_codes = envelope.read_dump(os.path.join(outdir, "env_dump.txt"))
+    keep = (index >= 0) & (index < lines)
+    seen = np.zeros(lines, bool)
+    seen[index[keep]] = True
+    if not seen.all():
+        return False, "%d supply lines missing from the dump" % int((~seen).sum())
+    got_valid = np.zeros(lines, bool)
+    got_codes = np.zeros((lines, 4), np.int64)
+    got_valid[index[keep]] = d_valid[keep]
+    got_codes[index[keep]] = d_codes[keep]
+
+    regimes = [EnvRegime(env=EnvConfig.from_dict(r["env"]), clip_enable=r["clip_enable"],
+                         clip_level=r["clip_level"], table=tuple(r["table"])) for r in plan["regimes"]]
+
+    def mismatch(applies, count, upto):
+        result = envelope.run(v, EnvSchedule(regimes=regimes[:count + 1], apply=list(applies)))
+        bad = (result.valid != got_valid) | np.any(result.codes != got_codes, axis=1)
+        bad[upto:] = False
+        return np.flatnonzero(bad)
+
+    found = []
+    notes = []
+    for number, (done, low, high, waits) in enumerate(brackets):
+        following = brackets[number + 1][0] - line0 if number + 1 < len(brackets) else lines
+        upto = max(0, following - APPLY_REACH)
+        fits = []
+        best = (-1, None)
+        for edge in range(low, high + 1):
+            bad = mismatch(found + [edge - line0], number + 1, upto)
+            if not bad.size:
+                fits.append(edge)
+            elif bad[0] > best[0]:
+                best = (int(bad[0]), edge)
+        if not fits:
+            return False, ("apply %d: no edge from %d to %d explains the supply stream; best edge %s "
+                           "matches up to line %d" % (number, low - line0, high - line0,
+                                                      None if best[1] is None else best[1] - line0, best[0]))
+        edge = fits[0]
+        if edge < done + APPLY_EDGE:
+            return False, "apply %d: edge D = X + %d, before X + 2" % (number, edge - done)
+        if found and edge - line0 < found[-1] + envelope.SETTLE_EDGES:
+            return False, "apply %d: edge %d edges after the previous apply edge" % (
+                number, edge - line0 - found[-1])
+        found.append(edge - line0)
+        notes.append("D = X + %d%s%s" % (edge - done, "" if len(fits) == 1 else " (%d edges fit)" % len(fits),
+                                         "".join(" waiting for the %s" % w for w in sorted(waits))))
+    bad = mismatch(found, len(found), lines)
+    if bad.size:
+        return False, "%d supply lines differ with the found edges, first at line %d" % (bad.size, bad[0])
+    seen = set().union(*(b[3] for b in brackets))
+    missing = [w for w in plan.get("waits", []) if w not in seen]
+    text = "%d supply lines equal the model; applies at %s" % (lines, ", ".join(notes))
+    if missing:
+        return False, text + "; no status read saw an apply waiting for the %s" % " or the ".join(missing)
+    return True, text
+
+
 def run(name, meta, arrays, outdir):
     if name == "env_protection":
         return check_protection(meta, outdir)
+    if name == "env_found":
+        return check_found(meta, arrays, outdir)
     if "env" not in meta:
         return False, "the case has no supply stream"
     if name == "env_expect":

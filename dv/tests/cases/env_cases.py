@@ -5,12 +5,15 @@
 import numpy as np
 
 from tdpd_model import envelope, ofdm, regmap, stimulus
+from tdpd_model.case import env_regime_dict
 from tdpd_model.cfr import CfrConfig
-from tdpd_model.envelope import CODE_MAX, FIR_ONE, EnvConfig
+from tdpd_model.cfrcheck import Apply
+from tdpd_model.envelope import CODE_MAX, FIR_ONE, EnvConfig, EnvRegime
 from tdpd_model.stream import LANES
 
-from .cfr_cases import PULSE_BASE, papr_settings
+from .cfr_cases import PULSE_BASE, CfrCase, papr_settings
 from .common import Entry, new_case
+from .stat_cases import supervisor_setup
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -500,6 +503,95 @@ def env_protect_end(name, seed):
     return case
 
 
+# -----------------------------------------------------------------------------
+# Applies found from the block's reports, supervisor running, CFR on
+# -----------------------------------------------------------------------------
+# An apply that meets a capture cycle waits for its end, which took up to
+# about 11,000 cycles with these loop settings, and each status read takes five.
+FOUND_SPACING = 13000
+FOUND_WINDOW = 12800
+FOUND_READS = 2500
+FOUND_RETRY = 200
+FOUND_STEPS = [
+    {"enable": False, "const_code": 0x1234},
+    {"enable": True, "delay": 700, "fir": FIR_SETS["negative taps"]},
+    {"bank": 0, "floor": 9000, "delay": -640},
+    {"enable": False, "const_code": 0xC001},
+    {"enable": True, "bank": 1, "fir": FIR_SETS["narrow low-pass"], "delay": 3000, "floor": 0},
+]
+
+
+def write_env_fields(case, old, new):
+    for field, value in new.fields().items():
+        if value != old.fields()[field]:
+            case.write(envelope.SHADOW[field], value)
+
+
+def env_found_applies(name, seed):
+    case = CfrCase(name, seed, "envelope applies with the supervisor running and both CFR stages on")
+    rng = case.rng
+    cfr = papr_settings(((0.0, 3276, "64qam"),))
+    for stage in (0, 1):
+        case.write_pulse(stage, cfr.pulse[stage])
+    case.configure(cfr)
+    supervisor_setup(case, regmap.MODE_FROZEN, 1, (5, 2), retry=FOUND_RETRY)
+
+    case.comment("shape in bank 1, selected with ET on before the stream, with the loop settings")
+    case.commands.append("env_nocheck")
+    tables = [list(envelope.RESET_TABLE), list(detrough(7000, 0.2))]
+    for index, word in enumerate(tables[1]):
+        case.write(envelope.table_address(1, index), word)
+    env = EnvConfig(enable=True, bank=1, delay=-200, fir=FIR_SETS["low-pass"])
+    write_env_fields(case, EnvConfig(), env)
+    case.write(regmap.COMMAND, regmap.CMD_APPLY)
+    case.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING)
+    case.comment("bank 0 gets a second shape once bank 1 is on air")
+    case.wait(envelope.SETTLE_EDGES + 4)
+    tables[0] = list(steps(rng, 3000, 60000))
+    for index, word in enumerate(tables[0]):
+        case.write(envelope.table_address(0, index), word)
+    case.read(envelope.table_address(0, 9), tables[0][9])
+
+    def regime(settings):
+        return env_regime_dict(EnvRegime(env=settings, clip_enable=cfr.clip_enable, clip_level=cfr.clip_level,
+                                         table=tuple(tables[settings.bank])))
+
+    regimes = [regime(env)]
+    case.commands.append("env_dump env_dump.txt")
+
+    lines = FOUND_SPACING * (len(FOUND_STEPS) + 1)
+    valid = stimulus.gap_pattern(rng, lines, gap_probability=0.0005, lead_in=50)
+    data = stimulus.with_garbage(rng, valid, stimulus.ofdm_lines(rng, lines, -12.0))
+    case.start_stream(valid, data)
+    case.at(100)
+    case.write(regmap.COMMAND, regmap.CMD_START)
+    case.poll(regmap.STATUS, regmap.STATUS_RUNNING, regmap.STATUS_RUNNING, 100)
+
+    for index, change in enumerate(FOUND_STEPS):
+        line = FOUND_SPACING * (index + 1)
+        new = EnvConfig(**{**env.__dict__, **change})
+        case.at(line - 300)
+        write_env_fields(case, env, new)
+        env = new
+        regimes.append(regime(env))
+        case.comment("apply %d, then the status until it has taken effect" % index)
+        case.at(line)
+        case.logw(regmap.COMMAND, regmap.CMD_APPLY)
+        for _ in range(FOUND_READS):
+            case.log(regmap.STATUS)
+        case.read(regmap.STATUS, regmap.STATUS_RUNNING, regmap.STATUS_RUNNING | regmap.STATUS_APPLY_PENDING)
+        case.segment.applies.append(Apply(lo=line, hi=line + FOUND_WINDOW, note="apply %d" % index))
+        case.segment.configs.append(case.active_cfr)
+
+    case.at(lines - 300)
+    case.write(regmap.COMMAND, CMD_STOP)
+    case.end_stream()
+    case.meta_extra["env_found"] = {"regimes": regimes, "steps": len(FOUND_STEPS), "waits": ["supervisor", "drain"]}
+    case.checks.append("env_found")
+    case.max_cycles = lines + 20000
+    return case
+
+
 CASES = {
     "env_reset_values": Entry(env_reset_values, 1, "ET disabled after reset: constant 0xFFFF, fill, tvalid"),
     "env_identity": Entry(env_identity, 2, "reset table and filter with ET on, |u| at and above one"),
@@ -519,5 +611,7 @@ CASES = {
     "env_applies": Entry(env_applies, 14, "an apply of every field under traffic"),
     "env_refusals": Entry(env_refusals, 15, "refused and accepted shaping table writes"),
     "env_accuracy": Entry(env_accuracy, 16, "codes within 3 LSB of the float path"),
+    "env_found_applies": Entry(env_found_applies, 18, "applies found from the status and stream, supervisor "
+                               "running, both CFR stages on"),
     "env_protect_end": Entry(env_protect_end, 17, "writes to a replaced bank swept over edge D + 20"),
 }
