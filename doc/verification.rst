@@ -180,6 +180,11 @@ Command                        Action
                                the edge that sampled transmit line 0 (-1 before the
                                ``tx`` command).
 ``logw ADDR DATA``             The same for a write, logged with ``w``.
+``try ADDR DATA``              APB write whose outcome is not checked. The line
+                               ``SETUP DONE ADDR DATA ERR RELEASE`` is appended to
+                               ``tries.txt``, with ERR the ``pslverr`` seen and the
+                               edges counted as for ``log``. An unknown ``pslverr``
+                               fails the case.
 ``record ADDR``                APB read that must complete without ``pslverr``. The
                                address and data are appended to ``record.txt`` in
                                the case folder, and the post-check judges them.
@@ -620,6 +625,9 @@ the value that the Statistics section gives at the edge that takes the
 read. The bit-exact model is ``dv/model/tdpd_model/stat.py`` (meters, trip,
 window table, FFT, bin powers, carrier sums, histogram levels and
 counters), and the replay is ``dv/model/tdpd_model/statcheck.py``.
+The clamped-code counter ``STAT_COUNT8`` is replayed from the supply model of
+a case that compares the supply stream (``env_expect``), one count for every
+beat with a clamped code.
 
 The output tap is taken from the dump, so the meters and the trip follow the
 gain that the block actually applied. The input tap holds the stream's beats
@@ -638,8 +646,11 @@ mean of 2^32 or more, which a lowered meter window can close, is replayed as
 2^32 - 1 for both the trip and ``STAT_POWER``. A read is compared only when
 the specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
-reaches a counter (two cycles of spread for the actuator saturation) and a
-stop between the transform of a run's last snapshot and its publication. A
+reaches a counter (two cycles of spread for the actuator saturation, and
+for the clamped-code counter any offset from one edge before to two edges
+after the load of the beat into the supply output register, the same for
+every beat) and a stop between the transform of a run's last snapshot and
+its publication. A
 read whose value changes within that spread is counted as open and is not
 compared. Every case must compare at least one read.
 
@@ -709,6 +720,13 @@ Case                       Checks                                               
 ``stat_drift_pa``          A PA gain and AM/PM step between captures freezes with              34 s
                            ``FREEZE_OVERRANGE``, the freeze counter follows the supervisor's,
                            the meters and spectrum keep the model's values
+``stat_env_clamped``       Clamped-code counter with its source steady high (zero input below  5 s
+                           the floor) and low (a half-scale tone): clear of bit 8 to the
+                           source value, bits 7:0 and a bit 8 without ``pstrb[1]`` leaving
+                           it, presets of 0x12345678 and 0x1000, a preset of 2^32 - 16
+                           counted to the limit, 2^32 - 2 held with the source low and taken
+                           to the limit by the next clamp, a preset of 2^32 - 1 without
+                           ``COUNTER_FULL`` and one of 2^32 - 2 on a clamped edge with it
 ``stat_apply_window``      Meter window changed by applies in mid-window: 2^10 to 2^12 and     15 s
                            back, windows longer and shorter than 2^k samples, 2^1 taken as
                            2^2, and a change while the histogram waits for its reference
@@ -1973,6 +1991,27 @@ prediction. The case builder keeps the shaping banks, the applied and
 shadow settings and the bank replaced by an apply, and expects ``pslverr``
 for every table write to a bank in use.
 
+With the supervisor running or a CFR stage enabled the apply edge cannot be
+predicted, because the apply waits for the safe point and for the drain.
+``env_found_applies`` therefore logs ``STATUS`` from the apply command until
+``APPLY_PENDING`` has cleared, and the post-check ``env_found`` finds the
+edge. A read that shows the bit set saw a cycle from its setup cycle on and
+one that shows it clear a cycle up to its completing edge, which bounds D.
+The clip input comes from the CFR model with the drain edges that explain
+the transmit dump (as ``cfr_path`` finds them). Every edge within the bounds
+is tried in turn, and the first whose model matches the supply dump up to
+the reach of the next apply is kept.
+
+The end of the protection of a replaced bank is placed by
+``env_protect_end``, whose table writes use ``try``. The specification gives
+the apply edge D = X + 2 but not the edge at which the envelope unit takes a
+table write within its transfer. That edge lies at a fixed offset c after
+the edge that samples the setup phase and before the completing edge, and
+the post-check ``env_protection`` finds c from the outcomes. The two
+outcomes at consecutive waits fix c to one value, so the check shows that
+the protection ends at one edge, the same for both banks, but it tells
+D + 20 apart from D + 19 or D + 21 only when c falls outside the transfer.
+
 Checks
 ------
 
@@ -1984,27 +2023,42 @@ ahead of transmit line 0 to 5 lines after the last, sampled on the same edge
 as the transmit output line, so a beat that leaves one cycle early or late
 fails. The post-checks are listed in the table below.
 
-================  ==========================================================
-Post-check        Pass condition
-================  ==========================================================
-``env_expect``    Every line of the supply dump equals the expected line
-``env_edges``     Every logged apply command completed at the predicted edge
-``env_accuracy``  Every dumped code is within 3 LSB of the float path with
-                  the same settings, tables, coefficients and weights
-================  ==========================================================
+==================  ==========================================================
+Post-check          Pass condition
+==================  ==========================================================
+``env_expect``      Every line of the supply dump equals the expected line
+``env_edges``       Every logged apply command completed at the predicted edge
+``env_accuracy``    Every dumped code is within 3 LSB of the float path with
+                    the same settings, tables, coefficients and weights
+``env_found``       Every line of the supply dump equals the model with apply
+                    edges found within the bounds of the status reads, every
+                    found edge is at least X + 2 and at least 20 edges after the
+                    previous one, and status reads saw an apply wait for the
+                    supervisor and one wait for a drain
+``env_protection``  Every write to a replaced bank is refused while taken at
+                    or before D + 20 and accepted after it, for one take offset
+                    c within the transfer, each bank's outcomes turn once from
+                    refused to accepted, and each word read back holds the
+                    written word after an accepted write and its old value
+                    after a refused one
+==================  ==========================================================
 
 The model self-check (``dv/model/selftest_env.py``, part of
 ``model_selftest``) compares the tables with their closed forms, and checks
 the identity settings, whole-sample delays as exact shifts, the filter on a
 constant envelope, both saturations of F, the clamps, constant mode, reset
 and fill, the group at which each setting changes, the float path, and the
-post-checks on ideal and faulty dumps.
+post-checks on ideal and faulty dumps. The protection check is run on
+synthetic outcomes of ``env_protect_end`` that end the protection at D + 20,
+at D + 23 and with a refused write that changed its word. ``env_found`` has no
+synthetic test and is exercised by its case alone.
 
 Cases
 -----
 
 The cases are defined in ``dv/tests/cases/env_cases.py`` and run alone with
-``make env``. Each compares every supply and transmit line with the model.
+``make env``. Each compares every supply and transmit line with the model,
+apart from ``env_protect_end``, whose supply keeps the reset code.
 They are listed in the table below.
 
 =====================  ===================================================================
@@ -2043,6 +2097,15 @@ Case                   Checks
                        words, then both banks on air
 ``env_accuracy``       20,000 lines of OFDM at five levels and four settings, every code
                        within 3 LSB of the float path
+``env_protect_end``    Writes to the bank that each of 34 applies replaced, swept from 12
+                       to 28 edges after the apply command over both banks with ``try``:
+                       refused up to edge D + 20, accepted from D + 21 for one take
+                       offset, each word read back
+``env_found_applies``  Five applies of envelope settings with the supervisor running in
+                       frozen mode and both CFR stages and the clip on, each found from
+                       logged ``STATUS`` reads and the supply stream, each waiting for the
+                       supervisor's cycle and one also for a drain, every supply and
+                       transmit line equal to the model
 =====================  ===================================================================
 
 Results
@@ -2052,7 +2115,9 @@ Every supply case passes against the design. The worst distance from the
 float path was 0.86 LSB (``env_accuracy``), and 0.88 LSB in the model
 self-check over three tables and four settings. The square root stays
 within 1.86 units of 8 sqrt(S). Each case takes 5 to 12 s from generator to
-post-check.
+post-check, apart from ``env_found_applies``, which took about 6 minutes, most
+of it in the two searches for the drain edges (``cfr_path`` and
+``env_found``).
 
 Line and branch coverage
 ========================
