@@ -646,11 +646,10 @@ mean of 2^32 or more, which a lowered meter window can close, is replayed as
 2^32 - 1 for both the trip and ``STAT_POWER``. A read is compared only when
 the specification fixes its value. Some values depend on a latency that the
 specification leaves open: the edge at which an event of another unit
-reaches a counter (two cycles of spread for the actuator saturation, and
-for the clamped-code counter any offset from one edge before to two edges
-after the load of the beat into the supply output register, the same for
-every beat) and a stop between the transform of a run's last snapshot and
-its publication. A
+reaches a counter (two cycles of spread for the actuator saturation) and a
+stop between the transform of a run's last snapshot and its publication.
+The clamped-code counter takes a supply beat loaded at edge e at edge
+e + 1, as the envelope section gives, and is replayed at that edge. A
 read whose value changes within that spread is counted as open and is not
 compared. Every case must compare at least one read.
 
@@ -2159,13 +2158,12 @@ the reach of the next apply is kept.
 
 The end of the protection of a replaced bank is placed by
 ``env_protect_end``, whose table writes use ``try``. The specification gives
-the apply edge D = X + 2 but not the edge at which the envelope unit takes a
-table write within its transfer. That edge lies at a fixed offset c after
-the edge that samples the setup phase and before the completing edge, and
-the post-check ``env_protection`` finds c from the outcomes. The two
-outcomes at consecutive waits fix c to one value, so the check shows that
-the protection ends at one edge, the same for both banks, but it tells
-D + 20 apart from D + 19 or D + 21 only when c falls outside the transfer.
+the apply edge D = X + 2, and the envelope unit takes a table write at the
+edge after the one that samples its setup phase, with two wait states. The
+post-check ``env_protection`` compares the outcome of every write with the
+outcome that its take edge gives, so a protection that ends at D + 19 or
+D + 21 fails, and the model self-check shows both failing on synthetic
+outcomes.
 
 Checks
 ------
@@ -2190,9 +2188,10 @@ Post-check          Pass condition
                     found edge is at least X + 2 and at least 20 edges after the
                     previous one, and status reads saw an apply wait for the
                     supervisor and one wait for a drain
-``env_protection``  Every write to a replaced bank is refused while taken at
-                    or before D + 20 and accepted after it, for one take offset
-                    c within the transfer, each bank's outcomes turn once from
+``env_protection``  Every write to a replaced bank completes three edges after
+                    the edge that samples its setup phase, is refused when
+                    taken one edge after that edge at or before D + 20 and
+                    accepted after it, each bank's outcomes turn once from
                     refused to accepted, and each word read back holds the
                     written word after an accepted write and its old value
                     after a refused one
@@ -2254,8 +2253,8 @@ Case                   Checks
                        within 3 LSB of the float path
 ``env_protect_end``    Writes to the bank that each of 34 applies replaced, swept from 12
                        to 28 edges after the apply command over both banks with ``try``:
-                       refused up to edge D + 20, accepted from D + 21 for one take
-                       offset, each word read back
+                       refused when taken up to edge D + 20, accepted from D + 21,
+                       each word read back
 ``env_found_applies``  Five applies of envelope settings with the supervisor running in
                        frozen mode and both CFR stages and the clip on, each found from
                        logged ``STATUS`` reads and the supply stream, each waiting for the

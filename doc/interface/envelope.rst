@@ -239,10 +239,11 @@ A bank is writable only while it is neither the applied bank (active
 that an apply edge D replaced, at edges D to D + 20. Reset ends that
 protection. A write to a bank that
 is not writable completes with ``pslverr`` high and changes nothing. The
-unit performs a window access at the rising edge at which it samples the
-request from the register file and answers in the cycle after that edge. A
-write takes effect at that edge and is judged on the active and shadow
-values just before it. A write whose
+unit takes a transfer of its window at the edge that ends the first cycle of
+its access phase (one edge later for a transfer whose setup phase falls in
+the first cycle after reset, as the Registers section gives), and the
+transfer completes with two wait states. A write takes effect at that edge
+and is judged on the active and shadow values just before it. A write whose
 edge is an apply edge is therefore judged on the bank that is applied up to
 that edge and on the shadow select, both of which it may not change. The
 rule keeps every bank that drives the supply, that an apply is about to put
@@ -257,5 +258,7 @@ Clamped codes
 
 A cycle in which at least one code of the output beat is clamped counts
 once in the statistics unit's clamped-code counter (Statistics section,
-"Counters"). The beats loaded at edges 0 to 47 and the beats with ET
+"Counters"). The clamp line is high in the cycle in which the clamped beat is
+on ``m_axis_env``, so the counter takes the beat loaded at edge e at edge
+e + 1. The beats loaded at edges 0 to 47 and the beats with ET
 disabled count nothing.

@@ -393,9 +393,10 @@ def protection_check(check):
         write_tries(outdir, meta)
         ok, text = envcheck.run("env_protection", meta, None, outdir)
         check(ok, "env_protection passes the outcomes of D + 20: %s" % text)
-        write_tries(outdir, meta, end=23)
-        check(not envcheck.run("env_protection", meta, None, outdir)[0],
-              "env_protection fails a protection to D + 23")
+        for end in (19, 21, 23):
+            write_tries(outdir, meta, end=end)
+            check(not envcheck.run("env_protection", meta, None, outdir)[0],
+                  "env_protection fails a protection to D + %d" % end)
         write_tries(outdir, meta, changed=0)
         check(not envcheck.run("env_protection", meta, None, outdir)[0],
               "env_protection fails a refused write that changed its word")

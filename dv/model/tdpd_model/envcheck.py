@@ -150,17 +150,21 @@ def _logged(outdir):
         return [line.split() for line in handle if line.strip()]
 
 
+# table write: taken one edge after the edge that samples the setup phase,
+# completed two edges after that; last protected edge after an apply edge D
+TABLE_TAKE = 1
+TABLE_SPAN = 3
+PROTECT_LAST = 20
+
+
 def check_protection(meta, outdir):
     """Writes to a replaced bank: refused up to edge D + 20, accepted from D + 21.
 
-    The specification gives the apply edge D = X + 2 for the apply command
-    completed at edge X, but not the edge at which the unit takes a table
-    write within its transfer. That take edge lies at a fixed offset c from
-    the edge that samples the setup phase, at least that edge and before the
-    completing edge. Every offset c that the outcomes allow is reported, and
-    the check fails unless exactly one fits every write of both banks and
-    each bank's sweep turns from refused to accepted between two waits one
-    edge apart.
+    The apply edge is D = X + 2 for the apply command completed at edge X,
+    and the unit takes a table write at the edge after the one that samples
+    its setup phase, with two wait states. Every write of both banks must
+    have the outcome that its take edge gives, and each bank's sweep must
+    turn from refused to accepted once.
     """
     trials = meta.get("env_protection", [])
     if not trials:
@@ -175,9 +179,8 @@ def check_protection(meta, outdir):
         return False, "%d writes, %d apply commands and %d reads logged for %d planned" % (
             len(tries), len(applies), len(readback), len(trials))
     spans = {done - setup for setup, done, _, _, _ in tries}
-    if len(spans) != 1:
-        return False, "table writes took %s edges" % sorted(spans)
-    span = spans.pop()
+    if spans != {TABLE_SPAN}:
+        return False, "table writes took %s edges, expected %d" % (sorted(spans), TABLE_SPAN)
 
     failures = []
     rows = []
@@ -190,8 +193,10 @@ def check_protection(meta, outdir):
             failures.append("bank %d word %d reads %08x after a %s write, expected %08x" % (
                 trial["bank"], trial["index"], read_data, "refused" if refused else "accepted", kept))
         rows.append((trial["bank"], trial["wait"], setup - (apply + APPLY_EDGE), refused))
-    offsets = [c for c in range(0, span)
-               if all(refused == (setup_from_d + c <= 20) for _, _, setup_from_d, refused in rows)]
+    for bank, wait, setup_from_d, refused in rows:
+        if refused != (setup_from_d + TABLE_TAKE <= PROTECT_LAST):
+            failures.append("bank %d: write taken at D + %d was %s" % (
+                bank, setup_from_d + TABLE_TAKE, "refused" if refused else "accepted"))
     for bank in (0, 1):
         mine = sorted((wait, refused) for b, wait, _, refused in rows if b == bank)
         outcome = [refused for _, refused in mine]
@@ -199,16 +204,12 @@ def check_protection(meta, outdir):
         if len(turns) != 1 or not outcome[0] or outcome[-1]:
             failures.append("bank %d: outcomes over waits %s are not refused then accepted" % (
                 bank, "".join("r" if r else "a" for r in outcome)))
-    if len(offsets) != 1:
-        failures.append("%d take offsets within the transfer fit every outcome" % len(offsets))
     if failures:
         return False, "; ".join(failures)
-    c = offsets[0]
-    last = max(s + c for _, _, s, refused in rows if refused)
-    first = min(s + c for _, _, s, refused in rows if not refused)
-    return True, ("%d writes, refused up to edge D + %d and accepted from D + %d with the write "
-                  "taken %d edge(s) after the edge that samples its setup phase (%d edges to completion)"
-                  % (len(rows), last, first, c, span))
+    last = max(s + TABLE_TAKE for _, _, s, refused in rows if refused)
+    first = min(s + TABLE_TAKE for _, _, s, refused in rows if not refused)
+    return True, ("%d writes, refused when taken up to edge D + %d and accepted from D + %d"
+                  % (len(rows), last, first))
 
 
 STATUS = 0x00010

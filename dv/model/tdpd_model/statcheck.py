@@ -20,10 +20,8 @@ CFR_DELAY = 72
 OUT_DELAY = transmit.LATENCY
 SAT_EDGES = (19, 21)
 CLIP_EDGE = 70
-# The clamp line of a supply beat is taken within these edges of the beat's
-# load into the output register, because the specification gives the cycle
-# of the beat and not the edge at which the counter samples its clamp.
-ENV_CLAMP_EDGES = (-1, 2)
+# the clamped-code counter takes a supply beat loaded at edge e at edge e + 1
+ENV_CLAMP_EDGES = (1, 1)
 COUNTER_INDICES = range(stat.COUNT_ENV_CLAMPED + 1)
 # the trip flag clears at the edge after the clear command completes
 CLEAR_TRIP_EDGES = (1, 1)
@@ -147,9 +145,8 @@ class EnvClamps:
     last: int
 
     def counts(self, clear, edge):
-        """Clamped beats from edge clear to edge, one count for each offset of the clamp line.
+        """Clamped beats counted from edge clear to edge.
 
-        The offset is one pipeline constant, so it moves every beat alike.
         Counts that reach outside the modelled beats are left open (None).
         """
         if clear + ENV_CLAMP_EDGES[0] < self.first or edge + ENV_CLAMP_EDGES[1] > self.last:
