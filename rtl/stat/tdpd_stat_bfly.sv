@@ -54,18 +54,36 @@ module tdpd_stat_bfly
   // ---------------------------------------------------------------------------
   // Window products
   // ---------------------------------------------------------------------------
-  logic signed [WindowProduct-1:0] win_a_re_q;
-  logic signed [WindowProduct-1:0] win_a_im_q;
-  logic signed [WindowProduct-1:0] win_b_re_q;
-  logic signed [WindowProduct-1:0] win_b_im_q;
-  fft_t                            pass_a_q;
-  fft_t                            pass_b_q;
+  // Each product is kept as two partial products over the high and low bytes
+  // of the window, which the rounding stage adds.
+  localparam int unsigned WindowLow = 8;
+  localparam int unsigned WindowPart = FftWidth + 16 - WindowLow + 1;
+
+  typedef struct packed {
+    logic signed [WindowPart-1:0] high;
+    logic signed [WindowPart-1:0] low;
+  } window_part_t;
+
+  function automatic window_part_t window_multiply(input logic signed [FftWidth-1:0] value,
+                                                   input logic [15:0] window);
+    window_part_t product;
+    product.high = WindowPart'(value) * $signed({1'b0, window[15:WindowLow]});
+    product.low  = WindowPart'(value) * $signed({1'b0, window[WindowLow-1:0]});
+    return product;
+  endfunction
+
+  window_part_t win_a_re_q;
+  window_part_t win_a_im_q;
+  window_part_t win_b_re_q;
+  window_part_t win_b_im_q;
+  fft_t         pass_a_q;
+  fft_t         pass_b_q;
 
   always_ff @(posedge clk) begin
-    win_a_re_q <= WindowProduct'(in_a.re) * $signed({1'b0, in_window_a});
-    win_a_im_q <= WindowProduct'(in_a.im) * $signed({1'b0, in_window_a});
-    win_b_re_q <= WindowProduct'(in_b.re) * $signed({1'b0, in_window_b});
-    win_b_im_q <= WindowProduct'(in_b.im) * $signed({1'b0, in_window_b});
+    win_a_re_q <= window_multiply(in_a.re, in_window_a);
+    win_a_im_q <= window_multiply(in_a.im, in_window_a);
+    win_b_re_q <= window_multiply(in_b.re, in_window_b);
+    win_b_im_q <= window_multiply(in_b.im, in_window_b);
     pass_a_q   <= in_a;
     pass_b_q   <= in_b;
   end
@@ -75,10 +93,9 @@ module tdpd_stat_bfly
   // ---------------------------------------------------------------------------
   localparam logic signed [WindowProduct-1:0] WindowHalf = WindowProduct'(1 << 13);
 
-  function automatic logic signed [FftWidth-1:0] window_round(
-      input logic signed [WindowProduct-1:0] product);
+  function automatic logic signed [FftWidth-1:0] window_round(input window_part_t product);
     logic signed [WindowProduct-1:0] sum;
-    sum = product + WindowHalf;
+    sum = (WindowProduct'(product.high) <<< WindowLow) + WindowProduct'(product.low) + WindowHalf;
     return FftWidth'(sum >>> 14);
   endfunction
 
