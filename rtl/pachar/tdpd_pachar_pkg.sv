@@ -24,7 +24,6 @@ package tdpd_pachar_pkg;
   localparam int unsigned MaxShift = 6;
   localparam int unsigned EnergyWidth = 48;
   localparam int unsigned AccWidth = 51;
-  localparam int unsigned GradWidth = ErrorWidth + BasisWidth + 1;
 
   localparam logic [StepWidth-1:0] StepMin = StepWidth'(3);
   localparam logic [StepWidth-1:0] StepMax = StepWidth'(34);

@@ -31,14 +31,18 @@ module tdpd_pachar_upd
     output logic                         saturation
 );
 
-  localparam int unsigned ProdWidth = ErrorWidth + BasisWidth;
+  localparam int unsigned BasisLow = BasisWidth / 2;
+  localparam int unsigned PartWidth = ErrorWidth + BasisWidth - BasisLow + 1;
   localparam int unsigned SumWidth = WorkWidth + 1;
 
-  typedef logic signed [ProdWidth-1:0] prod_t;
-  typedef logic signed [GradWidth-1:0] grad_t;
   typedef logic signed [WorkWidth-1:0] delta_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic [StepShiftWidth-1:0] shift_amount_t;
+
+  typedef struct packed {
+    logic signed [PartWidth-1:0] high;
+    logic signed [PartWidth-1:0] low;
+  } part_t;
 
   typedef struct packed {
     logic                  valid;
@@ -70,14 +74,17 @@ module tdpd_pachar_upd
   end
 
   // ---------------------------------------------------------------------------
-  // Products e conj(phi)
+  // Partial products e conj(phi)
   // ---------------------------------------------------------------------------
+  // Each product is kept as two partial products over the high and low bits
+  // of phi, which the gradient stage adds.
   tag_t                        tag_prod;
-  prod_t         [PaLanes-1:0] prod_rr;
-  prod_t         [PaLanes-1:0] prod_ii;
-  prod_t         [PaLanes-1:0] prod_ir;
-  prod_t         [PaLanes-1:0] prod_ri;
+  part_t         [PaLanes-1:0] prod_rr;
+  part_t         [PaLanes-1:0] prod_ii;
+  part_t         [PaLanes-1:0] prod_ir;
+  part_t         [PaLanes-1:0] prod_ri;
   shift_amount_t [PaLanes-1:0] shift_prod;
+  delta_t        [PaLanes-1:0] half_prod;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,22 +96,22 @@ module tdpd_pachar_upd
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
-      prod_rr[lane] <= prod_t'(error.re) * prod_t'(basis_op[lane].re);
-      prod_ii[lane] <= prod_t'(error.im) * prod_t'(basis_op[lane].im);
-      prod_ir[lane] <= prod_t'(error.im) * prod_t'(basis_op[lane].re);
-      prod_ri[lane] <= prod_t'(error.re) * prod_t'(basis_op[lane].im);
+      prod_rr[lane]   <= multiply(error.re, basis_op[lane].re);
+      prod_ii[lane]   <= multiply(error.im, basis_op[lane].im);
+      prod_ir[lane]   <= multiply(error.im, basis_op[lane].re);
+      prod_ri[lane]   <= multiply(error.re, basis_op[lane].im);
+      half_prod[lane] <= rounding_half(shift_op[lane]);
     end
     shift_prod <= shift_op;
   end
 
   // ---------------------------------------------------------------------------
-  // Gradient
+  // Gradient plus rounding half
   // ---------------------------------------------------------------------------
   tag_t                        tag_grad;
-  grad_t         [PaLanes-1:0] grad_re;
-  grad_t         [PaLanes-1:0] grad_im;
+  delta_t        [PaLanes-1:0] grad_re;
+  delta_t        [PaLanes-1:0] grad_im;
   shift_amount_t [PaLanes-1:0] shift_grad;
-  delta_t        [PaLanes-1:0] half_grad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,9 +123,8 @@ module tdpd_pachar_upd
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
-      grad_re[lane]   <= grad_t'(prod_rr[lane]) + grad_t'(prod_ii[lane]);
-      grad_im[lane]   <= grad_t'(prod_ir[lane]) - grad_t'(prod_ri[lane]);
-      half_grad[lane] <= rounding_half(shift_prod[lane]);
+      grad_re[lane] <= whole(prod_rr[lane]) + whole(prod_ii[lane]) + half_prod[lane];
+      grad_im[lane] <= whole(prod_ir[lane]) - whole(prod_ri[lane]) + half_prod[lane];
     end
     shift_grad <= shift_prod;
   end
@@ -143,8 +149,8 @@ module tdpd_pachar_upd
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
-      delta_re[lane] <= scale(grad_re[lane], half_grad[lane], shift_grad[lane]);
-      delta_im[lane] <= scale(grad_im[lane], half_grad[lane], shift_grad[lane]);
+      delta_re[lane] <= grad_re[lane] >>> shift_grad[lane];
+      delta_im[lane] <= grad_im[lane] >>> shift_grad[lane];
     end
     work_old <= work_read;
   end
@@ -201,28 +207,31 @@ module tdpd_pachar_upd
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // floor(2^(d-1)), formed a cycle ahead of the scaling
-  function automatic delta_t rounding_half(input shift_amount_t shift);
-    return (shift == '0) ? delta_t'(0) : delta_t'(1) <<< (shift - 1'b1);
+  function automatic part_t multiply(input logic signed [ErrorWidth-1:0] value,
+                                     input logic signed [BasisWidth-1:0] factor);
+    part_t product;
+    product.high = PartWidth'(value) * PartWidth'($signed(factor[BasisWidth-1:BasisLow]));
+    product.low  = PartWidth'(value) * PartWidth'($signed({1'b0, factor[BasisLow-1:0]}));
+    return product;
   endfunction
 
-  // floor((g + floor(2^(d-1))) / 2^d)
-  function automatic delta_t scale(input grad_t value, input delta_t half,
-                                   input shift_amount_t shift);
-    delta_t sum;
-    sum = delta_t'(value) + half;
-    return sum >>> shift;
+  function automatic delta_t whole(input part_t product);
+    return (delta_t'(product.high) <<< BasisLow) + delta_t'(product.low);
+  endfunction
+
+  // floor(2^(d-1)), added a stage ahead of the shift by d
+  function automatic delta_t rounding_half(input shift_amount_t shift);
+    return (shift == '0) ? delta_t'(0) : delta_t'(1) <<< (shift - 1'b1);
   endfunction
 
   function automatic logic [WorkWidth:0] accumulate(input logic signed [WorkWidth-1:0] value,
                                                     input delta_t delta);
     sum_t sum;
     sum = sum_t'(value) + sum_t'(delta);
-    if (sum > sum_t'({1'b0, {(WorkWidth - 1) {1'b1}}})) begin
-      return {1'b1, 1'b0, {(WorkWidth - 1) {1'b1}}};
-    end
-    if (sum < -sum_t'({1'b0, 1'b1, (WorkWidth - 1)'(0)})) begin
-      return {1'b1, 1'b1, (WorkWidth - 1)'(0)};
+    // The sum leaves the working range exactly when its top two bits differ,
+    // which is cheaper to find than a compare after the carry chain.
+    if (sum[WorkWidth] != sum[WorkWidth-1]) begin
+      return {1'b1, sum[WorkWidth], {(WorkWidth - 1) {!sum[WorkWidth]}}};
     end
     return {1'b0, sum[WorkWidth-1:0]};
   endfunction
