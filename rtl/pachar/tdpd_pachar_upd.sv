@@ -2,9 +2,9 @@
 // tdpd_pachar_upd.sv : LMS update lanes with saturation
 // =============================================================================
 
-// The working value of a group is written five cycles after its issue and
-// the rounded value six cycles after it, so a forward read of the group must
-// come at least six cycles after the update issue.
+// The working and rounded values of a group are written six cycles after its
+// issue, so a forward read of the group must come at least six cycles after
+// the update issue.
 module tdpd_pachar_upd
   import tdpd_pkg::*;
   import tdpd_pachar_pkg::*;
@@ -156,27 +156,26 @@ module tdpd_pachar_upd
   end
 
   // ---------------------------------------------------------------------------
-  // Working write
+  // Accumulation
   // ---------------------------------------------------------------------------
-  logic [PaLanes-1:0] clamped;
-
-  assign work_write       = tag_delta.valid;
-  assign work_write_group = tag_delta.group;
-  assign work_lanes       = tag_delta.lanes;
+  logic        [PaLanes-1:0] clamped;
+  work_group_t               work_sum;
 
   always_comb begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
       logic clamped_re;
       logic clamped_im;
-      {clamped_re, work_data[lane].re} = accumulate(work_old[lane].re, delta_re[lane]);
-      {clamped_im, work_data[lane].im} = accumulate(work_old[lane].im, delta_im[lane]);
-      clamped[lane]                    = clamped_re || clamped_im;
+      {clamped_re, work_sum[lane].re} = accumulate(work_old[lane].re, delta_re[lane]);
+      {clamped_im, work_sum[lane].im} = accumulate(work_old[lane].im, delta_im[lane]);
+      clamped[lane]                   = clamped_re || clamped_im;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Rounded write
+  // Working and rounded writes
   // ---------------------------------------------------------------------------
+  // Both writes leave from one register, so the sum reaches no slot of the
+  // working array in the cycle of its carry chain.
   tag_t        tag_round;
   work_group_t work_new;
 
@@ -191,12 +190,17 @@ module tdpd_pachar_upd
   end
 
   always_ff @(posedge clk) begin
-    work_new <= work_data;
+    work_new <= work_sum;
   end
 
-  assign round_write = tag_round.valid;
-  assign round_group = tag_round.group;
-  assign round_lanes = tag_round.lanes;
+  assign work_write       = tag_round.valid;
+  assign work_write_group = tag_round.group;
+  assign work_lanes       = tag_round.lanes;
+  assign work_data        = work_new;
+
+  assign round_write      = tag_round.valid;
+  assign round_group      = tag_round.group;
+  assign round_lanes      = tag_round.lanes;
 
   always_comb begin
     for (int unsigned lane = 0; lane < PaLanes; lane++) begin
