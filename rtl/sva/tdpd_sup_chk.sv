@@ -31,13 +31,36 @@ module tdpd_sup_chk
     input logic   learn_start,
     input logic   timeout_bank,
     input logic   accept,
-    input logic   reject,
     input logic   hold,
-    input logic   recheck
+    input logic   recheck,
+    input logic   running,
+    input logic   cmd_stop,
+    input logic   cmd_swap,
+    input logic   trip,
+    input logic   apply,
+    input logic   structure_change,
+    input logic   cap_busy,
+    input logic   cap_done,
+    input logic   cap_usable,
+    input logic   align_busy,
+    input logic   align_done,
+    input logic   align_fail,
+    input logic   align_evaluate,
+    input logic   pachar_busy,
+    input logic   pachar_done,
+    input logic   learn_busy,
+    input logic   learn_done,
+    input logic   accepted_event,
+    input logic   rollback_event,
+    input logic   timeout_event,
+    input logic   unit_stop
 );
 
   // halt, its wait, a rollback and a bank wait, plus the entry cycles
   localparam int unsigned FaultBound = HaltBound + 2 * (BankBound + 1) + 8;
+
+  // the NMSE of a pass is judged no earlier than this many cycles after its done
+  localparam int unsigned NmseLatency = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,12 +84,83 @@ module tdpd_sup_chk
   a_no_copy_unverified :
   assert property (copy |-> verified);
 
-  // safe point
-  a_safe_is_idle :
-  assert property (safe |-> (state == ST_STOPPED) || (state == ST_IDLE));
+  // ---------------------------------------------------------------------------
+  // Reference state kept from the interfaces
+  // ---------------------------------------------------------------------------
+  logic       set_verified_q;
+  logic       swap_wait_q;
+  logic       started_q;
+  logic       capture_owed_q;
+  logic [3:0] settle_q;
+  logic       trip_q;
+  logic       halting_q;
+  logic       halt_now;
+  logic       units_busy;
 
+  // A stop, a new trip or a timeout may end a cycle between two unit steps,
+  // and a unit may still report done after its stop pulse.
+  assign halt_now   = cmd_stop || (trip && !trip_q) || timeout_event || unit_stop || halting_q;
+  assign units_busy = cap_busy || align_busy || pachar_busy || learn_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_verified_q <= 1'b1;
+      swap_wait_q    <= 1'b0;
+      started_q      <= 1'b0;
+      capture_owed_q <= 1'b0;
+      settle_q       <= '0;
+      trip_q         <= 1'b0;
+      halting_q      <= 1'b0;
+    end else begin
+      trip_q <= trip;
+
+      if (arm) begin
+        halting_q <= 1'b0;
+      end else if (halt_now) begin
+        halting_q <= 1'b1;
+      end
+
+      // active set against the last good bank, from the operations issued
+      if (commit) begin
+        set_verified_q <= 1'b0;
+      end else if (confirm || rollback || swap || (apply && structure_change)) begin
+        set_verified_q <= 1'b1;
+      end
+
+      if (swap) begin
+        swap_wait_q <= 1'b0;
+      end else if (cmd_swap && !running) begin
+        swap_wait_q <= 1'b1;
+      end
+
+      started_q <= arm || align_start || pachar_start || learn_start;
+
+      if (align_start || halt_now) begin
+        capture_owed_q <= 1'b0;
+      end else if (cap_done && cap_usable) begin
+        capture_owed_q <= 1'b1;
+      end
+
+      if (halt_now) begin
+        settle_q <= '0;
+      end else if ((align_done && !align_fail) || pachar_done || learn_done) begin
+        settle_q <= 4'(NmseLatency);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Safe point
+  // ---------------------------------------------------------------------------
+  // no unit runs or was just started, and no capture result waits on a step
+  a_safe_is_idle :
+  assert property (safe |-> !units_busy && !started_q && !capture_owed_q && settle_q == '0);
+
+  // no commit since the last confirm, rollback, swap or structure change
   a_safe_is_verified :
-  assert property (safe |-> verified && !busy);
+  assert property (safe |-> set_verified_q && !busy && !swap_wait_q);
 
   a_safe_held_for_apply :
   assert property (safe && apply_pending |=> safe || !apply_pending);
@@ -74,20 +168,65 @@ module tdpd_sup_chk
   a_no_start_at_safe_point :
   assert property (safe |-> !(arm || align_start || pachar_start || learn_start));
 
-  // verdict and recheck
-  // The recheck port is the flag register. The status bit masks it with
-  // verified, which would make a_recheck_unverified hold by construction.
-  a_one_verdict :
-  assert property ($onehot0({accept, reject, hold}));
+  // ---------------------------------------------------------------------------
+  // Verdicts, seen as confirms, rollbacks and the window's events
+  // ---------------------------------------------------------------------------
+  logic [1:0] verdicts_q;
+  logic       measured_q;
+  logic       measured_apply_q;
+  logic       held_q;
+  logic       outcome;
 
+  // a set leaves verification by a confirm, a rollback or a new active set
+  assign outcome = confirm || rollback || commit || swap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdicts_q       <= '0;
+      measured_q       <= 1'b0;
+      measured_apply_q <= 1'b0;
+      held_q           <= 1'b0;
+    end else begin
+      if (arm || commit) begin
+        verdicts_q <= '0;
+      end else if ((accepted_event || rollback_event) && verdicts_q != '1) begin
+        verdicts_q <= verdicts_q + 1'b1;
+      end
+
+      if (outcome || halt_now) begin
+        measured_q       <= 1'b0;
+        measured_apply_q <= 1'b0;
+      end else if (align_done && !align_fail && align_evaluate && !verified) begin
+        measured_q       <= 1'b1;
+        measured_apply_q <= apply_pending;
+      end else if (arm) begin
+        measured_q       <= 1'b0;
+        measured_apply_q <= 1'b0;
+      end
+
+      if (outcome) begin
+        held_q <= 1'b0;
+      end else if (arm && measured_q) begin
+        held_q <= 1'b1;
+      end
+    end
+  end
+
+  a_one_verdict :
+  assert property (accepted_event || rollback_event |-> verdicts_q == '0);
+
+  a_accept_confirms :
+  assert property (accepted_event == $past(confirm));
+
+  // a measured set that reaches the next arm without a verdict was held
   a_hold_once :
-  assert property (hold |-> !recheck);
+  assert property (arm && measured_q |-> !held_q);
 
   a_hold_unverified :
-  assert property (hold |-> !verified && !apply_pending);
+  assert property (arm && measured_q |-> !measured_apply_q);
 
   a_hold_ends_cycle :
-  assert property (hold |-> state_next == ST_IDLE && !any_bank);
+  assert property (pachar_start || learn_start |-> verified && !measured_q);
 
   a_recheck_from_hold :
   assert property ($rose(recheck) |-> $past(hold));
@@ -95,6 +234,8 @@ module tdpd_sup_chk
   a_recheck_cleared :
   assert property (accept || rollback |=> !recheck);
 
+  // The recheck port is the flag register. The status bit masks it with
+  // verified, which would make a_recheck_unverified hold by construction.
   a_recheck_unverified :
   assert property (recheck |-> !verified);
 
@@ -184,34 +325,55 @@ module tdpd_sup_chk
 
 endmodule
 
+// window events 2, 3 and 6 are ROLLED_BACK, ACCEPTED and TIMEOUT
 bind tdpd_sup tdpd_sup_chk u_sup_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .state         (state_q),
-    .state_next    (state_d),
-    .timer         (timer_q),
-    .expired       (expired),
-    .units_idle    (units_idle),
-    .stop_req      (stop_req_q),
-    .trip_req      (trip_req_q),
-    .finish_stopped(finish_q == tdpd_sup_pkg::FINISH_STOPPED),
-    .copy          (bankctl.copy),
-    .swap          (bankctl.swap),
-    .commit        (bankctl.commit),
-    .rollback      (bankctl.rollback),
-    .confirm       (bankctl.confirm),
-    .baseline      (bankctl.baseline),
-    .busy          (bankctl.busy),
-    .verified      (bankctl.verified),
-    .safe          (ctl.safe),
-    .apply_pending (ctl.apply_pending),
-    .arm           (capctl.arm),
-    .align_start   (alignctl.start),
-    .pachar_start  (pachar_ctl.start),
-    .learn_start   (learn_ctl.start),
-    .timeout_bank  (timeout_q == tdpd_sup_pkg::TIMEOUT_BANK),
-    .accept        (verdict_accept),
-    .reject        (verdict_reject),
-    .hold          (verdict_hold),
-    .recheck       (recheck_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state           (state_q),
+    .state_next      (state_d),
+    .timer           (timer_q),
+    .expired         (expired),
+    .units_idle      (units_idle),
+    .stop_req        (stop_req_q),
+    .trip_req        (trip_req_q),
+    .finish_stopped  (finish_q == tdpd_sup_pkg::FINISH_STOPPED),
+    .copy            (bankctl.copy),
+    .swap            (bankctl.swap),
+    .commit          (bankctl.commit),
+    .rollback        (bankctl.rollback),
+    .confirm         (bankctl.confirm),
+    .baseline        (bankctl.baseline),
+    .busy            (bankctl.busy),
+    .verified        (bankctl.verified),
+    .safe            (ctl.safe),
+    .apply_pending   (ctl.apply_pending),
+    .arm             (capctl.arm),
+    .align_start     (alignctl.start),
+    .pachar_start    (pachar_ctl.start),
+    .learn_start     (learn_ctl.start),
+    .timeout_bank    (timeout_q == tdpd_sup_pkg::TIMEOUT_BANK),
+    .accept          (verdict_accept),
+    .hold            (verdict_hold),
+    .recheck         (recheck_q),
+    .running         (ctl.running),
+    .cmd_stop        (ctl.cmd_stop),
+    .cmd_swap        (ctl.cmd_swap),
+    .trip            (trip.trip),
+    .apply           (cfg.apply),
+    .structure_change(cfg.structure_change),
+    .cap_busy        (capctl.busy),
+    .cap_done        (capctl.done),
+    .cap_usable      (capctl.reason == tdpd_pkg::CAP_OK && capctl.overrange_count == '0),
+    .align_busy      (alignctl.busy),
+    .align_done      (alignctl.done),
+    .align_fail      (alignctl.fail),
+    .align_evaluate  (alignctl.pass == tdpd_pkg::PASS_EVALUATE),
+    .pachar_busy     (pachar_ctl.busy),
+    .pachar_done     (pachar_ctl.done),
+    .learn_busy      (learn_ctl.busy),
+    .learn_done      (learn_ctl.done),
+    .accepted_event  (win.events[3]),
+    .rollback_event  (win.events[2]),
+    .timeout_event   (win.events[6]),
+    .unit_stop       (capctl.stop || alignctl.stop || pachar_ctl.stop || learn_ctl.stop)
 );
