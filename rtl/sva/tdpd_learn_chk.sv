@@ -23,8 +23,6 @@ module tdpd_learn_chk
     input logic                         busy,
     input logic                         done,
     input logic                         saturated,
-    input logic                         idle,
-    input logic                         last_seen,
     input logic                         kept,
     input logic                         open,
     input logic                         beat,
@@ -52,6 +50,8 @@ module tdpd_learn_chk
   logic        [    3*SampleBits:0] tuple;
   logic                             started;
   logic                             stop_seen;
+  logic                             block_q;
+  logic                             last_taken_q;
   logic        [BeatCountWidth-1:0] beats;
   int unsigned                      failures = 0;
 
@@ -93,6 +93,24 @@ module tdpd_learn_chk
     end
   end
 
+  // block from an accepted start to its done, or to the fall of busy after a stop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_q      <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else begin
+      if (start && !busy) begin
+        block_q      <= 1'b1;
+        last_taken_q <= 1'b0;
+      end else if (done || (stop_seen && !busy)) begin
+        block_q <= 1'b0;
+      end
+      if (take && last) begin
+        last_taken_q <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !open) begin
       beats <= '0;
@@ -107,15 +125,15 @@ module tdpd_learn_chk
   else fail("a_tuple_held");
 
   a_no_take_idle :
-  assert property (take |-> busy && !idle)
+  assert property (take |-> block_q && busy)
   else fail("a_no_take_idle");
 
   a_ready_idle :
-  assert property (idle || !busy |-> !ready)
+  assert property (ready |-> block_q && busy)
   else fail("a_ready_idle");
 
   a_no_take_after_last :
-  assert property (last_seen |-> !ready)
+  assert property (ready |-> !last_taken_q)
   else fail("a_no_take_after_last");
 
   a_last_closes_stream :
@@ -136,7 +154,7 @@ module tdpd_learn_chk
   else fail("a_buffer_stored");
 
   a_pad_after_last :
-  assert property (pop && !in_available |-> last_seen && in_empty)
+  assert property (pop && !in_available |-> last_taken_q && in_empty)
   else fail("a_pad_after_last");
 
   // write-back framing
@@ -216,8 +234,12 @@ module tdpd_learn_chk
   else fail("a_start_raises_busy");
 
   a_idle_not_busy :
-  assert property (idle |-> !busy)
+  assert property (busy |-> block_q)
   else fail("a_idle_not_busy");
+
+  a_busy_in_block :
+  assert property (block_q && !done && !stop_seen |-> busy)
+  else fail("a_busy_in_block");
 
   a_done_pulse :
   assert property (done |=> !done)
@@ -297,8 +319,6 @@ bind tdpd_learn tdpd_learn_chk u_learn_chk (
     .busy        (engctl.busy),
     .done        (engctl.done),
     .saturated   (engctl.saturated),
-    .idle        (state == ST_IDLE),
-    .last_seen   (last_seen),
     .kept        (kept),
     .open        (bankwr.open),
     .beat        (bankwr.valid),
