@@ -6,32 +6,35 @@ module tdpd_pachar_chk
   import tdpd_pkg::*;
   import tdpd_pachar_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     valid,
-    input logic                     take_pachar,
-    input logic                     take_learn,
-    input logic                     ready,
-    input logic                     ready_learn,
-    input sample_t                  yc,
-    input logic                     start,
-    input logic                     stop,
-    input logic                     busy,
-    input logic                     done,
-    input logic                     stopping,
-    input logic                     last_taken,
-    input logic                     consume,
-    input logic                     work_write,
-    input logic                     round_write,
-    input logic                     window_write,
-    input logic                     saturated,
-    input logic    [GroupWidth-1:0] forward_group,
-    input logic    [GroupWidth-1:0] update_group,
-    input logic                     win_req,
-    input logic                     win_write,
-    input logic                     win_ack,
-    input logic                     win_err,
-    input logic    [          31:0] win_rdata
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       valid,
+    input logic                       take_pachar,
+    input logic                       take_learn,
+    input logic                       ready,
+    input logic                       ready_learn,
+    input sample_t                    yc,
+    input logic                       last,
+    input logic                       start,
+    input logic                       stop,
+    input logic                       busy,
+    input logic                       done,
+    input logic                       consume,
+    input logic                       work_write,
+    input logic                       round_write,
+    input logic                       window_write,
+    input logic                       saturated,
+    input logic    [  GroupWidth-1:0] forward_group,
+    input logic    [  GroupWidth-1:0] update_group,
+    input logic                       win_req,
+    input logic                       win_write,
+    input logic                       win_ack,
+    input logic                       win_err,
+    input logic    [            31:0] win_rdata,
+    input logic    [WinAddrWidth-1:0] win_addr,
+    input logic    [   WinEvents-1:0] win_events,
+    input logic                       eng_busy,
+    input logic                       eng_saturated
 );
 
   default clocking cb @(posedge clk);
@@ -44,16 +47,23 @@ module tdpd_pachar_chk
   logic stop_seen;
   logic stop_q;
   logic held;
+  logic last_taken_q;
 
   assign take = valid && take_pachar && ready && (!take_learn || ready_learn);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      started   <= 1'b0;
-      stop_seen <= 1'b0;
-      stop_q    <= 1'b0;
-      held      <= 1'b0;
+      started      <= 1'b0;
+      stop_seen    <= 1'b0;
+      stop_q       <= 1'b0;
+      held         <= 1'b0;
+      last_taken_q <= 1'b0;
     end else begin
+      if (start && !busy) begin
+        last_taken_q <= 1'b0;
+      end else if (take && last) begin
+        last_taken_q <= 1'b1;
+      end
       stop_q <= stop && busy;
       if (start && !busy) begin
         started   <= 1'b1;
@@ -82,10 +92,10 @@ module tdpd_pachar_chk
   assert property (take |-> busy);
 
   a_no_take_after_last :
-  assert property (last_taken |-> !ready);
+  assert property (ready |-> !last_taken_q);
 
   a_no_take_after_stop :
-  assert property (stopping |-> !ready);
+  assert property (ready |-> !stop_seen);
 
   // the input buffer holds one tuple, from its take until its row is consumed
   a_one_tuple_buffered :
@@ -140,6 +150,53 @@ module tdpd_pachar_chk
   a_window_quiet_without_ack :
   assert property (!win_ack |-> !win_err && win_rdata == '0);
 
+  // ---------------------------------------------------------------------------
+  // Window events and status
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EventDone = 0;
+  localparam int unsigned EventSaturated = 1;
+
+  logic block_done_q;
+  logic status_read_q;
+  logic status_read_qq;
+
+  // a start in the cycle of done leaves the flag set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_done_q   <= 1'b0;
+      status_read_q  <= 1'b0;
+      status_read_qq <= 1'b0;
+    end else begin
+      if (done) begin
+        block_done_q <= 1'b1;
+      end else if (start && !eng_busy) begin
+        block_done_q <= 1'b0;
+      end
+      status_read_q  <= win_req && !win_write && win_addr == '0;
+      status_read_qq <= status_read_q;
+    end
+  end
+
+  a_done_event :
+  assert property (win_events[EventDone] == done);
+
+  a_saturation_event :
+  assert property (win_events[EventSaturated] == (eng_saturated && !$past(eng_saturated)));
+
+  // the status word shows the cycle after the request
+  a_status_busy :
+  assert property (win_ack && status_read_qq |-> win_rdata[0] == $past(eng_busy));
+
+  a_status_saturated :
+  assert property (win_ack && status_read_qq |-> win_rdata[1] == $past(eng_saturated));
+
+  a_status_block_done :
+  assert property (win_ack && status_read_qq && !$past(
+      done
+  ) |-> win_rdata[2] == $past(
+      block_done_q
+  ));
+
 endmodule
 
 bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
@@ -155,8 +212,7 @@ bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
     .stop         (engctl.stop),
     .busy         (busy),
     .done         (engctl.done),
-    .stopping     (stopping),
-    .last_taken   (last_taken),
+    .last         (aligned.last),
     .consume      (consume),
     .work_write   (work_write),
     .round_write  (round_write),
@@ -168,5 +224,9 @@ bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
     .win_write    (win.write),
     .win_ack      (win.ack),
     .win_err      (win.err),
-    .win_rdata    (win.rdata)
+    .win_rdata    (win.rdata),
+    .win_addr     (win.addr),
+    .win_events   (win.events),
+    .eng_busy     (engctl.busy),
+    .eng_saturated(engctl.saturated)
 );
