@@ -16,8 +16,9 @@ module tdpd_stat_chk
     input logic        [              31:0]                 win_rdata,
     input logic                                             trip,
     input logic                                             trip_clear,
-    input logic                                             compare,
-    input logic        [              31:0]                 mean,
+    input logic                                             out_valid,
+    input group_t                                           out_group,
+    input logic        [               3:0]                 window_log2,
     input logic        [              31:0]                 trip_level,
     input logic        [SnapPeriodLog2-1:0]                 offset,
     input logic        [               2:0]                 fft_state,
@@ -102,10 +103,63 @@ module tdpd_stat_chk
   assert property (!win_ack |-> win_rdata == '0 && !win_err);
 
   // ---------------------------------------------------------------------------
+  // Reference output power meter
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TripDelay = 4;
+
+  logic [         31:0] edge_q;
+  logic [         63:0] window_sum_q;
+  logic [         63:0] window_sum;
+  logic [         63:0] window_mean;
+  logic [          3:0] window_shift;
+  logic [         31:0] window_groups;
+  logic                 window_close;
+  logic [TripDelay-1:0] closed_q;
+  logic [         31:0] closed_mean_q [TripDelay];
+  logic                 trip_due;
+
+  // a group that is not valid adds four zero samples
+  always_comb begin
+    window_sum = window_sum_q;
+    if (out_valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        window_sum += 64'(int'(out_group[lane].i) * int'(out_group[lane].i));
+        window_sum += 64'(int'(out_group[lane].q) * int'(out_group[lane].q));
+      end
+    end
+  end
+
+  assign window_shift  = (window_log2 < 4'd2) ? 4'd2 : window_log2;
+  assign window_groups = 32'd1 << (window_shift - 4'd2);
+  assign window_close  = (edge_q & (window_groups - 1)) == window_groups - 1;
+  assign window_mean   = window_sum >> window_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edge_q       <= '0;
+      window_sum_q <= '0;
+      closed_q     <= '0;
+      for (int i = 0; i < TripDelay; i++) closed_mean_q[i] <= '0;
+    end else begin
+      edge_q           <= edge_q + 1;
+      window_sum_q     <= window_close ? '0 : window_sum;
+      closed_q         <= {closed_q[TripDelay-2:0], window_close};
+      closed_mean_q[0] <= (window_mean > 64'hFFFF_FFFF) ? '1 : window_mean[31:0];
+      for (int i = 1; i < TripDelay; i++) closed_mean_q[i] <= closed_mean_q[i-1];
+    end
+  end
+
+  // the window that closed four edges ago meets the level of this edge
+  assign trip_due = closed_q[TripDelay-1] && (closed_mean_q[TripDelay-1] > trip_level);
+
+  // ---------------------------------------------------------------------------
   // Trip flag
   // ---------------------------------------------------------------------------
+  a_trip_set_by_window :
+  assert property (trip_due && !trip_clear |=> trip);
+
   a_trip_set_cause :
-  assert property (!trip ##1 trip |-> $past(compare && mean > trip_level && !trip_clear));
+  assert property (!trip ##1 trip |-> $past(trip_due && !trip_clear));
 
   a_trip_clear :
   assert property (trip_clear |=> !trip);
@@ -182,7 +236,7 @@ module tdpd_stat_chk
   cover property (!trip ##1 trip);
 
   c_clear_meets_compare :
-  cover property (trip_clear && compare && mean > trip_level);
+  cover property (trip_clear && trip_due);
 
   c_publish :
   cover property (publish);
@@ -204,8 +258,9 @@ bind tdpd_stat tdpd_stat_chk u_stat_chk (
     .win_rdata        (win.rdata),
     .trip             (trip_q),
     .trip_clear       (trip.clear),
-    .compare          (compare_q),
-    .mean             (out_mean),
+    .out_valid        (out_tap.valid),
+    .out_group        (out_tap.data),
+    .window_log2      (config_now.power_window_log2),
     .trip_level       (config_now.trip_level),
     .offset           (cycle_q[tdpd_stat_pkg::SnapPeriodLog2-1:0]),
     .fft_state        (u_fft.state_q),
