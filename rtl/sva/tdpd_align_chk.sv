@@ -17,7 +17,10 @@ module tdpd_align_chk
     input logic                            rsp_expected,
     input logic        [   CapAddrWidth:0] length,
     input logic                            stream_valid,
-    input logic                            stream_taken,
+    input logic                            take_pachar,
+    input logic                            take_learn,
+    input logic                            ready_pachar,
+    input logic                            ready_learn,
     input sample_t                         stream_u,
     input sample_t                         stream_yc,
     input sample_t                         stream_z,
@@ -139,16 +142,45 @@ module tdpd_align_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(out_push && out_full && !out_pop));
 
   // aligned stream
+  logic                         stream_taken;
   logic                         held;
   logic [3*$bits(sample_t)+1:0] tuple;
 
   // A tuple held at a stop stays for the cycle after the stop and is
   // withdrawn in the cycle after that, so only that one cycle is exempt.
-  assign held  = stream_valid && !stream_taken && !stop_q;
+  assign stream_taken = (!take_pachar || ready_pachar) && (!take_learn || ready_learn);
+  assign held = stream_valid && !stream_taken && !stop_q;
   assign tuple = {stream_u, stream_yc, stream_z, stream_first, stream_last};
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n) held |=> stream_valid && $stable(tuple));
+
+  // A block begins after a start, after its last tuple is taken and after a
+  // held tuple is withdrawn at a stop.
+  logic block_open_q;
+  logic offered_q;
+  logic block_end;
+
+  assign block_end = (start && !busy) || (stream_valid && stream_taken && stream_last) ||
+      (offered_q && !stream_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_open_q <= 1'b0;
+      offered_q    <= 1'b0;
+    end else begin
+      offered_q <= stream_valid && !stream_taken;
+      if (block_end) begin
+        block_open_q <= 1'b0;
+      end else if (stream_valid && stream_taken) begin
+        block_open_q <= 1'b1;
+      end
+    end
+  end
+
+  a_first_marks_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid |-> stream_first == !block_open_q);
 
   // one done for every accepted start
   a_done_after_start :
@@ -232,7 +264,10 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .rsp_expected     (!u_reader.tag_empty),
     .length           (length),
     .stream_valid     (aligned.valid),
-    .stream_taken     (u_stream.take),
+    .take_pachar      (aligned.take_pachar),
+    .take_learn       (aligned.take_learn),
+    .ready_pachar     (aligned.ready_pachar),
+    .ready_learn      (aligned.ready_learn),
     .stream_u         (aligned.u),
     .stream_yc        (aligned.yc),
     .stream_z         (aligned.z),
