@@ -76,13 +76,22 @@ that has not been verified never overwrites the only verified set.
 Swap atomicity
 --------------
 
-The properties below are proved by induction of depth 1.
+The harness keeps its own reference of the bank roles. It holds the active
+index, the last good index and the held operation, and updates them from the
+operation pulses, the write-back ``open`` and the structure change by the
+rules of the bank operations in the interface specification (Coefficient
+banks, "Bank operations"). It reads no register of the unit to do so. The
+properties below are proved by induction of depth 1.
 
 ============================  ==================================================================
 Property                      Meaning
 ============================  ==================================================================
-a_tag_is_active               The output tag is the index of the active bank
-a_output_is_active_bank       Every output slot is the same slot of the active bank
+a_tag_is_active               The output tag is the active index of the reference
+a_output_is_active_bank       Every output slot is the same slot of the bank that the reference
+                              names active
+a_verified_is_last_good       ``verified`` is high exactly when the reference's active and last
+                              good indices agree
+a_busy_is_held                ``busy`` is high exactly when the reference holds an operation
 a_no_write_at_swap            No bank is written on an edge that changes the active bank,
                               except the identity load of a structure change
 a_swap_takes_whole_shadow     When the tag changes, every output slot equals that slot of the
@@ -94,7 +103,9 @@ a_busy_ends_with_writeback    A held operation is released on the first edge wit
 a_busy_needs_writeback        Busy rises only while the write-back is open
 ============================  ==================================================================
 
-The set and its tag change on one edge with no write in flight, so no
+The invariant a_inv_held_op, that the unit's held operation register holds
+the reference's held operation, is proved with them and makes the induction
+close. The set and its tag change on one edge with no write in flight, so no
 output group mixes two sets. The cover task reaches a learned commit, a held
 operation that is released with a swap, and a structure change, within
 three cycles of reset.

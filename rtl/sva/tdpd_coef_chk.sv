@@ -7,11 +7,14 @@ module tdpd_coef_chk
 (
     input logic            clk,
     input logic            rst_n,
-    input logic            active_q,
-    input logic            active_d,
-    input logic            structure,
-    input logic            last_good_q,
+    input logic            copy,
+    input logic            swap,
+    input logic            commit,
+    input logic            rollback,
+    input logic            confirm,
+    input logic            baseline,
     input logic            busy,
+    input logic            verified,
     input logic      [1:0] bank_write,
     input coef_set_t       bank0,
     input coef_set_t       bank1,
@@ -38,36 +41,130 @@ module tdpd_coef_chk
     return set;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Reference bank roles, kept from the operations and the write-back port
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    REF_NONE,
+    REF_ROLLBACK,
+    REF_COMMIT,
+    REF_SWAP,
+    REF_COPY,
+    REF_CONFIRM,
+    REF_BASELINE
+  } ref_op_e;
+
+  ref_op_e ref_new;
+  ref_op_e ref_exec;
+  ref_op_e ref_held_d;
+  ref_op_e ref_held_q;
+  logic    ref_active_d;
+  logic    ref_active_q;
+  logic    ref_last_good_d;
+  logic    ref_last_good_q;
+  logic    structure_now;
+
+  assign structure_now = apply && structure_change;
+
+  always_comb begin
+    if (rollback) begin
+      ref_new = REF_ROLLBACK;
+    end else if (commit) begin
+      ref_new = REF_COMMIT;
+    end else if (swap) begin
+      ref_new = REF_SWAP;
+    end else if (copy) begin
+      ref_new = REF_COPY;
+    end else if (confirm) begin
+      ref_new = REF_CONFIRM;
+    end else if (baseline) begin
+      ref_new = REF_BASELINE;
+    end else begin
+      ref_new = REF_NONE;
+    end
+  end
+
+  always_comb begin
+    ref_exec        = REF_NONE;
+    ref_held_d      = ref_held_q;
+    ref_active_d    = ref_active_q;
+    ref_last_good_d = ref_last_good_q;
+
+    if (structure_now) begin
+      ref_held_d = REF_NONE;
+    end else if (ref_held_q != REF_NONE) begin
+      if (!wb_open) begin
+        ref_exec   = ref_held_q;
+        ref_held_d = REF_NONE;
+      end
+    end else if (ref_new inside {REF_CONFIRM, REF_BASELINE} || !wb_open) begin
+      ref_exec = ref_new;
+    end else begin
+      ref_held_d = ref_new;
+    end
+
+    if (structure_now || ref_exec == REF_SWAP) begin
+      ref_active_d    = !ref_active_q;
+      ref_last_good_d = !ref_active_q;
+    end else if (ref_exec == REF_COMMIT) begin
+      ref_active_d = !ref_active_q;
+    end else if (ref_exec == REF_ROLLBACK) begin
+      ref_active_d = ref_last_good_q;
+    end else if (ref_exec == REF_CONFIRM) begin
+      ref_last_good_d = ref_active_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_held_q      <= REF_NONE;
+      ref_active_q    <= 1'b0;
+      ref_last_good_q <= 1'b0;
+    end else begin
+      ref_held_q      <= ref_held_d;
+      ref_active_q    <= ref_active_d;
+      ref_last_good_q <= ref_last_good_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank roles at the ports
+  // ---------------------------------------------------------------------------
+  // The swap proof holds the same two properties against the same reference.
+  a_tag_is_active :
+  assert property (tag == ref_active_q);
+
+  a_output_is_active_bank :
+  assert property (coef_out == (ref_active_q ? bank1 : bank0));
+
+  a_verified_is_last_good :
+  assert property (verified == (ref_active_q == ref_last_good_q));
+
+  a_busy_is_held :
+  assert property (busy == (ref_held_q != REF_NONE));
+
   // exclusivity
   a_active_never_written :
-  assert property (!bank_write[active_q]);
+  assert property (!bank_write[ref_active_q]);
 
   a_last_good_never_written :
-  assert property (!bank_write[last_good_q]);
+  assert property (!bank_write[ref_last_good_q]);
 
   a_active_set_stable :
   assert property (##1 $stable(tag) |-> $stable(coef_out));
 
   a_last_good_bank0_stable :
-  assert property (##1 (last_good_q == 1'b0) && $stable(last_good_q) |-> $stable(bank0));
+  assert property (##1 (ref_last_good_q == 1'b0) && $stable(ref_last_good_q) |-> $stable(bank0));
 
   a_last_good_bank1_stable :
-  assert property (##1 (last_good_q == 1'b1) && $stable(last_good_q) |-> $stable(bank1));
+  assert property (##1 (ref_last_good_q == 1'b1) && $stable(ref_last_good_q) |-> $stable(bank1));
 
   // swap atomicity
   a_no_write_at_swap :
-  assert property (bank_write != '0 && active_d != active_q |-> structure);
+  assert property (bank_write != '0 && !structure_now |=> $stable(tag));
 
   a_swap_not_in_writeback :
-  assert property (##1 $changed(active_q) |-> !$past(wb_open));
-
-  // These two restate the output assigns of the unit. They are kept as the
-  // simulation form of the swap proof's properties of the same names.
-  a_tag_is_active :
-  assert property (tag == active_q);
-
-  a_output_is_active_bank :
-  assert property (coef_out == (active_q ? bank1 : bank0));
+  assert property (##1 $changed(tag) |-> !$past(wb_open));
 
   // bank 0 with the identity set from the first cycle after reset
   a_reset_set :
@@ -77,9 +174,9 @@ module tdpd_coef_chk
   assert property (##1 $changed(
       tag
   ) |-> coef_out == ($past(
-      structure
+      structure_now
   ) ? identity_set() : $past(
-      active_q ? bank0 : bank1
+      tag ? bank0 : bank1
   )));
 
   // held operation runs once the write-back closes
@@ -91,7 +188,7 @@ module tdpd_coef_chk
 
   // environment: a structure change only comes at the safe point
   a_structure_at_safe_point :
-  assert property (apply && structure_change |-> active_q == last_good_q && !wb_open);
+  assert property (apply && structure_change |-> ref_active_q == ref_last_good_q && !wb_open);
 
   // write-back refusal follows a beat
   a_refused_after_beat :
@@ -122,11 +219,14 @@ endmodule
 bind tdpd_coef tdpd_coef_chk u_coef_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .active_q        (active_q),
-    .active_d        (active_d),
-    .structure       (structure),
-    .last_good_q     (last_good_q),
-    .busy            (busy),
+    .copy            (bankctl.copy),
+    .swap            (bankctl.swap),
+    .commit          (bankctl.commit),
+    .rollback        (bankctl.rollback),
+    .confirm         (bankctl.confirm),
+    .baseline        (bankctl.baseline),
+    .busy            (bankctl.busy),
+    .verified        (bankctl.verified),
     .bank_write      (bank_write),
     .bank0           (bank_q[0]),
     .bank1           (bank_q[1]),
