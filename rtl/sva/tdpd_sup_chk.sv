@@ -62,6 +62,12 @@ module tdpd_sup_chk
   // the NMSE of a pass is judged no earlier than this many cycles after its done
   localparam int unsigned NmseLatency = 8;
 
+  // units under command
+  localparam int unsigned UnitCapture = 0;
+  localparam int unsigned UnitAlign = 1;
+  localparam int unsigned UnitPachar = 2;
+  localparam int unsigned UnitLearn = 3;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -96,17 +102,28 @@ module tdpd_sup_chk
   logic       halting_q;
   logic       halt_now;
   logic       units_busy;
+  logic [3:0] unit_start;
+  logic [3:0] unit_busy;
+  logic [3:0] owned_q;
+  logic       pass_done;
+  logic       evaluated;
 
   // A stop, a new trip or a timeout may end a cycle between two unit steps,
   // and a unit may still report done after its stop pulse.
-  assign halt_now   = cmd_stop || (trip && !trip_q) || timeout_event || unit_stop || halting_q;
-  assign units_busy = cap_busy || align_busy || pachar_busy || learn_busy;
+  assign halt_now = cmd_stop || (trip && !trip_q) || timeout_event || unit_stop || halting_q;
+  assign unit_start = {learn_start, pachar_start, align_start, arm};
+  assign unit_busy = {learn_busy, pachar_busy, align_busy, cap_busy};
+  assign units_busy = |(owned_q & unit_busy);
+  assign evaluated = align_done && !align_fail && align_evaluate && owned_q[UnitAlign];
+  assign pass_done  = (align_done && !align_fail && owned_q[UnitAlign]) ||
+      (pachar_done && owned_q[UnitPachar]) || (learn_done && owned_q[UnitLearn]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_verified_q <= 1'b1;
       swap_wait_q    <= 1'b0;
       started_q      <= 1'b0;
+      owned_q        <= '0;
       capture_owed_q <= 1'b0;
       settle_q       <= '0;
       trip_q         <= 1'b0;
@@ -133,17 +150,21 @@ module tdpd_sup_chk
         swap_wait_q <= 1'b1;
       end
 
-      started_q <= arm || align_start || pachar_start || learn_start;
+      started_q <= |unit_start;
+
+      // Firmware may run a unit while the supervisor is stopped, so only a
+      // pass that the supervisor started counts, until its busy falls.
+      owned_q   <= unit_start | (owned_q & unit_busy);
 
       if (align_start || halt_now) begin
         capture_owed_q <= 1'b0;
-      end else if (cap_done && cap_usable) begin
+      end else if (cap_done && cap_usable && owned_q[UnitCapture]) begin
         capture_owed_q <= 1'b1;
       end
 
       if (halt_now) begin
         settle_q <= '0;
-      end else if ((align_done && !align_fail) || pachar_done || learn_done) begin
+      end else if (pass_done) begin
         settle_q <= 4'(NmseLatency);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
@@ -196,7 +217,7 @@ module tdpd_sup_chk
       if (outcome || halt_now) begin
         measured_q       <= 1'b0;
         measured_apply_q <= 1'b0;
-      end else if (align_done && !align_fail && align_evaluate && !verified) begin
+      end else if (evaluated && !verified) begin
         measured_q       <= 1'b1;
         measured_apply_q <= apply_pending;
       end else if (arm) begin
