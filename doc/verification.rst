@@ -2323,6 +2323,210 @@ for ``align_curvature``, 74 s for ``loop_timeout`` and 65 s for
 ``learn_limit_stop``, generation and post-check included, beside other runs
 on a shared machine.
 
+Checker assertions
+==================
+
+Each checker module in ``rtl/sva/`` is bound into its unit, so its
+properties run in the unit test and in every top-level case that builds the
+unit, and a fired assertion fails the test. A property is stated from what
+the unit does at its interfaces, the transfers and events of its modports,
+and not from an expression that the unit computes itself. A property that
+restated such an expression would find only a fault on that one line. Where
+a property needs state, the checker keeps a small reference of its own from
+the interface events, as the table below lists.
+
+====================  ==========================================  ==========================================
+Checker               Reference state                             Kept from
+====================  ==========================================  ==========================================
+``tdpd_coef_chk``     Active index, last good index and held      The six operation pulses, write-back
+                      operation                                   ``open`` and the structure change, by the
+                                                                  rules of the bank operations
+``tdpd_sup_chk``      Active set verified, firmware swap          Bank operation pulses, ``cmd_swap``,
+                      waiting, capture result waiting for its     unit starts, ``busy`` and ``done``,
+                      evaluate pass, cycles since a pass ended,   stops, trips and the window's events
+                      set measured or held without a verdict,
+                      verdicts of the capture cycle
+``tdpd_learn_chk``    Block running, last tuple taken             Accepted start, ``done``, stop and the
+                                                                  tuples taken from the aligned stream
+``tdpd_pachar_chk``   Last tuple taken, block done since the      Accepted start, ``done``, stop, taken
+                      last start, status read in flight           tuples and window requests
+``tdpd_stat_chk``     Edge count, window sum of the transmit      ``m_axis_tx`` as the output tap shows it,
+                      output, means of the windows that closed    and k and T of the active configuration
+                      in the last four edges
+``tdpd_align_chk``    Block open on the aligned stream            Accepted start, taken tuples and a tuple
+                                                                  withdrawn at a stop
+====================  ==========================================  ==========================================
+
+Properties from interface behaviour
+-----------------------------------
+
+The properties below were written or rewritten in this form. The rule of
+each is given in the interface specification, in the section of its unit.
+
+============================  ====================  ==================================================
+Property                      Checker               Rule
+============================  ====================  ==================================================
+a_tag_is_active               ``tdpd_coef_chk``     ``coef.tag`` is the reference's active index
+a_output_is_active_bank       ``tdpd_coef_chk``     ``coef.coef`` is the bank that the reference names
+                                                    active
+a_verified_is_last_good       ``tdpd_coef_chk``     ``verified`` is high exactly when the reference's
+                                                    active and last good indices agree
+a_busy_is_held                ``tdpd_coef_chk``     ``busy`` is high exactly while the reference holds
+                                                    an operation
+a_active_never_written        ``tdpd_coef_chk``     No write reaches the reference's active bank
+a_last_good_never_written     ``tdpd_coef_chk``     No write reaches the reference's last good bank
+a_last_good_bank0_stable,     ``tdpd_coef_chk``     The reference's last good bank holds its set
+a_last_good_bank1_stable
+a_no_write_at_swap            ``tdpd_coef_chk``     A bank write other than the identity load of a
+                                                    structure change leaves the tag unchanged
+a_safe_is_idle                ``tdpd_sup_chk``      At the safe point no unit that the supervisor
+                                                    started is busy or was started in the cycle
+                                                    before, no usable capture waits for its evaluate
+                                                    pass, and eight cycles have passed since such a
+                                                    pass ended, unless a stop, trip or timeout ended
+                                                    the capture cycle
+a_safe_is_verified            ``tdpd_sup_chk``      At the safe point no commit was issued since the
+                                                    last confirm, rollback, swap or structure change,
+                                                    no bank operation is held and no firmware swap
+                                                    waits
+a_one_verdict                 ``tdpd_sup_chk``      A capture cycle raises at most one ``ACCEPTED`` or
+                                                    ``ROLLED_BACK`` event before the next arm or commit
+a_accept_confirms             ``tdpd_sup_chk``      The ``ACCEPTED`` event follows a confirm, and every
+                                                    confirm raises it
+a_hold_once                   ``tdpd_sup_chk``      A set measured by an evaluate pass and left without
+                                                    a verdict until the next arm was held, and no set
+                                                    is held twice
+a_hold_unverified             ``tdpd_sup_chk``      A set measured while an apply is pending is not
+                                                    held
+a_hold_ends_cycle             ``tdpd_sup_chk``      An engine pass starts only on a verified set that
+                                                    no evaluate pass left without a verdict
+a_no_take_idle                ``tdpd_learn_chk``    A tuple is taken only in a running block
+a_ready_idle                  ``tdpd_learn_chk``    ``ready_learn`` is high only in a running block
+a_no_take_after_last          ``tdpd_learn_chk``    ``ready_learn`` is low after the tuple with
+                                                    ``last`` was taken
+a_idle_not_busy               ``tdpd_learn_chk``    ``busy`` is high only in a block
+a_busy_in_block               ``tdpd_learn_chk``    ``busy`` stays high in a block until ``done`` or a
+                                                    stop
+a_pad_after_last              ``tdpd_learn_chk``    The look-ahead pads only after the tuple with
+                                                    ``last`` was taken
+a_no_take_after_last          ``tdpd_pachar_chk``   ``ready_pachar`` is low after the tuple with
+                                                    ``last`` was taken
+a_no_take_after_stop          ``tdpd_pachar_chk``   ``ready_pachar`` is low from the cycle after a stop
+a_done_event                  ``tdpd_pachar_chk``   Window event 0 is high exactly with ``done``
+a_saturation_event            ``tdpd_pachar_chk``   Window event 1 is high exactly in the cycle in
+                                                    which ``saturated`` rises
+a_status_busy                 ``tdpd_pachar_chk``   ``STATUS`` bit 0 is ``busy`` of the cycle after
+                                                    the request
+a_status_saturated            ``tdpd_pachar_chk``   ``STATUS`` bit 1 is ``saturated`` of the cycle
+                                                    after the request
+a_status_block_done           ``tdpd_pachar_chk``   ``STATUS`` bit 2 shows a ``done`` since the last
+                                                    accepted start
+a_trip_set_by_window          ``tdpd_stat_chk``     A window that closes at edge j with its mean
+                                                    above T sets the trip at edge j + 4, unless a
+                                                    clear comes at that edge
+a_trip_set_cause              ``tdpd_stat_chk``     The trip sets only at such an edge
+a_first_marks_block           ``tdpd_align_chk``    ``first`` is high on the first tuple of a block
+                                                    and on no other
+a_stream_stable               ``tdpd_align_chk``    A tuple that the engines named by the take flags
+                                                    did not take is held unchanged
+============================  ====================  ==================================================
+
+The swap proof holds a_tag_is_active, a_output_is_active_bank,
+a_verified_is_last_good and a_busy_is_held against the same reference,
+kept by its harness (section "Swap atomicity" of the formal proofs).
+
+Each property was shown to fire on a copy of the tree outside the
+repository with one fault planted in the RTL, in the test given in the
+table below, while the same test passes on the tree without the fault.
+These faults are not rows of the mutant table. In every row the assertion
+that fired is the row's property, which the log names by its scope in the
+checker instance (``u_sup_chk.a_safe_is_idle`` and so on). The learning
+checker also prints its own line, ``tdpd_learn_chk: NAME failed``.
+
+============================  ================================================  ========================
+Property                      Fault planted                                     Test
+============================  ================================================  ========================
+a_tag_is_active               A held operation is dropped, not executed, when   ``unit_coef``
+                              the write-back closes
+a_output_is_active_bank       The output set is selected by the last good       ``unit_coef``
+                              index
+a_verified_is_last_good       A confirm leaves the last good index as it was    ``unit_coef``
+a_busy_is_held                The held operation is kept after it has run       ``unit_coef``
+a_active_never_written        The shadow index is taken from the last good      ``unit_coef``
+                              index
+a_last_good_never_written,    A write-back beat is accepted into a protected    ``unit_coef``
+a_last_good_bank0_stable,     shadow
+a_last_good_bank1_stable
+a_no_write_at_swap            A commit also copies the active bank into the     ``unit_coef``
+                              shadow
+a_safe_is_idle                The unit wait of the halt path ends at once       ``unit_sup``
+a_safe_is_verified            ``ctl.safe`` is formed without ``verified``       ``unit_sup``
+a_one_verdict                 A set is rejected whether or not it is            ``unit_sup``
+                              acceptable
+a_accept_confirms             The ``ACCEPTED`` event also pulses for a held     ``unit_sup``
+                              set
+a_hold_once                   A set may be held while the recheck flag is set   ``unit_sup``
+a_hold_unverified             A set may be held while an apply is pending       ``unit_sup``
+a_hold_ends_cycle             A held set goes on to a characterization pass     ``unit_sup``
+                              instead of the idle state
+a_ready_idle,                 ``ready_learn`` is formed without the running     ``unit_learn_stop``
+a_no_take_idle                states
+a_no_take_after_last          ``ready_learn`` is formed without the last tuple  ``unit_learn_small``
+                              flag
+a_idle_not_busy               The engine goes from ``done`` back to the wait    ``unit_learn_small``
+                              for tuples
+a_busy_in_block               ``busy`` is low while the engine waits for        ``unit_learn_small``
+                              tuples
+a_no_take_after_last          ``ready_pachar`` is formed without the last       ``unit_pachar_sweep``
+(PA engine)                   tuple flag
+a_no_take_after_stop          ``ready_pachar`` is formed without the stop flag  ``unit_pachar_stop``
+(PA engine)
+a_done_event                  Window event 0 never pulses                       ``unit_pachar_sweep``
+a_saturation_event            Window event 1 pulses at every saturation of a    ``unit_pachar_saturate``
+                              block
+a_status_busy                 ``STATUS`` bit 0 shows the block done flag        ``loop_char_arctan``
+a_status_saturated            ``STATUS`` bit 1 shows saturated or block done    ``loop_char_arctan``
+a_status_block_done           The block done flag is not cleared at a start     ``stat_trip_learn``
+a_trip_set_by_window          The meter divides the window sum by 2^(k + 1)     ``unit_stat_meter``
+a_trip_set_cause              The trip compares the held mean in every cycle,   ``unit_stat_meter``
+                              not only after a window closes
+a_first_marks_block           ``first`` marks the second tuple of a block       ``unit_align``
+a_stream_stable               The stream pops a tuple without the learning      ``unit_align``
+                              engine's ready
+============================  ================================================  ========================
+
+On the copy with the dropped held operation, the swap proof fails as well,
+in its induction step at a_verified_is_last_good.
+
+a_pad_after_last was only rewritten to read the last tuple flag from the
+stream, with its meaning unchanged, and no fault was planted for it. The
+coefficient checker's a_swap_not_in_writeback, a_swap_takes_whole_shadow and
+a_structure_at_safe_point read the output tag or the reference in place of
+the unit's index register, with the same meaning.
+
+The properties below still restate an expression of their unit and were
+left as they are. The recheck flag is seen outside the supervisor only
+through ``SUP_STATUS``, the recovery path properties are also the
+properties of the recovery proof, whose induction depends on them, and the
+histogram state and the solver's tap lag reach no interface. The window's
+write lock is also checked at the interface, by a_window_write_refused_busy.
+
+================================  ====================  ========================================
+Property                          Checker               Expression restated
+================================  ====================  ========================================
+a_recheck_from_hold,              ``tdpd_sup_chk``      Set and clear of the recheck flag
+a_recheck_cleared
+a_halt_next, a_halt_wait_next,    ``tdpd_sup_chk``      Next-state arms of the sequencer
+a_rollback_next,
+a_bank_wait_next,
+a_wait_ends_on_expiry
+a_halt_wait_timer,                ``tdpd_sup_chk``      Timer loads of the sequencer
+a_bank_wait_timer
+a_window_write_idle               ``tdpd_pachar_chk``   Write lock of the window
+a_hist_clear_state                ``tdpd_stat_chk``     State change of the histogram on a clear
+a_refine_lag                      ``tdpd_align_chk``    Tap lag load of the solver
+================================  ====================  ========================================
+
 Planted faults
 ==============
 
