@@ -8,6 +8,8 @@ rtl/if/tdpd_gain_if.sv
 rtl/common/tdpd_pow_table.sv
 rtl/common/tdpd_pow.sv
 rtl/act/tdpd_act_sum.sv
+rtl/act/tdpd_act_csa.sv
+rtl/act/tdpd_act_mult.sv
 rtl/act/tdpd_act_coef.sv
 rtl/act/tdpd_act_lane.sv
 rtl/act/tdpd_act_gain.sv
