@@ -26,6 +26,19 @@ module tdpd_act_gain
   localparam int unsigned ScaledWidth = SampleWidth + GainWidth + 1;
   localparam logic [GainWidth-1:0] Unity = GainWidth'(1) << GainFrac;
 
+  // halves of tdpd_act_mult, whose offset 2^15 - 2^32 is added back with the
+  // half step of the rounding
+  localparam int unsigned ProductWidth = SampleWidth + GainWidth;
+  localparam int unsigned ProductSplit = ProductWidth / 2;
+  localparam logic [ScaledWidth-1:0] RoundBias =
+      (ScaledWidth'(1) << (SampleWidth - 1)) - (ScaledWidth'(1) << (ProductWidth - 1))
+      + (ScaledWidth'(1) << (GainFrac - 1));
+
+  typedef struct packed {
+    logic [ProductWidth-ProductSplit-1:0] high;
+    logic [ProductSplit:0]                low;
+  } product_t;
+
   // ---------------------------------------------------------------------------
   // Gain ramp
   // ---------------------------------------------------------------------------
@@ -69,16 +82,54 @@ module tdpd_act_gain
   assign at_unity = (gain == Unity);
   assign at_floor = (gain == floor_level);
 
+  // Each product takes its own copy of the gain, so that neither a register
+  // nor a digit of the gain drives the products of every lane. Synthesis
+  // would join the copies and share their gates, so they are held apart.
+  (* dont_touch *) logic [Lanes-1:0][1:0][GainWidth-1:0] gain_copy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_copy <= {(2 * Lanes) {Unity}};
+    end else begin
+      gain_copy <= {(2 * Lanes) {gain_next}};
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 1 : scale
   // ---------------------------------------------------------------------------
-  logic [Lanes-1:0][ScaledWidth-1:0] scaled_i;
-  logic [Lanes-1:0][ScaledWidth-1:0] scaled_q;
+  // Each product is left as two halves (tdpd_act_mult), so the carries
+  // across the whole product wait for stage 2.
+  product_t [Lanes-1:0] scaled_i;
+  product_t [Lanes-1:0] scaled_q;
 
-  always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      scaled_i[lane] <= y_in[lane].i * $signed({1'b0, gain});
-      scaled_q[lane] <= y_in[lane].q * $signed({1'b0, gain});
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_scale
+    product_t product_i;
+    product_t product_q;
+
+    tdpd_act_mult #(
+        .ValueWidth(SampleWidth),
+        .BasisWidth(GainWidth)
+    ) u_product_i (
+        .value(y_in[lane].i),
+        .basis(gain_copy[lane][0]),
+        .low  (product_i.low),
+        .high (product_i.high)
+    );
+
+    tdpd_act_mult #(
+        .ValueWidth(SampleWidth),
+        .BasisWidth(GainWidth)
+    ) u_product_q (
+        .value(y_in[lane].q),
+        .basis(gain_copy[lane][1]),
+        .low  (product_q.low),
+        .high (product_q.high)
+    );
+
+    always_ff @(posedge clk) begin
+      scaled_i[lane] <= product_i;
+      scaled_q[lane] <= product_q;
     end
   end
 
@@ -109,13 +160,14 @@ module tdpd_act_gain
   // Helpers
   // ---------------------------------------------------------------------------
   // Because g never exceeds unity, |Y g / 2^16| rounds to at most |Y| and the
-  // saturation to 16 bits never acts, so only the rounding is built. The low
-  // bits and the sign copies above bit 31 are dropped.
+  // saturation to 16 bits never acts, so only the rounding is built. The half
+  // step joins the offset of the product, and the low bits and the sign
+  // copies above bit 31 are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SampleWidth-1:0] round_sample(input logic [ScaledWidth-1:0] value);
-    logic [ScaledWidth-1:GainFrac] rounded_value;
-    rounded_value = value[ScaledWidth-1:GainFrac] + (ScaledWidth - GainFrac)'(value[GainFrac-1]);
-    return rounded_value[GainFrac+SampleWidth-1:GainFrac];
+  function automatic logic [SampleWidth-1:0] round_sample(input product_t product);
+    logic [ScaledWidth-1:0] value;
+    value = {product.high, ProductSplit'(0)} + ScaledWidth'(product.low) + RoundBias;
+    return value[GainFrac+SampleWidth-1:GainFrac];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
