@@ -2384,6 +2384,7 @@ M27    ``m27_cap_seq.eqy``                247 s
 M36    ``m36_cfr_halfband.eqy``           171 s
 M39    ``m39_align_refine.eqy``           201 s
 M42    ``m42_stat.eqy``                   400 s
+M54    ``m54_act_sum.eqy``                22 s
 =====  =================================  ========
 
 Drawing rows
@@ -2404,7 +2405,10 @@ earlier rows M04 to M06. M45 and M46 were drawn in a second draw on the
 supervisor with the acceptance level and the recheck of a doubtful set. The
 rows M47 to M52 were drawn in one draw with seed 3107 over the envelope unit
 and the files of its register and CFR hooks, taken whole, so a row may fall
-outside the envelope lines of those files, as M49 does.
+outside the envelope lines of those files, as M49 does. The rows M53 to M56
+were drawn with seed 2112 over the four files of the actuator lane. That
+draw leaves out the generate loops, the elaboration checks and the sizing
+functions of the adder trees, which only shape the structure.
 
 ======================  =======================================================  ====  =======
 Rows                    Lines drawn from                                         Rows  Control
@@ -2425,6 +2429,10 @@ M45, M46                Verdict lines: bounds, acceptance and recheck in        
 M47 to M52              ``rtl/env/*.sv`` without the generated tables,           6     3
                         ``rtl/regs/tdpd_regs_cfg.sv`` and
                         ``rtl/cfr/tdpd_cfr.sv``
+M53 to M56              ``tdpd_act_lane.sv``, ``tdpd_act_mult.sv``,              4     2
+                        ``tdpd_act_csa.sv`` and ``tdpd_act_sum.sv`` in
+                        ``rtl/act/``, without generate loops, elaboration
+                        checks and sizing functions
 ======================  =======================================================  ====  =======
 
 Finding a row's line
@@ -2443,10 +2451,13 @@ without running a test, which is the check to make after a merge.
 Results
 -------
 
-The table holds 47 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
+The table holds 48 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
 its line is gone, since the slot read of the generator takes its index
-modulo eight. The last runs of ``python3 dv/mutants/mutate.py run`` over
-every row gave 33 killed, 6 proved equivalent (M04, M06, M27, M36, M39 and
+modulo eight. Rows M23 and M24 (``tdpd_act_lane.sv``) left it for the same
+reason, because the lane adds the half steps of both roundings in its adder
+trees and the two lines that added them are gone, and row M53
+(``tdpd_act_sum.sv``) left it because its copy does not build. The last
+runs of ``python3 dv/mutants/mutate.py run`` over every row gave 33 killed, 6 proved equivalent (M04, M06, M27, M36, M39 and
 M42), 2 waived (M05 and M14) and none failed. The rows M35 to M46 and their
 results are listed below. These runs counted any failure of the test as a
 kill, and each kill below was confirmed by hand in the test's log as a
@@ -2455,7 +2466,11 @@ been run again, and its assertions in the coefficient checker killed it. The
 table as a whole has not been run again. The rows M47 to M52 were each run
 once with the command of the target ``$(BUILD)/mutants/ID.verdict``
 (``mutate.py one``), and every one was killed by a failed check in its
-test's log, the test passing on the unmutated tree.
+test's log, the test passing on the unmutated tree. M22, on the moved line
+of the lane's gain limit, and M53 to M56 were run the same way after the
+lane's stages were rebalanced. M22, M55 and M56 were killed by failed
+output checks of ``unit_act``, M54 survived and is proved equivalent, and
+M53 did not build.
 
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
@@ -2477,6 +2492,9 @@ M49    ``rtl/regs/tdpd_regs_cfg.sv``       control   Killed by ``unit_regs``
 M50    ``rtl/env/tdpd_env_delay.sv``       datapath  Killed by ``unit_env_sweep``
 M51    ``rtl/env/tdpd_env_table.sv``       datapath  Killed by ``unit_env_window``
 M52    ``rtl/env/tdpd_env_delay.sv``       datapath  Killed by ``unit_env_mixed``
+M54    ``rtl/act/tdpd_act_sum.sv``         control   Proved equivalent (``m54_act_sum.eqy``)
+M55    ``rtl/act/tdpd_act_lane.sv``        datapath  Killed by ``unit_act``
+M56    ``rtl/act/tdpd_act_lane.sv``        datapath  Killed by ``unit_act``
 =====  ==================================  ========  ==============================================
 
 M35 resets the flag that holds the cancellation sum at zero in the first
