@@ -306,7 +306,7 @@ module tdpd_learn
   always_comb begin
     for (int q = 0; q < Taps; q++) begin
       forward_samples[q] = u_chain[Lookahead+q].value;
-      term_samples[q]    = u_chain[(int'(memory)+UpdateDelay+Lookahead+q)%ChainDepth].value;
+      term_samples[q]    = u_chain[int'(memory)+UpdateDelay+Lookahead+q].value;
     end
   end
 
@@ -483,7 +483,7 @@ module tdpd_learn
         (state == ST_STOP_ABORT);
     bankwr.valid = (state == ST_WRITE);
     bankwr.slot = write_slot;
-    bankwr.value = weights[int'(write_slot)%Slots];
+    bankwr.value = (write_slot < SlotWidth'(Slots)) ? weights[write_slot] : '0;
     bankwr.close = (state == ST_CLOSE);
     bankwr.abort = (state == ST_ABORT) || (state == ST_STOP_ABORT);
   end

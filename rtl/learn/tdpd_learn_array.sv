@@ -37,6 +37,8 @@ module tdpd_learn_array
 );
 
   localparam int unsigned WideWidth = WorkWidth + 12;
+  localparam int unsigned LaneWidth = $clog2(LearnLanes);
+  localparam int unsigned SlotIndexWidth = GroupWidth + LaneWidth;
 
   typedef logic signed [OperandWidth-1:0] operand_t;
 
@@ -128,37 +130,45 @@ module tdpd_learn_array
     operands_t next;
 
     always_comb begin
-      int unsigned slot;
-      int unsigned position;
-      term_t       term;
-      coef_t       model_coef;
-      int unsigned order;
-      int unsigned tap;
-      slot       = int'(issue_group) * LearnLanes + lane;
-      term       = slot_term(slot);
-      position   = slot_position(term.kind, term.offset);
-      order      = int'(term.order);
-      tap        = int'(term.offset);
+      logic        [SlotIndexWidth-1:0] slot;
+      logic        [     SlotWidth-1:0] weight_slot;
+      logic        [   PaSlotWidth-1:0] model_slot;
+      logic                             in_weights;
+      logic                             in_model;
+      int unsigned                      position;
+      term_t                            term;
+      coef_t                            model_coef;
+      int unsigned                      order;
+      int unsigned                      tap;
+      slot        = {issue_group, LaneWidth'(lane)};
+      in_weights  = slot < SlotIndexWidth'(Slots);
+      in_model    = slot < SlotIndexWidth'(PaSlots);
+      weight_slot = in_weights ? SlotWidth'(slot) : '0;
+      model_slot  = in_model ? PaSlotWidth'(slot) : '0;
+      term        = SlotTerms[slot];
+      position    = slot_position(term.kind, term.offset);
+      order       = int'(term.order);
+      tap         = int'(term.offset);
 
-      // Groups stop below WeightGroups, so neither clamp ever acts. They keep
-      // the window and row reads inside their arrays for synthesis.
-      position   = (position < WindowDepth) ? position : WindowDepth - 1;
-      order      = (order < MaxOrder) ? order : MaxOrder - 1;
-      model_coef = (slot < PaSlots) ? model[slot%PaSlots] : '0;
-      next       = '0;
-      next.shift = 3'(order / 2);
+      // Every entry of the table is inside the window and the rows, so
+      // neither clamp ever acts. They bound the reads for synthesis.
+      position    = (position < WindowDepth) ? position : WindowDepth - 1;
+      order       = (order < MaxOrder) ? order : MaxOrder - 1;
+      model_coef  = in_model ? model[model_slot] : '0;
+      next        = '0;
+      next.shift  = 3'(order >> 1);
       case (issue_pass)
         PASS_FWD: begin
-          if (slot < Slots && weight_enable[slot%Slots]) begin
+          if (in_weights && weight_enable[weight_slot]) begin
             next.bin = (term.kind == TERM_MAIN) ? 3'(tap) : 3'd0;
             if (forward_on) begin
-              next.factor0  = widen(weights[slot%Slots]);
+              next.factor0  = widen(weights[weight_slot]);
               next.operand0 = row_operand(forward_window[position].rows[order], 4'd1);
             end
             if (update_on) begin
               next.factor1  = (term.kind == TERM_MAIN) ? update_terms[tap] : update_terms[0];
               next.operand1 = row_operand(update_window[position].rows[order], 4'd1);
-              next.down     = ShiftWidth'(int'(steps[slot%Slots]) + order / 2 + 6);
+              next.down     = ShiftWidth'(int'(steps[weight_slot]) + (order >> 1) + 6);
               next.write    = 1'b1;
             end
           end
@@ -174,7 +184,7 @@ module tdpd_learn_array
           next.bin = 3'(tap);
           if (order >= 2) begin
             next.factor0  = widen(model_coef);
-            next.operand0 = row_operand(output_rows[tap][(order+MaxOrder-2)%MaxOrder], 4'(order));
+            next.operand0 = row_operand(output_rows[tap][order-2], 4'(order));
           end
           next.factor1.re = FactorWidth'(model_coef.re);
           next.factor1.im = -FactorWidth'(model_coef.im);
@@ -249,8 +259,8 @@ module tdpd_learn_array
   sum_t [LearnLanes-1:0] scaled1;
   logic [LearnLanes-1:0][Taps-1:0] scaled_taps0;
   logic [LearnLanes-1:0][Taps-1:0] scaled_taps1;
-  logic signed [LearnLanes-1:0][WideWidth-1:0] delta_re;
-  logic signed [LearnLanes-1:0][WideWidth-1:0] delta_im;
+  logic signed [LearnLanes-1:0][WideWidth:0] delta_re;
+  logic signed [LearnLanes-1:0][WideWidth:0] delta_im;
   logic [LearnLanes-1:0] delta_write;
   logic stage3_valid;
   logic stage3_first;
@@ -258,12 +268,15 @@ module tdpd_learn_array
   lane_pass_e stage3_pass;
   logic [GroupWidth-1:0] stage3_group;
 
-  function automatic logic signed [SumWidth-1:0] round_down(
+  // The rounding of the update is split over two stages. This stage shifts
+  // the product, with one bit below its point, right by down, and the next
+  // adds that bit as the carry into the weight sum. The sum is exactly x
+  // rounded half up at bit down, and x itself for a down of 0.
+  function automatic logic signed [WideWidth:0] shift_down(
       input logic signed [ProductWidth-1:0] value, input logic [ShiftWidth-1:0] down);
-    logic signed [SumWidth-1:0] wide;
-    wide = SumWidth'(value);
-    if (down == '0) return wide;
-    return (wide + (SumWidth'(1) <<< (down - 1'b1))) >>> down;
+    logic signed [WideWidth:0] doubled;
+    doubled = (WideWidth + 1)'(value) <<< 1;
+    return doubled >>> down;
   endfunction
 
   for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_scale
@@ -276,8 +289,8 @@ module tdpd_learn_array
         scaled_taps0[lane][b] <= (stage_products[lane].bin == 3'(b));
         scaled_taps1[lane][b] <= (stage_products[lane].bin == 3'(b));
       end
-      delta_re[lane] <= WideWidth'(round_down(stage_products[lane].re1, stage_products[lane].down));
-      delta_im[lane] <= WideWidth'(round_down(stage_products[lane].im1, stage_products[lane].down));
+      delta_re[lane] <= shift_down(stage_products[lane].re1, stage_products[lane].down);
+      delta_im[lane] <= shift_down(stage_products[lane].im1, stage_products[lane].down);
       delta_write[lane] <= stage_products[lane].write;
     end
   end
@@ -304,15 +317,19 @@ module tdpd_learn_array
   logic [GroupWidth-1:0] stage4_group;
 
   for (genvar lane = 0; lane < LearnLanes; lane++) begin : g_total
-    work_t current;
+    logic  [SlotIndexWidth-1:0] slot;
+    work_t                      current;
+
     always_comb begin
-      int unsigned slot;
-      slot    = int'(stage3_group) * LearnLanes + lane;
-      current = (slot < Slots) ? work[slot%Slots] : '0;
+      slot    = {stage3_group, LaneWidth'(lane)};
+      current = (slot < SlotIndexWidth'(Slots)) ? work[SlotWidth'(slot)] : '0;
     end
+
     always_ff @(posedge clk) begin
-      total_re[lane]    <= WideWidth'(current.re) + delta_re[lane];
-      total_im[lane]    <= WideWidth'(current.im) + delta_im[lane];
+      total_re[lane] <= WideWidth'(current.re) + delta_re[lane][WideWidth:1] +
+          WideWidth'(delta_re[lane][0]);
+      total_im[lane] <= WideWidth'(current.im) + delta_im[lane][WideWidth:1] +
+          WideWidth'(delta_im[lane][0]);
       total_write[lane] <= (stage3_pass == PASS_FWD) & delta_write[lane];
     end
   end

@@ -114,23 +114,47 @@ package tdpd_learn_pkg;
   // ---------------------------------------------------------------------------
   // Slot decode
   // ---------------------------------------------------------------------------
-  function automatic term_t slot_term(input int unsigned slot);
-    term_t term;
-    if (slot < MainSlots) begin
-      term.kind   = TERM_MAIN;
-      term.order  = 4'(slot % MaxOrder);
-      term.offset = 3'(slot / MaxOrder);
-    end else if (slot < MainSlots + CrossSlots / 2) begin
-      term.kind   = TERM_LAG;
-      term.order  = 4'((slot - MainSlots) % MaxCrossOrder + 1);
-      term.offset = 3'((slot - MainSlots) / MaxCrossOrder + 1);
-    end else begin
-      term.kind   = TERM_LEAD;
-      term.order  = 4'((slot - MainSlots - CrossSlots / 2) % MaxCrossOrder + 1);
-      term.offset = 3'((slot - MainSlots - CrossSlots / 2) / MaxCrossOrder + 1);
+  // Decode of every {group, lane} index, counted through the slots in order.
+  // Indexes past the last slot decode as main slot 0, so that every read of
+  // the array stays inside its window and rows.
+  localparam int unsigned GroupSlots = (1 << GroupWidth) * LearnLanes;
+
+  function automatic term_t [GroupSlots-1:0] term_table();
+    term_t [GroupSlots-1:0] table_value;
+    term_t                  term;
+    term.kind   = TERM_MAIN;
+    term.order  = 4'd0;
+    term.offset = 3'd0;
+    table_value = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      table_value[slot] = term;
+      if (term.kind == TERM_MAIN) begin
+        if (int'(term.order) == MaxOrder - 1) begin
+          term.order  = 4'd0;
+          term.offset = term.offset + 3'd1;
+          if (slot == MainSlots - 1) begin
+            term.kind   = TERM_LAG;
+            term.order  = 4'd1;
+            term.offset = 3'd1;
+          end
+        end else begin
+          term.order = term.order + 4'd1;
+        end
+      end else if (int'(term.order) == MaxCrossOrder) begin
+        term.order  = 4'd1;
+        term.offset = term.offset + 3'd1;
+        if (int'(term.offset) > MaxCross) begin
+          term.kind   = TERM_LEAD;
+          term.offset = 3'd1;
+        end
+      end else begin
+        term.order = term.order + 4'd1;
+      end
     end
-    return term;
+    return table_value;
   endfunction
+
+  localparam term_t [GroupSlots-1:0] SlotTerms = term_table();
 
   // window position of the row a slot reads, sample n + Lookahead first
   function automatic int unsigned slot_position(input term_e kind, input logic [2:0] offset);

@@ -70,6 +70,8 @@ module tdpd_learn_win
   page_e                  page;
   logic  [IndexWidth-1:0] index;
   logic  [ SlotWidth-1:0] step_slot;
+  logic                   step_in_range;
+  logic  [ SlotWidth-1:0] step_index;
   logic                   mapped;
   logic                   writable;
   logic                   refused;
@@ -78,6 +80,8 @@ module tdpd_learn_win
   assign page      = page_e'(addr_q[WinAddrWidth-1-:PageWidth]);
   assign index     = addr_q[2+:IndexWidth];
   assign step_slot = addr_q[2+:SlotWidth];
+  assign step_in_range = step_slot < SlotWidth'(Slots);
+  assign step_index = step_in_range ? step_slot : '0;
 
   always_comb begin
     mapped     = 1'b1;
@@ -98,10 +102,9 @@ module tdpd_learn_win
         endcase
       end
       PAGE_STEP: begin
-        mapped = (addr_q[WinAddrWidth-PageWidth-1:2+SlotWidth] == '0) &&
-            (step_slot < SlotWidth'(Slots));
+        mapped = (addr_q[WinAddrWidth-PageWidth-1:2+SlotWidth] == '0) && step_in_range;
         writable = 1'b1;
-        read_value = mapped ? 32'(steps[int'(step_slot)%Slots]) : '0;
+        read_value = mapped ? 32'(steps[step_index]) : '0;
       end
       default: mapped = 1'b0;
     endcase
@@ -125,7 +128,7 @@ module tdpd_learn_win
         steps[s] <= StepReset;
       end
     end else if (req_q && write_q && !refused) begin
-      steps[int'(step_slot)%Slots] <= wdata_q;
+      steps[step_index] <= wdata_q;
     end
   end
 

@@ -69,7 +69,7 @@ module tdpd_learn_chk
   function automatic logic select_in_range(input logic [GroupWidth-1:0] issue_group);
     term_t term;
     for (int unsigned lane = 0; lane < LearnLanes; lane++) begin
-      term = slot_term(int'(issue_group) * LearnLanes + lane);
+      term = SlotTerms[{issue_group, ($clog2(LearnLanes))'(lane)}];
       if (slot_position(term.kind, term.offset) >= WindowDepth) return 1'b0;
       if (int'(term.order) >= MaxOrder) return 1'b0;
     end
