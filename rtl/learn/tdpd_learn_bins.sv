@@ -48,16 +48,31 @@ module tdpd_learn_bins
     pass_pipe[0]  = in_pass;
   end
 
+  // The inputs are products shifted left by at most 6 bits, so each level is
+  // added at one bit more than the one before and then sign-extended. The
+  // accumulators keep all 64 bits. The upper bits of the arguments are never
+  // read, so the unused-signal lint is waived for the sum.
   for (genvar level = 1; level <= Levels; level++) begin : g_level
     localparam int unsigned Width = LearnLanes >> level;
+    localparam int unsigned SumBits = ProductWidth + 6 + level;
+
+    typedef logic signed [SumBits-1:0] level_t;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    function automatic logic signed [SumWidth-1:0] add(input logic signed [SumWidth-1:0] left,
+                                                       input logic signed [SumWidth-1:0] right);
+      return SumWidth'(level_t'(level_t'(left) + level_t'(right)));
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
     always_ff @(posedge clk) begin
       for (int b = 0; b < Taps; b++) begin
         for (int l = 0; l < LearnLanes; l++) begin
           if (l < Width) begin
-            tree0[level][b][l].re <= tree0[level-1][b][2*l].re + tree0[level-1][b][2*l+1].re;
-            tree0[level][b][l].im <= tree0[level-1][b][2*l].im + tree0[level-1][b][2*l+1].im;
-            tree1[level][b][l].re <= tree1[level-1][b][2*l].re + tree1[level-1][b][2*l+1].re;
-            tree1[level][b][l].im <= tree1[level-1][b][2*l].im + tree1[level-1][b][2*l+1].im;
+            tree0[level][b][l].re <= add(tree0[level-1][b][2*l].re, tree0[level-1][b][2*l+1].re);
+            tree0[level][b][l].im <= add(tree0[level-1][b][2*l].im, tree0[level-1][b][2*l+1].im);
+            tree1[level][b][l].re <= add(tree1[level-1][b][2*l].re, tree1[level-1][b][2*l+1].re);
+            tree1[level][b][l].im <= add(tree1[level-1][b][2*l].im, tree1[level-1][b][2*l+1].im);
           end else begin
             tree0[level][b][l] <= '0;
             tree1[level][b][l] <= '0;

@@ -38,6 +38,9 @@ module tdpd_learn_grad
 );
 
   localparam int unsigned DiffWidth = SampleWidth + GainWidth + 4;
+  localparam int unsigned LowWidth = 13;
+  localparam int unsigned HalfWidth = ErrorWidth + LowWidth + 1;
+  localparam int unsigned SquareWidth = 2 * SampleWidth + 1;
 
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic signed [SumWidth-1:0] wide_t;
@@ -61,11 +64,12 @@ module tdpd_learn_grad
   typedef logic signed [SampleWidth+GainWidth-1:0] gain_product_t;
   typedef logic signed [CoefWidth+RowWidth-1:0] row_product_t;
   typedef logic signed [RowWidth+WideGainWidth-1:0] sum_product_t;
-  typedef logic signed [ErrorWidth+WideGainWidth-1:0] error_product_t;
   typedef logic signed [EpsWidth+SampleWidth-1:0] mix_product_t;
   typedef logic signed [GainWidth-1:0] gain_t;
   typedef logic signed [WideGainWidth-1:0] wide_gain_t;
   typedef logic signed [EpsWidth-1:0] eps_t;
+  typedef logic signed [HalfWidth-1:0] half_t;
+  typedef logic [SquareWidth-1:0] square_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic wide_t gain_product(input logic signed [SampleWidth-1:0] sample,
@@ -82,9 +86,25 @@ module tdpd_learn_grad
     return wide_t'(sum_product_t'(row) * sum_product_t'(wide_gain_t'(sum)));
   endfunction
 
-  function automatic wide_t error_product(input logic signed [ErrorWidth-1:0] error_part,
-                                          input wide_t gradient);
-    return wide_t'(error_product_t'(error_part) * error_product_t'(wide_gain_t'(gradient)));
+  // e times the upper and the lower bits of a 26-bit gradient
+  function automatic half_t high_product(input logic signed [ErrorWidth-1:0] error_part,
+                                         input wide_t gradient);
+    return half_t'(error_part) * half_t'($signed(gradient[WideGainWidth-1:LowWidth]));
+  endfunction
+
+  function automatic half_t low_product(input logic signed [ErrorWidth-1:0] error_part,
+                                        input wide_t gradient);
+    return half_t'(error_part) * half_t'($signed({1'b0, gradient[LowWidth-1:0]}));
+  endfunction
+
+  function automatic square_t square(input logic signed [ErrorWidth-1:0] value);
+    logic signed [2*ErrorWidth-1:0] product;
+    product = (2 * ErrorWidth)'(value) * (2 * ErrorWidth)'(value);
+    return square_t'(product);
+  endfunction
+
+  function automatic wide_t join_halves(input half_t high, input half_t low);
+    return (wide_t'(high) <<< LowWidth) + wide_t'(low);
   endfunction
 
   function automatic wide_t mix_product(input wide_t eps,
@@ -102,8 +122,8 @@ module tdpd_learn_grad
   wide_t [Taps-1:0] captured_gain_im;
   sample_t [Taps-1:0] output_held;
   sample_t [Taps-1:0] captured_held;
-  wide_t reference_re;
-  wide_t reference_im;
+  logic signed [SampleWidth-1:0] reference_re;
+  logic signed [SampleWidth-1:0] reference_im;
   wide_t residual_re;
   wide_t residual_im;
   wide_t [Taps-1:0][3:0] part_re;
@@ -120,6 +140,7 @@ module tdpd_learn_grad
   error_t error;
   logic error_valid;
   logic beta_start;
+  logic beta_product;
   logic [EnergyWidth-1:0] reference_energy;
 
   always_ff @(posedge clk) begin
@@ -152,8 +173,8 @@ module tdpd_learn_grad
     model_re <= wide_t'(quad_re[0]) + wide_t'(quad_re[1]);
     model_im <= wide_t'(quad_im[0]) + wide_t'(quad_im[1]);
     if (diff_latch) begin
-      reference_re <= wide_t'(reference.i);
-      reference_im <= wide_t'(reference.q);
+      reference_re <= reference.i;
+      reference_im <= reference.q;
       residual_re  <= (wide_t'(reference.i) - wide_t'(observed.i)) <<< 20;
       residual_im  <= (wide_t'(reference.q) - wide_t'(observed.q)) <<< 20;
     end
@@ -183,18 +204,31 @@ module tdpd_learn_grad
   // ---------------------------------------------------------------------------
   // Block sums
   // ---------------------------------------------------------------------------
+  square_t [1:0] reference_square;
+  square_t [1:0] error_square;
+
+  always_ff @(posedge clk) begin
+    if (diff_pipe[0]) begin
+      reference_square[0] <= square(ErrorWidth'(reference_re));
+      reference_square[1] <= square(ErrorWidth'(reference_im));
+    end
+    if (beta_start) begin
+      error_square[0] <= square(error.re);
+      error_square[1] <= square(error.im);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear_sums) begin
       err_sum          <= '0;
       reference_energy <= '0;
     end else begin
-      if (diff_pipe[0]) begin
-        reference_energy <= reference_energy +
-            EnergyWidth'(reference_re * reference_re + reference_im * reference_im);
+      if (diff_pipe[1]) begin
+        reference_energy <= reference_energy + EnergyWidth'(reference_square[0]) +
+            EnergyWidth'(reference_square[1]);
       end
-      if (beta_start) begin
-        err_sum <= err_sum + EnergyWidth'(wide_t'(error.re) * wide_t'(error.re) +
-            wide_t'(error.im) * wide_t'(error.im));
+      if (beta_product) begin
+        err_sum <= err_sum + EnergyWidth'(error_square[0]) + EnergyWidth'(error_square[1]);
       end
     end
   end
@@ -291,26 +325,46 @@ module tdpd_learn_grad
   // ---------------------------------------------------------------------------
   // beta and the regrouped sums
   // ---------------------------------------------------------------------------
+  half_t [Taps-1:0][3:0] beta_high_re;
+  half_t [Taps-1:0][3:0] beta_high_im;
+  half_t [Taps-1:0][3:0] beta_low_re;
+  half_t [Taps-1:0][3:0] beta_low_im;
   wide_t [Taps-1:0][3:0] beta_part_re;
   wide_t [Taps-1:0][3:0] beta_part_im;
   wide_t [Taps-1:0] beta_re;
   wide_t [Taps-1:0] beta_im;
-  logic beta_product;
   logic beta_valid;
   wide_t [EpsDepth-1:0] eps_re;
   wide_t [EpsDepth-1:0] eps_im;
 
+  always_comb begin
+    for (int r = 0; r < Taps; r++) begin
+      for (int i = 0; i < 4; i++) begin
+        beta_part_re[r][i] = join_halves(beta_high_re[r][i], beta_low_re[r][i]);
+        beta_part_im[r][i] = join_halves(beta_high_im[r][i], beta_low_im[r][i]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (beta_start) begin
       for (int r = 0; r < Taps; r++) begin
-        beta_part_re[r][0] <= error_product(error.re, a_round_re[r]);
-        beta_part_re[r][1] <= error_product(error.im, a_round_im[r]);
-        beta_part_re[r][2] <= error_product(error.re, b_round_re[r]);
-        beta_part_re[r][3] <= error_product(error.im, b_round_im[r]);
-        beta_part_im[r][0] <= error_product(error.re, a_round_im[r]);
-        beta_part_im[r][1] <= error_product(error.im, a_round_re[r]);
-        beta_part_im[r][2] <= error_product(error.re, b_round_im[r]);
-        beta_part_im[r][3] <= error_product(error.im, b_round_re[r]);
+        beta_high_re[r][0] <= high_product(error.re, a_round_re[r]);
+        beta_high_re[r][1] <= high_product(error.im, a_round_im[r]);
+        beta_high_re[r][2] <= high_product(error.re, b_round_re[r]);
+        beta_high_re[r][3] <= high_product(error.im, b_round_im[r]);
+        beta_high_im[r][0] <= high_product(error.re, a_round_im[r]);
+        beta_high_im[r][1] <= high_product(error.im, a_round_re[r]);
+        beta_high_im[r][2] <= high_product(error.re, b_round_im[r]);
+        beta_high_im[r][3] <= high_product(error.im, b_round_re[r]);
+        beta_low_re[r][0]  <= low_product(error.re, a_round_re[r]);
+        beta_low_re[r][1]  <= low_product(error.im, a_round_im[r]);
+        beta_low_re[r][2]  <= low_product(error.re, b_round_re[r]);
+        beta_low_re[r][3]  <= low_product(error.im, b_round_im[r]);
+        beta_low_im[r][0]  <= low_product(error.re, a_round_im[r]);
+        beta_low_im[r][1]  <= low_product(error.im, a_round_re[r]);
+        beta_low_im[r][2]  <= low_product(error.re, b_round_im[r]);
+        beta_low_im[r][3]  <= low_product(error.im, b_round_re[r]);
       end
       beta_index <= index_pipe[2];
     end

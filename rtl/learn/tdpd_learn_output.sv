@@ -19,6 +19,8 @@ module tdpd_learn_output
 );
 
   localparam int unsigned MulWidth = SampleWidth + GainWidth;
+  localparam int unsigned LowWidth = 12;
+  localparam int unsigned HalfWidth = SampleWidth + LowWidth + 1;
   localparam int unsigned OutWidth = MulWidth + 4;
   localparam int unsigned Stages = 6;
   localparam int unsigned TermStages = 9;
@@ -31,7 +33,7 @@ module tdpd_learn_output
   localparam int unsigned MixWidth = SampleWidth + RootWidth + 2;
 
   typedef logic signed [GainWidth-1:0] gain_t;
-  typedef logic signed [MulWidth-1:0] part_t;
+  typedef logic signed [HalfWidth-1:0] half_t;
   typedef logic signed [OutWidth-1:0] wide_t;
   typedef logic signed [SquareWidth-1:0] square_t;
   typedef logic signed [MixWidth-1:0] mix_t;
@@ -42,6 +44,17 @@ module tdpd_learn_output
     if (rounded > SumWidth'((1 << (GainWidth - 1)) - 1)) return gain_t'((1 << (GainWidth - 1)) - 1);
     if (rounded < -SumWidth'(1 << (GainWidth - 1))) return gain_t'(-(1 << (GainWidth - 1)));
     return gain_t'(rounded);
+  endfunction
+
+  // sample times the upper and the lower bits of a gain
+  function automatic half_t high_product(input logic signed [SampleWidth-1:0] sample,
+                                         input logic signed [GainWidth-LowWidth-1:0] high);
+    return half_t'(sample) * half_t'(high);
+  endfunction
+
+  function automatic half_t low_product(input logic signed [SampleWidth-1:0] sample,
+                                        input logic [LowWidth-1:0] low);
+    return half_t'(sample) * half_t'({1'b0, low});
   endfunction
 
   function automatic logic signed [SampleWidth-1:0] round_sample(input wide_t value);
@@ -58,6 +71,8 @@ module tdpd_learn_output
   gain_t   [Taps-1:0] gain_re;
   gain_t   [Taps-1:0] gain_im;
   sample_t [Taps-1:0] held;
+  half_t   [Taps-1:0][3:0] part_high;
+  half_t   [Taps-1:0][3:0] part_low;
   wide_t   [Taps-1:0][3:0] part;
   wide_t   [Taps-1:0] product_re;
   wide_t   [Taps-1:0] product_im;
@@ -68,15 +83,27 @@ module tdpd_learn_output
   sample_t result;
   logic    [Stages-1:0] valid_pipe;
 
+  always_comb begin
+    for (int q = 0; q < Taps; q++) begin
+      for (int i = 0; i < 4; i++) begin
+        part[q][i] = (wide_t'(part_high[q][i]) <<< LowWidth) + wide_t'(part_low[q][i]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int q = 0; q < Taps; q++) begin
       gain_re[q]    <= round_gain(gains[q].re);
       gain_im[q]    <= round_gain(gains[q].im);
       held[q]       <= samples[q];
-      part[q][0]    <= wide_t'(part_t'(held[q].i) * part_t'(gain_re[q]));
-      part[q][1]    <= wide_t'(part_t'(held[q].q) * part_t'(gain_im[q]));
-      part[q][2]    <= wide_t'(part_t'(held[q].i) * part_t'(gain_im[q]));
-      part[q][3]    <= wide_t'(part_t'(held[q].q) * part_t'(gain_re[q]));
+      part_high[q][0] <= high_product(held[q].i, gain_re[q][GainWidth-1:LowWidth]);
+      part_high[q][1] <= high_product(held[q].q, gain_im[q][GainWidth-1:LowWidth]);
+      part_high[q][2] <= high_product(held[q].i, gain_im[q][GainWidth-1:LowWidth]);
+      part_high[q][3] <= high_product(held[q].q, gain_re[q][GainWidth-1:LowWidth]);
+      part_low[q][0] <= low_product(held[q].i, gain_re[q][LowWidth-1:0]);
+      part_low[q][1] <= low_product(held[q].q, gain_im[q][LowWidth-1:0]);
+      part_low[q][2] <= low_product(held[q].i, gain_im[q][LowWidth-1:0]);
+      part_low[q][3] <= low_product(held[q].q, gain_re[q][LowWidth-1:0]);
       product_re[q] <= part[q][0] - part[q][1];
       product_im[q] <= part[q][2] + part[q][3];
     end
