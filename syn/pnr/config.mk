@@ -79,8 +79,12 @@ endif
 ifneq ($(filter tdpd_act_lane tdpd_act_coef tdpd_learn_grad,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
+# The lane's inputs go straight into registers. After routing, the clock tree
+# of the lane with carry-save products took 23 ps more from the hold slack of
+# such an input than repair had left, so repair pads hold to 40 ps there.
 ifeq ($(DESIGN_NAME),tdpd_act_lane)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION  = 40
+export HOLD_SLACK_MARGIN = 40
 endif
 
 # -----------------------------------------------------------------------------
