@@ -2058,10 +2058,11 @@ Line and branch coverage
 ========================
 
 ``make coverage`` runs the unit tests and the top-level cases a second time
-under Verilator with line and covergroup coverage on. Each run prepares its
-inputs in its own folder under ``$(BUILD)/cov/run`` with the generator and
-seed of its test, so it does not wait for ``make test`` and can run beside
-it. Verilator counts a point for every line and every branch of an
+under Verilator with line and covergroup coverage on. The generator of a
+test runs once, in the target ``$(BUILD)/test/NAME/prepared``, and each
+coverage run copies the inputs that it wrote into its own folder under
+``$(BUILD)/cov/run``. A coverage run therefore waits for the preparation of
+its test but not for the test's simulation, and runs beside it. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
 and summed per unit folder of ``rtl/``. The merged report can list one
 point several times, once for each testbench build that compiled its file,

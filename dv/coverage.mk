@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Verilator counts lines and branches, so the tests run a second time under
-# it. Each run prepares its inputs in its own folder with the generator and
-# seed of its test, so that it waits for no test.
+# it. Each run takes a copy of the inputs that its test prepared, and does not
+# wait for the test's own run.
 
 COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
@@ -62,19 +62,18 @@ $(COV_DIR)/bin/%/done:
 # does not count as one that ought to exist.
 $(foreach t,$(COV_UNIT),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/bin/$($(t)_TOP)/done))
 
-# A run fails when its inputs cannot be prepared or its testbench fails under
-# Verilator. A unit run takes the generator and plusargs of its test with the
-# test's folder replaced by its own. Random start tests start from random
-# register values.
+# A run fails when its inputs were not prepared or its testbench fails under
+# Verilator. A unit run takes the plusargs of its test with the test's folder
+# replaced by its own. Random start tests start from random register values.
 cov_random_args = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 cov_unit_paths  = $(subst $(TEST_DIR)/unit_$(1)/,$(COV_DIR)/run/unit_$(1)/,$(2))
 
 .SECONDEXPANSION:
 
-$(COV_DIR)/run/unit_%/result: $$(COV_DIR)/bin/$$(unit_$$*_TOP)/done FORCE
+$(COV_DIR)/run/unit_%/result: $$(COV_DIR)/bin/$$(unit_$$*_TOP)/done $(TEST_DIR)/unit_%/prepared FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if ! { $(if $(unit_$*_PREP),$(call cov_unit_paths,$*,$(unit_$*_PREP)) > $(@D)/prep.log 2>&1,true); }; then \
+	@if ! $(call copy_prepared,$(TEST_DIR)/unit_$*,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 elif $(COV_DIR)/bin/$(unit_$*_TOP)/sim $(call cov_unit_paths,$*,$(unit_$*_ARGS)) \
 	      $(if $(unit_$*_RANDOM),$(cov_random_args)) \
@@ -97,10 +96,10 @@ $(COV_DIR)/run/random_start_%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
 	@$(call cov_top_run,$(@D),$(cov_random_args))
 	@echo "coverage random_start_$*: $$(cat $@)"
 
-$(COV_DIR)/run/%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
+$(COV_DIR)/run/%/result: $(COV_DIR)/bin/tdpd_tb/done $(TEST_DIR)/%/prepared FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if ! $(PYTHON) dv/model/make_case.py $* $(@D) > $(@D)/prep.log 2>&1; then \
+	@if ! $(call copy_prepared,$(TEST_DIR)/$*,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 else \
 	   $(call cov_top_run,$(@D),+max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json)); \

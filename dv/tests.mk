@@ -5,6 +5,33 @@
 TEST_DIR := $(BUILD)/test
 
 # -----------------------------------------------------------------------------
+# Prepared inputs
+# -----------------------------------------------------------------------------
+# The generator of a unit test or top-level case runs once, in a target of its
+# own, whose inputs the test, its coverage run and the planted faults of the
+# test share. The file prepared holds PASS and the names of what the
+# generator wrote, or FAIL.
+case_prep = $(if $(filter unit_%,$(1)),$(or $($(1)_PREP),true),$(PYTHON) dv/model/make_case.py $(1) $(TEST_DIR)/$(1))
+
+.PRECIOUS: $(TEST_DIR)/%/prepared
+
+$(TEST_DIR)/%/prepared: FORCE
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@if { $(call case_prep,$*); } > $(@D)/prep.log 2>&1; then \
+	   printf '%s\n' PASS $$(cd $(@D) && ls -A | grep -vx prep.log) > $@; \
+	 else \
+	   echo FAIL > $@; \
+	 fi
+
+# $(call prepared,FOLDER) is true where the inputs of FOLDER were prepared
+prepared = test "$$(head -1 $(1)/prepared 2>/dev/null)" = PASS
+
+# $(call copy_prepared,FOLDER,TO) copies the prepared inputs of FOLDER into TO
+copy_prepared = { $(call prepared,$(1)) && \
+  (cd $(1) && tail -n +2 prepared | xargs -r cp -r -t $(abspath $(2))); }
+
+# -----------------------------------------------------------------------------
 # Model self-checks and generated files
 # -----------------------------------------------------------------------------
 # Each passes when its command exits with 0. make test and the goal ci start
@@ -280,10 +307,9 @@ unit_passed = test -n '$($(unit_$(1)_TOP)_PASS)' && grep -Eq '$($(unit_$(1)_TOP)
 
 unit: $(UNIT_TESTS:%=$(TEST_DIR)/%/result)
 
-$(TEST_DIR)/unit_%/result: FORCE
-	@mkdir -p $(@D)
+$(TEST_DIR)/unit_%/result: $(TEST_DIR)/unit_%/prepared FORCE
 	@rm -f $@
-	@$(if $(unit_$*_PREP),$(unit_$*_PREP) > $(@D)/prep.log 2>&1 || { echo "FAIL prep" > $@; exit 0; };) \
+	@if ! $(call prepared,$(@D)); then echo "FAIL prep" > $@; exit 0; fi; \
 	 if $(if $(unit_$*_RANDOM),$(call sim_run_random,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log,$(unit_$*_RANDOM)),$(call sim_run,$(unit_$*_FILES),$(unit_$*_TOP),$(unit_$*_ARGS),$(@D)/sim.log)) \
 	    && $(call unit_passed,$*,$(@D)/sim.log); then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
@@ -341,10 +367,9 @@ $(TEST_DIR)/static_%/result: FORCE
 	@echo "static_$*: $$(cat $@)"
 
 # A case passes when the generator, the testbench and the post-check pass.
-$(TEST_DIR)/%/result: FORCE
-	@mkdir -p $(@D)
+$(TEST_DIR)/%/result: $(TEST_DIR)/%/prepared FORCE
 	@rm -f $@
-	@if ! $(PYTHON) dv/model/make_case.py $* $(@D) > $(@D)/prep.log 2>&1; then \
+	@if ! $(call prepared,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 elif ! $(call sim_run,$(TOP_FILES),tdpd_tb,+case=$(abspath $(@D)) \
 	        +max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json),$(@D)/sim.log) \
