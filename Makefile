@@ -292,10 +292,16 @@ mutant_report = $(PYTHON) dv/mutants/mutate.py report $(MUTANT_DIR) --baseline $
 mutants: $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict) $(MUTANT_TESTS:%=$(TEST_DIR)/%/result)
 	@$(mutant_report)
 
+# A row's run takes the inputs that its test prepared on the unmutated tree,
+# because no generator reads the RTL.
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]/ {print $$1 "=" $$7}' $(MUTANT_TABLE))
+$(foreach r,$(MUTANT_ROWS),$(eval \
+  $(MUTANT_DIR)/$(firstword $(subst =, ,$(r))).verdict: $(TEST_DIR)/$(lastword $(subst =, ,$(r)))/prepared))
+
 $(MUTANT_DIR)/%.verdict: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(PYTHON) dv/mutants/mutate.py one $* $@ \
+	@$(PYTHON) dv/mutants/mutate.py one $* $@ --prepared $(TEST_DIR) \
 	   --build-error '$(SIM_BUILD_ERROR)' --run-failure '$(SIM_RUN_FAILURE)'
 
 # -----------------------------------------------------------------------------

@@ -2332,7 +2332,11 @@ test bugs) planted in the RTL, each with the test that must find it.
 ``make mutants`` runs every row, and ``make build/mutants/ID.verdict`` one
 row. Each copies the tree to ``build/mutants/ID``, applies the row to the
 copy, checks that the copy builds with slang, and makes the result file of
-the row's test there. The verdict is read from that result and the test's
+the row's test there. No generator reads the RTL, so the copy takes the
+inputs that the test prepared on the unmutated tree (the target
+``$(BUILD)/test/TEST/prepared``, a prerequisite of the row), and its make is
+told not to prepare them again. Where that preparation failed, the copy
+prepares its own. The verdict is read from that result and the test's
 logs, as the table below gives. A row is killed only when its test fails by
 a check, an assertion or the testbench's cycle watchdog. The log lines of a
 compile error and of a run-time failure are given by the simulator's make

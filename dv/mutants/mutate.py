@@ -8,7 +8,8 @@ draw FILES... --count N --seed S   draws lines with shuf and appends rows
 locate [IDS...]                    finds each row's line in the current tree
 run [IDS...] LOG PATTERNS          applies each row to a copy and runs its test, and
                                    runs the eqy proof of a surviving equivalent row
-one ID FILE LOG PATTERNS           runs one row as run does and writes its verdict to FILE
+one ID FILE LOG PATTERNS           runs one row as run does and writes its verdict to FILE;
+                                   --prepared DIR takes the test's inputs from DIR
 report DIR [--baseline DIR]        sums the verdicts that one wrote into DIR for every row
 
 LOG PATTERNS are --build-error REGEX and --run-failure REGEX, the lines of the
@@ -251,7 +252,30 @@ def test_verdict(folder, patterns):
     return "NOT_RUN"
 
 
-def run_one(row, patterns):
+def take_prepared(row, prepared, copy):
+    """Copies the inputs that the row's test prepared on the unmutated tree
+    into the copy, and gives the make options that keep them there. Without
+    such inputs the test prepares its own in the copy."""
+    if prepared is None:
+        return []
+    source = pathlib.Path(prepared) / row["test"]
+    marker = source / "prepared"
+    names = marker.read_text().split() if marker.exists() else []
+    if not names or names[0] != "PASS":
+        return []
+    relative = pathlib.Path("build") / "test" / row["test"]
+    folder = copy / relative
+    folder.mkdir(parents=True, exist_ok=True)
+    for name in names[1:]:
+        if (source / name).is_dir():
+            shutil.copytree(source / name, folder / name)
+        else:
+            shutil.copy2(source / name, folder / name)
+    shutil.copy2(marker, folder / "prepared")
+    return ["-o", str(relative / "prepared")]
+
+
+def run_one(row, patterns, prepared=None):
     copy = ROOT / "build" / "mutants" / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -275,7 +299,9 @@ def run_one(row, patterns):
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     folder = pathlib.Path("build") / "test" / row["test"]
-    test = subprocess.Popen(["make", "-s", "BUILD=build", str(folder / "result")], cwd=copy, env=environment,
+    keep = take_prepared(row, prepared, copy)
+    test = subprocess.Popen(["make", "-s", "BUILD=build"] + keep + [str(folder / "result")],
+                            cwd=copy, env=environment,
                             stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                             start_new_session=True)
     try:
@@ -364,7 +390,7 @@ def run_single(args):
     rows = [row for row in read_table() if row["id"] == args.id]
     if len(rows) != 1:
         sys.exit(f"mutants: no single row {args.id}")
-    verdict = run_one(rows[0], log_patterns(args))
+    verdict = run_one(rows[0], log_patterns(args), args.prepared)
     pathlib.Path(args.verdict).write_text(verdict + "\n")
     print(f"mutant {args.id}: {verdict}")
     return 0
@@ -405,6 +431,8 @@ def main():
     one_parser = sub.add_parser("one")
     one_parser.add_argument("id")
     one_parser.add_argument("verdict")
+    one_parser.add_argument("--prepared",
+                            help="folder of the tests on the unmutated tree, whose prepared inputs the row takes")
     for command in (run_parser, one_parser):
         command.add_argument("--build-error", required=True,
                              help="REGEX of a compile error line in the simulator's log")
