@@ -11,6 +11,13 @@ TOP     := tdpd_top
 
 include tools/tools.mk
 
+# JOB_TIMES=FILE appends the wall and CPU seconds of every recipe line to FILE
+# (dv/job_times.py sums them).
+ifneq ($(JOB_TIMES),)
+SHELL       := $(CURDIR)/dv/timed_shell.sh
+.SHELLFLAGS  = target=$@ log=$(abspath $(JOB_TIMES)) -c
+endif
+
 .PHONY: all lint test elab unit top clean
 all: lint test elab
 
@@ -336,46 +343,34 @@ $(FORMAL_DIR)/%.result: FORCE
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
-# The goal ci holds the tests, the coverage builds and runs, the proofs and
-# the planted faults, and reads every summary at the end. The heads of the
-# longest chains come first.
+# .ci/run makes the goals of CI_GOALS in one make -k -j run. Each goal reads
+# its own summary, so the tests are those of make test. The goal ci-first
+# holds the heads of the longest chains, which make starts first.
 #
-# In one pass over the list make starts every target that is ready, waiting
+# In one pass over its goals make starts every target that is ready, waiting
 # for a job slot at each, and takes up a target whose prerequisites were
 # still running only in the next pass. The short runs therefore wait for the
 # top-level coverage build, so that the long coverage runs start as soon as
 # it is done rather than after every short run has started.
-#
-# CI_SUBSET is for trials by hand. It keeps the named tests and their coverage
-# runs and leaves out the proofs and the planted faults.
-CI_SUBSET ?=
+CI_GOALS    := ci-first test coverage formal mutants lint elab
+CI_TESTS    := $(TEST_RESULTS)
+CI_COV_RUNS := $(COV_RUNS)
+CI_BINARIES := $(COV_TOPS)
+CI_GATE     := $(COV_DIR)/bin/tdpd_tb/done
 
-CI_TESTS    := $(if $(CI_SUBSET),$(filter $(CI_SUBSET:%=$(TEST_DIR)/%/result),$(TEST_RESULTS)),$(TEST_RESULTS))
-CI_COV_RUNS := $(if $(CI_SUBSET),$(filter $(CI_SUBSET),$(COV_RUNS)),$(COV_RUNS))
-CI_BINARIES := $(sort $(foreach r,$(CI_COV_RUNS),$(if $(filter unit_%,$(r)),$($(r)_TOP),tdpd_tb)))
-CI_GATE     := $(filter $(COV_DIR)/bin/tdpd_tb/done,$(CI_BINARIES:%=$(COV_DIR)/bin/%/done))
-
-CI_FIRST := $(filter $(CHECK_TESTS:%=$(TEST_DIR)/%/result),$(CI_TESTS)) $(CI_GATE) \
-            $(filter $(LONG_CASES:%=$(TEST_DIR)/%/result),$(CI_TESTS)) \
-            $(if $(CI_SUBSET),,$(MUTANT_PROOFS:%=$(MUTANT_DIR)/%.verdict) \
-                               $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result)) \
-            $(patsubst %,$(COV_DIR)/run/%/result,$(filter $(COV_LONG),$(CI_COV_RUNS))) \
-            $(CI_BINARIES:%=$(COV_DIR)/bin/%/done)
+CI_FIRST := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) \
+            $(LONG_CASES:%=$(TEST_DIR)/%/result) \
+            $(MUTANT_PROOFS:%=$(MUTANT_DIR)/%.verdict) $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result) \
+            $(COV_LONG:%=$(COV_DIR)/run/%/result) $(CI_BINARIES:%=$(COV_DIR)/bin/%/done)
 CI_LATER := $(filter-out $(CI_FIRST),$(CI_TESTS) $(CI_COV_RUNS:%=$(COV_DIR)/run/%/result) \
-                                     $(if $(CI_SUBSET),,$(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict)))
+                                     $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict))
 
-ifneq ($(filter ci,$(MAKECMDGOALS)),)
-ifneq ($(CI_GATE),)
+ifneq ($(filter ci ci-first,$(MAKECMDGOALS)),)
 $(CI_LATER): | $(CI_GATE)
 endif
-endif
 
-.PHONY: ci
-ci: case-list $(CI_FIRST) $(CI_LATER)
-	@status=0; \
-	 $(PYTHON) dv/summary.py $(TEST_DIR) $(call test_names,$(CI_TESTS)) || status=1; \
-	 $(PYTHON) dv/cov_summary.py $(COV_DIR) $(CI_COV_RUNS) || status=1; \
-	 $(if $(CI_SUBSET),echo "ci: a subset without the proofs and planted faults";, \
-	   { $(formal_verdict); } || status=1; \
-	   $(mutant_report) || status=1;) \
-	 exit $$status
+.PHONY: ci ci-first
+ci-first: case-list $(CI_FIRST)
+
+ci: $(CI_GOALS)
+	@echo "ci: every summary passed"

@@ -2549,12 +2549,13 @@ names its interpreter, so every Python step of make, of the coverage
 summary and of the planted faults runs from it. The proof tools start their
 own interpreters by absolute path, which the environment does not change.
 
-``.ci/run`` then runs ``make lint`` and ``make elab``, and makes the goal
-``ci`` with ``-k -j$(nproc)``. The goal holds every test of ``make test``,
-every coverage build and run of ``make coverage``, each proof of ``make
-formal`` and each row of ``make mutants``, one target each, and reads all
-four summaries at the end. The run fails when any summary fails. The heads
-of the longest chains are listed first, in the order below.
+``.ci/run`` then makes the goal ``ci`` with ``-k -j$(nproc)``. Its
+prerequisites are the goals ``ci-first``, ``test``, ``coverage``,
+``formal``, ``mutants``, ``lint`` and ``elab`` (``CI_GOALS`` of the
+Makefile), so the tests of CI are those of ``make test`` and each goal reads
+its own summary. The run fails when any summary fails, and ``-k`` lets every
+other goal finish first. The goal ``ci-first`` holds the heads of the
+longest chains, in the order below, and make starts them first.
 
 #. The model self-check and the generated-file checks (section
    "Self-check"), which are short.
@@ -2565,7 +2566,7 @@ of the longest chains are listed first, in the order below.
 #. The coverage builds of the unit testbenches.
 
 The other tests, coverage runs and planted faults follow. In one pass over
-its list make starts every target that is ready, in the order listed and
+its goals make starts every target that is ready, in the order listed and
 waiting for a free job slot at each, and it takes up a target whose
 prerequisites were still running only in its next pass. The other runs
 therefore wait for the coverage build of the top-level testbench. The first
@@ -2574,9 +2575,16 @@ long cases start as soon as their binary is built, ahead of the short runs,
 which fill the cores beside the long cases. The C++ compiles of a coverage
 build take their job slots from make. The test of a planted fault runs in a
 make of its own without the calling make's flags, because those would carry
-variables such as ``BUILD`` into the copy. At the end ``.ci/run`` prints the
-wall time of the run and its CPU time, user and system, with every child
-process included.
+variables such as ``BUILD`` into the copy.
+
+Every recipe line of the run goes through ``dv/timed_shell.sh`` (make's
+``JOB_TIMES``), which appends its wall, user and system seconds and its
+target to ``build/ci-jobs.log``. At the end ``dv/job_times.py`` sums the log
+by kind of job and prints the 30 jobs of most CPU time, and ``.ci/run``
+prints the wall time of the run and its CPU time, user and system, with
+every child process included. The CPU time of a job counts the processes of
+its recipe and their children, so that of a planted fault includes the make
+of its test in the copy.
 
 The test summary, of ``make test`` and of the goal ``ci``, is given every
 test of the run by name. A test without a result file did not run and fails
@@ -2586,12 +2594,6 @@ reported, so that it can be taken off the list, and one that is no test of
 the run fails the summary. The entry ``coverage`` is the exception, because
 it holds the reason of a unit below the coverage target and the coverage
 summary reads it.
-
-``CI_SUBSET``, set by hand only, keeps the named tests and their coverage
-runs and leaves out the proofs and the planted faults. ``.ci/run`` always
-runs with it empty. The summary of a subset fails the coverage target,
-because the subset does not reach it, and the coverage exclusions that its
-runs do not reach fail as matching nothing.
 
 The set-up part of ``.ci/run``, ``make lint``, ``make elab``, ``unit_coef``
 and ``cfr_zero`` were run on a clean clone with an empty ``HOME``, once with
