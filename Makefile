@@ -250,7 +250,7 @@ include dv/tests.mk
 
 # The longest cases come first, so that under make -j they start ahead of the
 # short ones and do not set the end of the run.
-LONG_CASES := loop_learn_cfr loop_learn_et loop_learn_wh loop_pa_step loop_diverge learn_mode_changes \
+LONG_CASES := loop_pa_step loop_learn_cfr loop_learn_wh loop_learn_et loop_diverge learn_mode_changes \
               learn_arctan learn_zero_tone learn_obs_faults loop_char_wh
 
 TEST_RESULTS := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) \
@@ -359,9 +359,9 @@ CI_BINARIES := $(COV_TOPS)
 CI_GATE     := $(COV_DIR)/bin/tdpd_tb/done
 
 CI_FIRST := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) \
-            $(LONG_CASES:%=$(TEST_DIR)/%/result) \
+            $(LONG_CASES:%=$(TEST_DIR)/%/result) $(COV_LONG:%=$(COV_DIR)/run/%/result) \
             $(MUTANT_PROOFS:%=$(MUTANT_DIR)/%.verdict) $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result) \
-            $(COV_LONG:%=$(COV_DIR)/run/%/result) $(CI_BINARIES:%=$(COV_DIR)/bin/%/done)
+            $(CI_BINARIES:%=$(COV_DIR)/bin/%/done)
 CI_LATER := $(filter-out $(CI_FIRST),$(CI_TESTS) $(CI_COV_RUNS:%=$(COV_DIR)/run/%/result) \
                                      $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict))
 

@@ -2560,9 +2560,10 @@ longest chains, in the order below, and make starts them first.
 #. The model self-check and the generated-file checks (section
    "Self-check"), which are short.
 #. The coverage build of the top-level testbench.
-#. The long cases, in the order of ``LONG_CASES``.
-#. The planted faults with an equivalence proof, and the SymbiYosys proofs.
+#. The long cases, in the order of ``LONG_CASES``, the longest first as far
+   as earlier runs measured them.
 #. The coverage runs of the long cases that coverage keeps.
+#. The planted faults with an equivalence proof, and the SymbiYosys proofs.
 #. The coverage builds of the unit testbenches.
 
 The other tests, coverage runs and planted faults follow. In one pass over

@@ -26,7 +26,7 @@ COV_SKIP := loop_learn_wh loop_learn_cfr loop_learn_et loop_pa_step loop_diverge
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
 # the longest runs first, as in make test
-COV_LONG := $(filter $(LONG_CASES),$(COV_TOP))
+COV_LONG := $(filter $(COV_TOP),$(LONG_CASES))
 COV_RUNS := $(COV_LONG) $(COV_UNIT) $(filter-out $(COV_LONG),$(COV_TOP)) $(STATIC_CASES:%=static_%) \
             $(RANDOM_START_CASES:%=random_start_%)
 
