@@ -2516,6 +2516,16 @@ a negative NMSE. The transmit output is compared with the model throughout.
 The proof of M42 black-boxes the meters, the spectrum, the histogram and the
 counters in both designs and compares the rest of the unit.
 
+The proofs of M04 and M06 black-box the halfband filter and the peak search
+in both designs, because both faults lie in the body of the CFR stage, and
+fold the multiplexer trees that ``memory_map`` builds for the constant read
+addresses of the delay line before the design is partitioned. The strategy
+is unchanged (``sat``, depth 5). The proof of M04 then has 210 partitions in
+place of 2,377 and passed in 335 s of CPU time, on the shared machine at a
+load of about 30. A copy of the stage whose reset skips the last register of
+the delay line was run through the same proof as a control, and the proof
+did not pass.
+
 M49 marks every apply as a structure change, which lies outside the
 envelope lines of the register file. With the identity set active and
 adaptation stopped, as in the envelope cases, the extra structure change
