@@ -2740,10 +2740,11 @@ in both designs, because both faults lie in the body of the CFR stage, and
 fold the multiplexer trees that ``memory_map`` builds for the constant read
 addresses of the delay line before the design is partitioned. The strategy
 is unchanged (``sat``, depth 5). The proof of M04 then has 210 partitions in
-place of 2,377 and passed in 335 s of CPU time, on the shared machine at a
-load of about 30. A copy of the stage whose reset skips the last register of
-the delay line was run through the same proof as a control, and the proof
-did not pass.
+place of 2,377 and passed in 335 s of CPU time, and that of M06 in 322 s,
+both on the shared machine at a load of about 30. A copy of the stage whose
+reset skips the last register of the delay line was run through the proof of
+M04 as a control, and eqy left one partition of the delay line unproved and
+exited with 2, which fails the row.
 
 M49 marks every apply as a structure change, which lies outside the
 envelope lines of the register file. With the identity set active and
