@@ -10,8 +10,11 @@ COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
 # The run-once code is compiled without optimization, because at -Os the
 # compiler spends over twenty minutes on the top testbench's initial blocks.
+# The C++ files are joined into one file of each kind, which took 11 % less
+# CPU time than separate files for the top testbench. Its fast code at -O2
+# doubled the build for a run 9 % shorter, so it stays at -O1.
 COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timescale 1ps/1ps \
-             --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+             --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 --output-groups 1 \
              -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" rtl/lint_waivers.vlt
 
 # Under make -j the compiler runs take job slots from make, and otherwise
