@@ -2741,7 +2741,9 @@ fold the multiplexer trees that ``memory_map`` builds for the constant read
 addresses of the delay line before the design is partitioned. The strategy
 is unchanged (``sat``, depth 5). The proof of M04 then has 210 partitions in
 place of 2,377 and passed in 335 s of CPU time, and that of M06 in 322 s,
-both on the shared machine at a load of about 30. A copy of the stage whose
+both on the shared machine at a load of about 30. The proof of M04 as it
+was before, run beside them, had used 450 s of CPU time with 314 of its
+partitions done when it was stopped. A copy of the stage whose
 reset skips the last register of the delay line was run through the proof of
 M04 as a control, and eqy left one partition of the delay line unproved and
 exited with 2, which fails the row.
