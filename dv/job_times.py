@@ -12,7 +12,7 @@ KINDS = [
     ("coverage run", re.compile(r"/cov/run/")),
     ("planted fault", re.compile(r"/mutants/")),
     ("proof", re.compile(r"/formal/")),
-    ("case preparation", re.compile(r"/test/[^/]+/case$")),
+    ("preparation", re.compile(r"/test/[^/]+/prepared$")),
     ("test", re.compile(r"/test/")),
 ]
 
