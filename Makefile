@@ -365,8 +365,18 @@ CI_FIRST := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) \
 CI_LATER := $(filter-out $(CI_FIRST),$(CI_TESTS) $(CI_COV_RUNS:%=$(COV_DIR)/run/%/result) \
                                      $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict))
 
+# The long cases prepare their inputs in targets of their own, so in the
+# first pass make only starts those preparations. Every other run and
+# preparation waits for them, so that the long cases start next, ahead of the
+# short runs.
+CI_PREP       := $(LONG_CASES:%=$(TEST_DIR)/%/prepared)
+CI_PREP_LATER := $(filter-out $(CI_PREP),$(patsubst %/result,%/prepared, \
+                   $(filter $(TOP_CASES:%=$(TEST_DIR)/%/result) $(UNIT_TESTS:%=$(TEST_DIR)/%/result),$(CI_TESTS))))
+
 ifneq ($(filter ci ci-first,$(MAKECMDGOALS)),)
 $(CI_LATER): | $(CI_GATE)
+$(filter-out $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) $(LONG_CASES:%=$(TEST_DIR)/%/result),$(CI_FIRST)) \
+  $(CI_LATER) $(CI_PREP_LATER): | $(CI_PREP)
 endif
 
 .PHONY: ci ci-first

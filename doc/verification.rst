@@ -2802,7 +2802,10 @@ The other tests, coverage runs and planted faults follow. In one pass over
 its goals make starts every target that is ready, in the order listed and
 waiting for a free job slot at each, and it takes up a target whose
 prerequisites were still running only in its next pass. The other runs
-therefore wait for the coverage build of the top-level testbench. The first
+therefore wait for the coverage build of the top-level testbench. A test
+prepares its inputs in a target of its own, so every run and preparation
+other than the heads also waits for the preparations of the long cases, and
+the long cases start as soon as their inputs are ready. The first
 pass then ends once the heads have started, and the coverage runs of the
 long cases start as soon as their binary is built, ahead of the short runs,
 which fill the cores beside the long cases. The C++ compiles of a coverage
