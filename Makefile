@@ -11,6 +11,13 @@ TOP     := tdpd_top
 
 include tools/tools.mk
 
+# JOB_TIMES=FILE appends the wall and CPU seconds of every recipe line to FILE
+# (dv/job_times.py sums them).
+ifneq ($(JOB_TIMES),)
+SHELL       := $(CURDIR)/dv/timed_shell.sh
+.SHELLFLAGS  = target=$@ log=$(abspath $(JOB_TIMES)) -c
+endif
+
 .PHONY: all lint test elab unit top clean
 all: lint test elab
 
@@ -243,7 +250,7 @@ include dv/tests.mk
 
 # The longest cases come first, so that under make -j they start ahead of the
 # short ones and do not set the end of the run.
-LONG_CASES := loop_learn_cfr loop_learn_et loop_learn_wh loop_pa_step loop_diverge learn_mode_changes \
+LONG_CASES := loop_pa_step loop_learn_cfr loop_learn_wh loop_learn_et loop_diverge learn_mode_changes \
               learn_arctan learn_zero_tone learn_obs_faults loop_char_wh
 
 TEST_RESULTS := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) \
@@ -292,10 +299,16 @@ mutant_report = $(PYTHON) dv/mutants/mutate.py report $(MUTANT_DIR) --baseline $
 mutants: $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict) $(MUTANT_TESTS:%=$(TEST_DIR)/%/result)
 	@$(mutant_report)
 
+# A row's run takes the inputs that its test prepared on the unmutated tree,
+# because no generator reads the RTL.
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]/ {print $$1 "=" $$7}' $(MUTANT_TABLE))
+$(foreach r,$(MUTANT_ROWS),$(eval \
+  $(MUTANT_DIR)/$(firstword $(subst =, ,$(r))).verdict: $(TEST_DIR)/$(lastword $(subst =, ,$(r)))/prepared))
+
 $(MUTANT_DIR)/%.verdict: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(PYTHON) dv/mutants/mutate.py one $* $@ \
+	@$(PYTHON) dv/mutants/mutate.py one $* $@ --prepared $(TEST_DIR) \
 	   --build-error '$(SIM_BUILD_ERROR)' --run-failure '$(SIM_RUN_FAILURE)'
 
 # -----------------------------------------------------------------------------
@@ -330,46 +343,44 @@ $(FORMAL_DIR)/%.result: FORCE
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
-# The goal ci holds the tests, the coverage builds and runs, the proofs and
-# the planted faults, and reads every summary at the end. The heads of the
-# longest chains come first.
+# .ci/run makes the goals of CI_GOALS in one make -k -j run. Each goal reads
+# its own summary, so the tests are those of make test. The goal ci-first
+# holds the heads of the longest chains, which make starts first.
 #
-# In one pass over the list make starts every target that is ready, waiting
+# In one pass over its goals make starts every target that is ready, waiting
 # for a job slot at each, and takes up a target whose prerequisites were
 # still running only in the next pass. The short runs therefore wait for the
 # top-level coverage build, so that the long coverage runs start as soon as
 # it is done rather than after every short run has started.
-#
-# CI_SUBSET is for trials by hand. It keeps the named tests and their coverage
-# runs and leaves out the proofs and the planted faults.
-CI_SUBSET ?=
+CI_GOALS    := ci-first test coverage formal mutants lint elab
+CI_TESTS    := $(TEST_RESULTS)
+CI_COV_RUNS := $(COV_RUNS)
+CI_BINARIES := $(COV_TOPS)
+CI_GATE     := $(COV_DIR)/bin/tdpd_tb/done
 
-CI_TESTS    := $(if $(CI_SUBSET),$(filter $(CI_SUBSET:%=$(TEST_DIR)/%/result),$(TEST_RESULTS)),$(TEST_RESULTS))
-CI_COV_RUNS := $(if $(CI_SUBSET),$(filter $(CI_SUBSET),$(COV_RUNS)),$(COV_RUNS))
-CI_BINARIES := $(sort $(foreach r,$(CI_COV_RUNS),$(if $(filter unit_%,$(r)),$($(r)_TOP),tdpd_tb)))
-CI_GATE     := $(filter $(COV_DIR)/bin/tdpd_tb/done,$(CI_BINARIES:%=$(COV_DIR)/bin/%/done))
-
-CI_FIRST := $(filter $(CHECK_TESTS:%=$(TEST_DIR)/%/result),$(CI_TESTS)) $(CI_GATE) \
-            $(filter $(LONG_CASES:%=$(TEST_DIR)/%/result),$(CI_TESTS)) \
-            $(if $(CI_SUBSET),,$(MUTANT_PROOFS:%=$(MUTANT_DIR)/%.verdict) \
-                               $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result)) \
-            $(patsubst %,$(COV_DIR)/run/%/result,$(filter $(COV_LONG),$(CI_COV_RUNS))) \
+CI_FIRST := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) \
+            $(LONG_CASES:%=$(TEST_DIR)/%/result) $(COV_LONG:%=$(COV_DIR)/run/%/result) \
+            $(MUTANT_PROOFS:%=$(MUTANT_DIR)/%.verdict) $(FORMAL_RUNS:%=$(FORMAL_DIR)/%.result) \
             $(CI_BINARIES:%=$(COV_DIR)/bin/%/done)
 CI_LATER := $(filter-out $(CI_FIRST),$(CI_TESTS) $(CI_COV_RUNS:%=$(COV_DIR)/run/%/result) \
-                                     $(if $(CI_SUBSET),,$(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict)))
+                                     $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict))
 
-ifneq ($(filter ci,$(MAKECMDGOALS)),)
-ifneq ($(CI_GATE),)
+# The long cases prepare their inputs in targets of their own, so in the
+# first pass make only starts those preparations. Every other run and
+# preparation waits for them, so that the long cases start next, ahead of the
+# short runs.
+CI_PREP       := $(LONG_CASES:%=$(TEST_DIR)/%/prepared)
+CI_PREP_LATER := $(filter-out $(CI_PREP),$(patsubst %/result,%/prepared, \
+                   $(filter $(TOP_CASES:%=$(TEST_DIR)/%/result) $(UNIT_TESTS:%=$(TEST_DIR)/%/result),$(CI_TESTS))))
+
+ifneq ($(filter ci ci-first,$(MAKECMDGOALS)),)
 $(CI_LATER): | $(CI_GATE)
-endif
+$(filter-out $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) $(LONG_CASES:%=$(TEST_DIR)/%/result),$(CI_FIRST)) \
+  $(CI_LATER) $(CI_PREP_LATER): | $(CI_PREP)
 endif
 
-.PHONY: ci
-ci: case-list $(CI_FIRST) $(CI_LATER)
-	@status=0; \
-	 $(PYTHON) dv/summary.py $(TEST_DIR) $(call test_names,$(CI_TESTS)) || status=1; \
-	 $(PYTHON) dv/cov_summary.py $(COV_DIR) $(CI_COV_RUNS) || status=1; \
-	 $(if $(CI_SUBSET),echo "ci: a subset without the proofs and planted faults";, \
-	   { $(formal_verdict); } || status=1; \
-	   $(mutant_report) || status=1;) \
-	 exit $$status
+.PHONY: ci ci-first
+ci-first: case-list $(CI_FIRST)
+
+ci: $(CI_GOALS)
+	@echo "ci: every summary passed"

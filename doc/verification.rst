@@ -2277,10 +2277,11 @@ Line and branch coverage
 ========================
 
 ``make coverage`` runs the unit tests and the top-level cases a second time
-under Verilator with line and covergroup coverage on. Each run prepares its
-inputs in its own folder under ``$(BUILD)/cov/run`` with the generator and
-seed of its test, so it does not wait for ``make test`` and can run beside
-it. Verilator counts a point for every line and every branch of an
+under Verilator with line and covergroup coverage on. The generator of a
+test runs once, in the target ``$(BUILD)/test/NAME/prepared``, and each
+coverage run copies the inputs that it wrote into its own folder under
+``$(BUILD)/cov/run``. A coverage run therefore waits for the preparation of
+its test but not for the test's simulation, and runs beside it. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
 and summed per unit folder of ``rtl/``. The merged report can list one
 point several times, once for each testbench build that compiled its file,
@@ -2754,7 +2755,11 @@ test bugs) planted in the RTL, each with the test that must find it.
 ``make mutants`` runs every row, and ``make build/mutants/ID.verdict`` one
 row. Each copies the tree to ``build/mutants/ID``, applies the row to the
 copy, checks that the copy builds with slang, and makes the result file of
-the row's test there. The verdict is read from that result and the test's
+the row's test there. No generator reads the RTL, so the copy takes the
+inputs that the test prepared on the unmutated tree (the target
+``$(BUILD)/test/TEST/prepared``, a prerequisite of the row), and its make is
+told not to prepare them again. Where that preparation failed, the copy
+prepares its own. The verdict is read from that result and the test's
 logs, as the table below gives. A row is killed only when its test fails by
 a check, an assertion or the testbench's cycle watchdog. The log lines of a
 compile error and of a run-time failure are given by the simulator's make
@@ -2952,6 +2957,19 @@ a negative NMSE. The transmit output is compared with the model throughout.
 The proof of M42 black-boxes the meters, the spectrum, the histogram and the
 counters in both designs and compares the rest of the unit.
 
+The proofs of M04 and M06 black-box the halfband filter and the peak search
+in both designs, because both faults lie in the body of the CFR stage, and
+fold the multiplexer trees that ``memory_map`` builds for the constant read
+addresses of the delay line before the design is partitioned. The strategy
+is unchanged (``sat``, depth 5). The proof of M04 then has 210 partitions in
+place of 2,377 and passed in 335 s of CPU time, and that of M06 in 322 s,
+both on the shared machine at a load of about 30. The proof of M04 as it
+was before, run beside them, had used 450 s of CPU time with 314 of its
+partitions done when it was stopped. A copy of the stage whose
+reset skips the last register of the delay line was run through the proof of
+M04 as a control, and eqy left one partition of the delay line unproved and
+exited with 2, which fails the row.
+
 M49 marks every apply as a structure change, which lies outside the
 envelope lines of the register file. With the identity set active and
 adaptation stopped, as in the envelope cases, the extra structure change
@@ -2985,34 +3003,46 @@ names its interpreter, so every Python step of make, of the coverage
 summary and of the planted faults runs from it. The proof tools start their
 own interpreters by absolute path, which the environment does not change.
 
-``.ci/run`` then runs ``make lint`` and ``make elab``, and makes the goal
-``ci`` with ``-k -j$(nproc)``. The goal holds every test of ``make test``,
-every coverage build and run of ``make coverage``, each proof of ``make
-formal`` and each row of ``make mutants``, one target each, and reads all
-four summaries at the end. The run fails when any summary fails. The heads
-of the longest chains are listed first, in the order below.
+``.ci/run`` then makes the goal ``ci`` with ``-k -j$(nproc)``. Its
+prerequisites are the goals ``ci-first``, ``test``, ``coverage``,
+``formal``, ``mutants``, ``lint`` and ``elab`` (``CI_GOALS`` of the
+Makefile), so the tests of CI are those of ``make test`` and each goal reads
+its own summary. The run fails when any summary fails, and ``-k`` lets every
+other goal finish first. The goal ``ci-first`` holds the heads of the
+longest chains, in the order below, and make starts them first.
 
 #. The model self-check and the generated-file checks (section
    "Self-check"), which are short.
 #. The coverage build of the top-level testbench.
-#. The long cases, in the order of ``LONG_CASES``.
-#. The planted faults with an equivalence proof, and the SymbiYosys proofs.
+#. The long cases, in the order of ``LONG_CASES``, the longest first as far
+   as earlier runs measured them.
 #. The coverage runs of the long cases that coverage keeps.
+#. The planted faults with an equivalence proof, and the SymbiYosys proofs.
 #. The coverage builds of the unit testbenches.
 
 The other tests, coverage runs and planted faults follow. In one pass over
-its list make starts every target that is ready, in the order listed and
+its goals make starts every target that is ready, in the order listed and
 waiting for a free job slot at each, and it takes up a target whose
 prerequisites were still running only in its next pass. The other runs
-therefore wait for the coverage build of the top-level testbench. The first
+therefore wait for the coverage build of the top-level testbench. A test
+prepares its inputs in a target of its own, so every run and preparation
+other than the heads also waits for the preparations of the long cases, and
+the long cases start as soon as their inputs are ready. The first
 pass then ends once the heads have started, and the coverage runs of the
 long cases start as soon as their binary is built, ahead of the short runs,
 which fill the cores beside the long cases. The C++ compiles of a coverage
 build take their job slots from make. The test of a planted fault runs in a
 make of its own without the calling make's flags, because those would carry
-variables such as ``BUILD`` into the copy. At the end ``.ci/run`` prints the
-wall time of the run and its CPU time, user and system, with every child
-process included.
+variables such as ``BUILD`` into the copy.
+
+Every recipe line of the run goes through ``dv/timed_shell.sh`` (make's
+``JOB_TIMES``), which appends its wall, user and system seconds and its
+target to ``build/ci-jobs.log``. At the end ``dv/job_times.py`` sums the log
+by kind of job and prints the 30 jobs of most CPU time, and ``.ci/run``
+prints the wall time of the run and its CPU time, user and system, with
+every child process included. The CPU time of a job counts the processes of
+its recipe and their children, so that of a planted fault includes the make
+of its test in the copy.
 
 The test summary, of ``make test`` and of the goal ``ci``, is given every
 test of the run by name. A test without a result file did not run and fails
@@ -3022,12 +3052,6 @@ reported, so that it can be taken off the list, and one that is no test of
 the run fails the summary. The entry ``coverage`` is the exception, because
 it holds the reason of a unit below the coverage target and the coverage
 summary reads it.
-
-``CI_SUBSET``, set by hand only, keeps the named tests and their coverage
-runs and leaves out the proofs and the planted faults. ``.ci/run`` always
-runs with it empty. The summary of a subset fails the coverage target,
-because the subset does not reach it, and the coverage exclusions that its
-runs do not reach fail as matching nothing.
 
 The set-up part of ``.ci/run``, ``make lint``, ``make elab``, ``unit_coef``
 and ``cfr_zero`` were run on a clean clone with an empty ``HOME``, once with
