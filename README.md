@@ -157,50 +157,56 @@ The figures below were measured on this release by the make target named.
 
 The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
 ASAP7 slow corner, from `make synth`, which synthesizes the whole block and
-then each unit alone. The whole block, the envelope unit and the units whose logic changed for
-this release (`tdpd_cfr`, `tdpd_stat` and `tdpd_regs`) were synthesized on
-the released RTL with `make synth-NAME`. The rows of `tdpd_act`,
-`tdpd_learn`, `tdpd_align`, `tdpd_cap`, `tdpd_sup`, `tdpd_pachar` and
-`tdpd_coef` come from the runs of release 1.0, because their logic has not
-changed since. Their RTL differs only in the configuration structure of the
-package, whose new envelope fields they do not read, and the equivalence
-proofs of their routed netlists against the released RTL confirm it. The estimate is the synthesis tool's
-estimate of the layout (wires, clock tree and the buffers that layout
-inserts), and `make synth` passes only when every run meets the clock by it.
-The worst slack and the count of negative endpoints come from its timer with
-ideal clocks and unbuffered nets, on which a net of high fan-out costs up to
-a few hundred picoseconds until layout buffers it.
+then each unit alone. The whole block was synthesized twice on the present
+RTL with `make synth-tdpd_top`, and both runs gave the same netlist and the
+same figures. The rows of `tdpd_act`, `tdpd_learn`, `tdpd_pachar` and
+`tdpd_stat`, whose logic was re-pipelined for timing after release 1.1,
+come from `make synth-NAME` on their present RTL. The rows of `tdpd_cfr`,
+`tdpd_env` and `tdpd_regs` come from the runs of release 1.1, and those of
+`tdpd_align`, `tdpd_cap`, `tdpd_sup` and `tdpd_coef` from the runs of
+release 1.0, because their logic has not changed since. The estimate is the
+synthesis tool's estimate of the layout (wires, clock tree and the buffers
+that layout inserts), and `make synth` passes only when every run meets the
+clock by it. The worst slack and the count of negative endpoints come from
+its timer with ideal clocks and unbuffered nets, on which a net of high
+fan-out costs up to a few hundred picoseconds until layout buffers it.
 
 | Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints, ideal |
 |---|---|---|---|---|---|
-| `tdpd_top` | 2,659,228 | 476,342 | -2 | -394 | 14,321 |
-| `tdpd_act` | 1,108,498 | 170,297 | +19 | -226 | 3,376 |
-| `tdpd_learn` | 790,419 | 113,663 | +15 | -328 | 2,863 |
+| `tdpd_top` | 3,356,311 | 554,792 | +40 | -277 | 2,013 |
+| `tdpd_act` | 1,769,971 | 244,978 | +8 | -268 | 109 |
+| `tdpd_learn` | 773,246 | 110,783 | -39 | -322 | 1,912 |
 | `tdpd_cfr` | 278,633 | 48,040 | +72 | -58 | 25 |
 | `tdpd_align` | 167,578 | 25,060 | +13 | -327 | 128 |
-| `tdpd_pachar` | 159,835 | 23,416 | +1 | -161 | 1,170 |
+| `tdpd_pachar` | 164,535 | 23,888 | +7 | -120 | 199 |
 | `tdpd_coef` | 50,277 | 7,603 | +56 | +452 | 0 |
 | `tdpd_env` | 90,313 | 12,772 | +2 | -171 | 195 |
-| `tdpd_stat` | 30,998 | 9,983 | +64 | -77 | 6 |
+| `tdpd_stat` | 31,306 | 10,032 | +5 | -2 | 4 |
 | `tdpd_cap` | 12,025 | 67,784 | +68 | -236 | 13 |
 | `tdpd_sup` | 7,876 | 1,062 | +3 | -124 | 10 |
 | `tdpd_regs` | 8,547 | 1,163 | +72 | +97 | 0 |
 
 The synthesis tool trades spare time for area, so slacks near zero by the
 estimate are the normal result of a met clock. By the ideal timer the
-worst paths of the whole block are the learning engine's gradient products
-(-383 ps), the actuator's lane products (-330 ps), the statistics unit's FFT
-butterfly (-301 ps) and the PA engine's update products (-279 ps). Layout synthesizes each unit again with 400 ps of
+worst paths of the whole block are now the envelope unit's delay products
+(-277 ps), the learning engine's array products and gradient mixing
+(-263 ps), the alignment correlator's products (-145 ps) and the PA
+engine's forward products (-139 ps), against -394 ps before the
+re-pipelining. The estimate's latest path runs between two levels of the
+learning engine's tap sum tree. The re-pipelined actuator has 60 % more
+cells than before (1.77 against 1.11 million), because every product is a
+carry-save pair added in two halves and every multiplier has its own copy
+of its operand registers. Layout synthesizes each unit again with 400 ps of
 setup held back for what placement and routing add, and every layout run
-meets setup at WC and hold at BC after routing ("Synthesis", section "Layout").
-Every unit that the flow takes whole is laid out at full size, and the
-actuator and the learning engine by sub-block and body logic.
+meets setup at WC and hold at BC after routing ("Synthesis", section
+"Layout"). Every unit that the flow takes whole is laid out at full size,
+and the actuator and the learning engine by sub-block and body logic.
 
 ## Known issues
 
 Each line gives an issue and its reason.
 
-- `make synth` fails on the released RTL: the whole block misses 368.64 MHz by 2 ps by the synthesis estimate of the layout, on a path of the learning engine's MAC array whose RTL release 1.1 did not change. The run before it, on the same RTL but for the constant of the version register, met the clock with 38 ps to spare, and the run of release 1.0 with 26 ps. Runs on nearly the same RTL move by up to 40 ps. Two runs at the higher synthesis effort, which the synthesis tool proposes for such a miss, ran out of memory beside the CI run and have no result. Every unit alone meets the clock, some with little margin (the envelope unit by 2 ps, the PA engine by 1 ps, the supervisor by 3 ps, the alignment unit by 13 ps). The layout runs, which synthesize with 400 ps held back, meet setup after routing with the clock uncertainty by 41.6 ps or more in the units laid out whole.
+- `make synth` fails on the learning engine's own run, which misses 368.64 MHz by 39 ps by the synthesis estimate on its 64-bit tap accumulators, which synthesis builds as ripple chains (-322 ps by the ideal timer at the array's products). The whole block meets the clock by 40 ps by the estimate in two runs of the present RTL, against 2 ps short before, but short of the 60 ps of margin that the work aimed at against the scatter of runs on nearly the same RTL. Its worst paths by the ideal timer are listed above. The actuator alone meets by 8 ps (its worst ideal paths are the gain ramp commands into the gain copies, -268 ps, and the samples into the power rows' squares, -198 ps, both from ports with the 542 ps input budget) and the statistics unit by 5 ps (its latest path moved to the histogram's host read). This is the second round of work on the block's timing after the higher-effort runs of release 1.1, so the miss is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
 - The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout: the actuator's ended in global routing with its channels short of tracks and 43.8 ps of setup missing into the gain, and the learning engine's in global placement. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none, and the routed netlists of the body runs are not proved equal to the RTL ("Synthesis", section "Actuator and learning engine").
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
@@ -209,19 +215,16 @@ Each line gives an issue and its reason.
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
-- The envelope cases predict the apply edge exactly only with the supervisor stopped and both CFR stages disabled, so every apply of an envelope setting under test is made in that state. The end of the protection of a bank that an apply replaced (edge D + 20) is not placed exactly by any case: writes just after the apply edge are refused and writes well after D + 20 are accepted.
-- The ninth event counter (clamped supply codes) is read and compared with the model in `env_clamps`, but its clear bit, its preset and `COUNTER_FULL` for it are checked by no case.
 - The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. The modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply, the NMSE without the delay fit is -36.1 dB, and the block used about 19.3 million of the case's 21.3 million cycles.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
 - The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
 - Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_learn_et`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
 - Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
-- The learning engine uses the remainder operator on signals as index guards (`% Slots`, `% PaSlots`, `% ChainDepth`) in `tdpd_learn.sv`, `tdpd_learn_array.sv` and `tdpd_learn_win.sv`, and its slot decode (`slot_term` of `tdpd_learn_pkg.sv`) divides a selected slot by 13 and by 7. The house rules forbid divide operators on signals. The function is right and every routed netlist of the unit is proved equal to it, but a rewrite to compares and constant tables changes the netlists of four sub-blocks and was left for the next change of the unit.
 - The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
 - A start that arrives in the cycle of an engine's `done` leaves the block-done status bit set, as the specification states, and a manual alignment start that meets a running pass is ignored with no error or sticky flag.
 - The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the 1.5 dB limit holds for the seeds of the cases and is not guaranteed for every seed ("Tamarisk-DPD verification", section "Capture scatter and case settings").
-- Several checker properties restate the expression they check and so catch only a fault on that line: the supervisor's `a_one_verdict`, `a_safe_is_idle` and `a_safe_is_verified`, the bank unit's `a_tag_is_active` and `a_output_is_active_bank` (kept as the simulation form of the swap proof), and the learning engine's state decode checks. Nothing checks that a meter window closing above the trip level sets the trip, that the PA engine's window events follow done and saturation, or that the aligned stream marks the first tuple of a block.
+- Some checker properties still restate a line of their unit: the supervisor's recheck flag checks (`a_recheck_from_hold`, `a_recheck_cleared`) and its recovery path checks, which are also the recovery proof's (`a_halt_next`, `a_halt_wait_next`, `a_rollback_next`, `a_bank_wait_next`, `a_wait_ends_on_expiry`, `a_halt_wait_timer`, `a_bank_wait_timer`), the PA engine's `a_window_write_idle`, the statistics unit's `a_hist_clear_state` and the alignment unit's `a_refine_lag`. `a_output_is_active_bank` takes the bank index from the checker's own reference but the bank contents from the unit's storage, and the exclusivity proof still states its properties on the unit's index registers. The PA engine's status properties run only in top-level cases, because its unit testbench reads the status only while the unit is idle. `a_safe_is_idle` assumes the NMSE latency of the specification (eight cycles after a pass) and counts only passes that the supervisor started.
 - The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
 - The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again. The APB checker `a_apb_access_held` fires when a reset of one cycle cuts an access phase, because the testbench master drops `psel` only after the reset edge, so `reset_cut_transfer` uses resets of two cycles.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
