@@ -174,88 +174,25 @@ module tdpd_coef_prop
   // ---------------------------------------------------------------------------
   // Reference bank roles, kept from the operations and the write-back port
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    REF_NONE,
-    REF_ROLLBACK,
-    REF_COMMIT,
-    REF_SWAP,
-    REF_COPY,
-    REF_CONFIRM,
-    REF_BASELINE
-  } ref_op_e;
+  logic       ref_active_q;
+  logic       ref_last_good_q;
+  logic [2:0] ref_held_op;
 
-  ref_op_e ref_new;
-  ref_op_e ref_exec;
-  ref_op_e ref_held_d;
-  ref_op_e ref_held_q;
-  logic    ref_active_d;
-  logic    ref_active_q;
-  logic    ref_last_good_d;
-  logic    ref_last_good_q;
-  logic    structure_now;
-
-  assign structure_now = apply && structure_change;
-
-  always_comb begin
-    if (op_rollback) begin
-      ref_new = REF_ROLLBACK;
-    end else if (op_commit) begin
-      ref_new = REF_COMMIT;
-    end else if (op_swap) begin
-      ref_new = REF_SWAP;
-    end else if (op_copy) begin
-      ref_new = REF_COPY;
-    end else if (op_confirm) begin
-      ref_new = REF_CONFIRM;
-    end else if (op_baseline) begin
-      ref_new = REF_BASELINE;
-    end else begin
-      ref_new = REF_NONE;
-    end
-  end
-
-  always_comb begin
-    ref_exec        = REF_NONE;
-    ref_held_d      = ref_held_q;
-    ref_active_d    = ref_active_q;
-    ref_last_good_d = ref_last_good_q;
-
-    if (structure_now) begin
-      ref_held_d = REF_NONE;
-    end else if (ref_held_q != REF_NONE) begin
-      if (!wb_open) begin
-        ref_exec   = ref_held_q;
-        ref_held_d = REF_NONE;
-      end
-    end else if (ref_new == REF_CONFIRM || ref_new == REF_BASELINE || !wb_open) begin
-      ref_exec = ref_new;
-    end else begin
-      ref_held_d = ref_new;
-    end
-
-    if (structure_now || ref_exec == REF_SWAP) begin
-      ref_active_d    = !ref_active_q;
-      ref_last_good_d = !ref_active_q;
-    end else if (ref_exec == REF_COMMIT) begin
-      ref_active_d = !ref_active_q;
-    end else if (ref_exec == REF_ROLLBACK) begin
-      ref_active_d = ref_last_good_q;
-    end else if (ref_exec == REF_CONFIRM) begin
-      ref_last_good_d = ref_active_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ref_held_q      <= REF_NONE;
-      ref_active_q    <= 1'b0;
-      ref_last_good_q <= 1'b0;
-    end else begin
-      ref_held_q      <= ref_held_d;
-      ref_active_q    <= ref_active_d;
-      ref_last_good_q <= ref_last_good_d;
-    end
-  end
+  tdpd_coef_ref u_ref (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rollback     (op_rollback),
+      .commit       (op_commit),
+      .swap         (op_swap),
+      .copy         (op_copy),
+      .confirm      (op_confirm),
+      .baseline     (op_baseline),
+      .wb_open      (wb_open),
+      .structure_now(apply && structure_change),
+      .active       (ref_active_q),
+      .last_good    (ref_last_good_q),
+      .held_op      (ref_held_op)
+  );
 
   // ---------------------------------------------------------------------------
   // Reachability
@@ -315,12 +252,12 @@ module tdpd_coef_prop
   end
 
   always_comb begin
-    a_busy_is_held : assert (first || (bankctl.busy == (ref_held_q != REF_NONE)));
+    a_busy_is_held : assert (first || (bankctl.busy == (ref_held_op != '0)));
   end
 
   // The held operation of the reference is the unit's own, for induction.
   always_comb begin
-    a_inv_held_op : assert (first || (u_coef.held_q == 3'(ref_held_q)));
+    a_inv_held_op : assert (first || (u_coef.held_q == ref_held_op));
   end
 
   always_comb begin

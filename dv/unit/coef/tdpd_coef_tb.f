@@ -7,6 +7,7 @@ rtl/if/tdpd_coef_if.sv
 rtl/if/tdpd_bankctl_if.sv
 rtl/if/tdpd_bankwr_if.sv
 rtl/coef/tdpd_coef.sv
+rtl/sva/tdpd_coef_ref.sv
 rtl/sva/tdpd_coef_chk.sv
 dv/unit/coef/tdpd_coef_tb_pkg.sv
 dv/unit/coef/tdpd_coef_model.sv
