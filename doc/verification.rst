@@ -2852,7 +2852,7 @@ result, ``loop_learn_cfr`` 1,819 s and ``loop_learn_wh`` 1,656 s, and the
 longest coverage run, ``learn_mode_changes``, 1,560 s. At the second run's
 speed, the CPU time alone would take about 211 minutes on two cores, more
 than the 120-minute limit of a CI run, and at the first run's speed about 86
-minutes. No run on two cores was made.
+minutes.
 
 A third run of the release 1.0 tree, on a clean clone of it with Debian's
 Python from ``PATH`` and other work on the machine, passed in 3,733 s of
@@ -2863,3 +2863,15 @@ way in 2,506 s of wall time and 18,938 s of CPU time (user 17,803 s, system
 1,134 s): 225 tests passed and none failed, coverage 99.3 % of lines and
 98.5 % of branches with 172 of 173 cover bins hit, every proof passed, and
 39 planted faults were killed, 6 proved equivalent and 2 waived.
+
+No run of ``.ci/run`` restricted to two cores has finished yet. Such runs
+are made on a clean clone with an empty ``HOME`` under ``taskset -c 0,1``,
+so that ``nproc`` gives 2, beside other work on the eight cores of the
+shared machine. The first stopped when the machine's disk filled up. The
+second was stopped after 38 minutes, on the tree before the long cases
+waited for their own preparations, because make had left the long cases
+until every short run had started. In those 38 minutes, at a load average
+of 4 to 11, its finished jobs had used 4,329 s of CPU time by the job log:
+1,662 s in 149 coverage runs, 1,557 s in the 18 coverage builds, 582 s in
+the six SymbiYosys proofs (455 s of them in ``tdpd_sup_recovery.cover``),
+405 s in the 202 preparations and 124 s in 31 tests.
