@@ -144,12 +144,12 @@ The figures below were measured on this release by the make target named.
 | Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 2,506 s of wall time and 18,938 s of CPU time on the released tree: lint, elab, `make test` 225 passed and 0 failed, proofs, coverage and planted faults. Release 1.0 passed in 1,473 s to 3,733 s on the same kind of machine; see the known issues | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
 | Planted faults (deliberate test bugs), 47 rows | every row killed or proved equivalent, at most two waived | 39 killed by a failed check, assertion or watchdog in the log (the six envelope rows M47 to M52 among them), 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` (in `.ci/run`) |
-| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all laid out again on the released RTL and met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_env` +344.5 ps and +18.4 ps | `make pnr-NAME` |
-| Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +150.2 ps at WC (`tdpd_learn_array`), worst hold slack +4.9 ps at BC (`tdpd_act_lane`) | `make pnr-NAME` |
+| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_pachar` (+492.5 ps, +18.8 ps) and `tdpd_stat` (+305.4 ps, +17.9 ps) laid out again on their re-pipelined RTL, the others on the RTL of release 1.1 | `make pnr-NAME` |
+| Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the body logic of the two units alone, the same corners | the same | both met: `tdpd_act` +1,468.7 ps setup at WC and +18.4 ps hold at BC, `tdpd_learn` +162.5 ps and +13.3 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
 | Routed netlists equal to the released RTL | every proof passes, none undecided | all 20 proved: the 9 units laid out whole against the released RTL, and the CFR generator and the 10 sub-blocks of the actuator and the learning engine against the RTL of release 1.0, which release 1.1 does not change for them; the body-only runs of the actuator and the learning engine are not proved | `make eq-routed-NAME` |
-| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 2,659,228-cell netlist of the released RTL: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
+| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 3,356,311-cell netlist of the present RTL: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
 | The same netlist with envelope tracking on | the codes of the model | `env_identity` passes: 6,000 output lines and every supply code equal to the model | `make gate GATE_CASE=env_identity` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
 
