@@ -45,7 +45,7 @@ foreach module $hard_modules {
 # The learning engine's output history (16 entries of 266 bits, read at
 # eight taps at once) is built from registers, and is over the default
 # limit of 4,096 bits for such a memory.
-if {[llength $hard_modules] > 0} {
+if {$top eq "tdpd_learn"} {
   set_memory_limit 4256
 }
 read_rtl -top $top {*}$parameter_options {*}$box_options -define TDPD_ASAP7_MACROS -ignore_assertions \
