@@ -125,6 +125,15 @@ pnr-body-%: FORCE
 	@$(call pnr_flow,$*,$(BUILD)/pnr/$*_body)
 	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*_body
 
+# pnr-flat-NAME lays out unit NAME whole, with no hard block, in
+# build/pnr/NAME_flat, with the unit constraints of every unit taken whole.
+pnr-flat-%: PNR_HARD =
+
+pnr-flat-%: FORCE
+	@$(call pnr_synth,$*,$(BUILD)/pnr/$*_flat)
+	@$(call pnr_flow,$*,$(BUILD)/pnr/$*_flat)
+	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*_flat
+
 .PHONY: pnr-blocks pnr-hier
 pnr-blocks: $(PNR_BLOCKS:%=pnr-%)
 	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(BUILD)/pnr/%) > $(BUILD)/pnr/blocks.rpt; \

@@ -87,6 +87,14 @@ export CORE_UTILIZATION  = 40
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# The actuator and the learning engine laid out flat take the lane's
+# utilization, which routed.
+ifneq ($(filter tdpd_act tdpd_learn,$(DESIGN_NAME)),)
+ifeq ($(strip $(PNR_HARD)),)
+export CORE_UTILIZATION = 40
+endif
+endif
+
 # -----------------------------------------------------------------------------
 # Units with hard blocks
 # -----------------------------------------------------------------------------
