@@ -214,6 +214,32 @@ eq-routed-%: FORCE
 	@$(call eq_run,$(EQ_DIR)/routed-$*); status=$$?; \
 	 echo "eq-routed-$*: $$(head -1 $(EQ_DIR)/routed-$*/result)"; exit $$status
 
+# eq-body-NAME proves the body run of unit NAME (pnr-body-NAME) equal to the
+# unit's RTL. The routed body is joined again to the hard block instances of
+# its synthesis (syn/pnr/body_stitch.py), and the blocks are boxes in both
+# designs, compared at their pins. BODY_RUN is the folder of the body run.
+BODY_RUN ?= $(BUILD)/pnr/$*_body
+
+eq-body-%: FORCE
+	@test -s $(BODY_RUN)/results/6_final.v || { echo "eq-body-$*: no routed netlist in $(BODY_RUN)"; exit 1; }
+	@rm -rf $(EQ_DIR)/body-$*
+	@mkdir -p $(EQ_DIR)/body-$*/in $(EQ_DIR)/body-$*/src
+	@find $(ROUTED_ROOT)/rtl -newer $(BODY_RUN)/synth/$*.v -type f > $(EQ_DIR)/body-$*/newer.txt; \
+	 test ! -s $(EQ_DIR)/body-$*/newer.txt || \
+	   echo "eq-body-$*: note, $$(wc -l < $(EQ_DIR)/body-$*/newer.txt) sources are newer than the netlist (newer.txt)"
+	@hard=$$(sed -n 's/^hard blocks //p' $(BODY_RUN)/synth/synth.rpt | tr -d ','); \
+	 test -n "$$hard" || { echo "eq-body-$*: no hard blocks in $(BODY_RUN)/synth/synth.rpt"; exit 1; }; \
+	 echo "eq-body-$*: hard blocks compared at their pins: $$hard"; \
+	 cp -r $(BODY_RUN)/synth/stages $(EQ_DIR)/body-$*/in/stages && \
+	 cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/body-$*/src/ && \
+	 $(call eq_reference,$*,$(EQ_DIR)/body-$*/src,$(EQ_DIR)/body-$*/in,,$$hard) && \
+	 $(PYTHON) syn/pnr/body_stitch.py $(BODY_RUN)/synth/$*.v $(BODY_RUN)/results/6_final.v \
+	   $(EQ_DIR)/body-$*/in/$*.ref.v.boxes $(EQ_DIR)/body-$*/in/$*.v --hard $$hard
+	@$(call eq_job,$(EQ_DIR)/body-$*,$*,$*.v,stages)
+	@sha256sum $(BODY_RUN)/results/6_final.v > $(EQ_DIR)/body-$*/netlist.sha256
+	@$(call eq_run,$(EQ_DIR)/body-$*); status=$$?; \
+	 echo "eq-body-$*: $$(head -1 $(EQ_DIR)/body-$*/result)"; exit $$status
+
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized block (outside CI)
 # -----------------------------------------------------------------------------
