@@ -218,6 +218,9 @@ eq-routed-%: FORCE
 # unit's RTL. The routed body is joined again to the hard block instances of
 # its synthesis (syn/pnr/body_stitch.py), and the blocks are boxes in both
 # designs, compared at their pins. BODY_RUN is the folder of the body run.
+# The stages of synthesis name the blocks but do not define them, so the
+# copies given as hints get the box declarations, without which the checker
+# leaves them out.
 BODY_RUN ?= $(BUILD)/pnr/$*_body
 
 eq-body-%: FORCE
@@ -234,7 +237,8 @@ eq-body-%: FORCE
 	 cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/body-$*/src/ && \
 	 $(call eq_reference,$*,$(EQ_DIR)/body-$*/src,$(EQ_DIR)/body-$*/in,,$$hard) && \
 	 $(PYTHON) syn/pnr/body_stitch.py $(BODY_RUN)/synth/$*.v $(BODY_RUN)/results/6_final.v \
-	   $(EQ_DIR)/body-$*/in/$*.ref.v.boxes $(EQ_DIR)/body-$*/in/$*.v --hard $$hard
+	   $(EQ_DIR)/body-$*/in/$*.ref.v.boxes $(EQ_DIR)/body-$*/in/$*.v --hard $$hard && \
+	 for stage in $(EQ_DIR)/body-$*/in/stages/*.v; do cat $(EQ_DIR)/body-$*/in/$*.ref.v.boxes >> $$stage; done
 	@$(call eq_job,$(EQ_DIR)/body-$*,$*,$*.v,stages)
 	@sha256sum $(BODY_RUN)/results/6_final.v > $(EQ_DIR)/body-$*/netlist.sha256
 	@$(call eq_run,$(EQ_DIR)/body-$*); status=$$?; \
