@@ -125,6 +125,15 @@ pnr-body-%: FORCE
 	@$(call pnr_flow,$*,$(BUILD)/pnr/$*_body)
 	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*_body
 
+# pnr-flat-NAME lays out unit NAME whole, with no hard block, in
+# build/pnr/NAME_flat, with the unit constraints of every unit taken whole.
+pnr-flat-%: PNR_HARD =
+
+pnr-flat-%: FORCE
+	@$(call pnr_synth,$*,$(BUILD)/pnr/$*_flat)
+	@$(call pnr_flow,$*,$(BUILD)/pnr/$*_flat)
+	@$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*_flat
+
 .PHONY: pnr-blocks pnr-hier
 pnr-blocks: $(PNR_BLOCKS:%=pnr-%)
 	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(BUILD)/pnr/%) > $(BUILD)/pnr/blocks.rpt; \
@@ -204,6 +213,36 @@ eq-routed-%: FORCE
 	@sha256sum $(EQ_DIR)/routed-$*/in/$*.v > $(EQ_DIR)/routed-$*/netlist.sha256
 	@$(call eq_run,$(EQ_DIR)/routed-$*); status=$$?; \
 	 echo "eq-routed-$*: $$(head -1 $(EQ_DIR)/routed-$*/result)"; exit $$status
+
+# eq-body-NAME proves the body run of unit NAME (pnr-body-NAME) equal to the
+# unit's RTL. The routed body is joined again to the hard block instances of
+# its synthesis (syn/pnr/body_stitch.py), and the blocks are boxes in both
+# designs, compared at their pins. BODY_RUN is the folder of the body run.
+# The stages of synthesis name the blocks but do not define them, so the
+# copies given as hints get the box declarations, without which the checker
+# leaves them out.
+BODY_RUN ?= $(BUILD)/pnr/$*_body
+
+eq-body-%: FORCE
+	@test -s $(BODY_RUN)/results/6_final.v || { echo "eq-body-$*: no routed netlist in $(BODY_RUN)"; exit 1; }
+	@rm -rf $(EQ_DIR)/body-$*
+	@mkdir -p $(EQ_DIR)/body-$*/in $(EQ_DIR)/body-$*/src
+	@find $(ROUTED_ROOT)/rtl -newer $(BODY_RUN)/synth/$*.v -type f > $(EQ_DIR)/body-$*/newer.txt; \
+	 test ! -s $(EQ_DIR)/body-$*/newer.txt || \
+	   echo "eq-body-$*: note, $$(wc -l < $(EQ_DIR)/body-$*/newer.txt) sources are newer than the netlist (newer.txt)"
+	@hard=$$(sed -n 's/^hard blocks //p' $(BODY_RUN)/synth/synth.rpt | tr -d ','); \
+	 test -n "$$hard" || { echo "eq-body-$*: no hard blocks in $(BODY_RUN)/synth/synth.rpt"; exit 1; }; \
+	 echo "eq-body-$*: hard blocks compared at their pins: $$hard"; \
+	 cp -r $(BODY_RUN)/synth/stages $(EQ_DIR)/body-$*/in/stages && \
+	 cp -r $(ROUTED_ROOT)/rtl $(EQ_DIR)/body-$*/src/ && \
+	 $(call eq_reference,$*,$(EQ_DIR)/body-$*/src,$(EQ_DIR)/body-$*/in,,$$hard) && \
+	 $(PYTHON) syn/pnr/body_stitch.py $(BODY_RUN)/synth/$*.v $(BODY_RUN)/results/6_final.v \
+	   $(EQ_DIR)/body-$*/in/$*.ref.v.boxes $(EQ_DIR)/body-$*/in/$*.v --hard $$hard && \
+	 for stage in $(EQ_DIR)/body-$*/in/stages/*.v; do cat $(EQ_DIR)/body-$*/in/$*.ref.v.boxes >> $$stage; done
+	@$(call eq_job,$(EQ_DIR)/body-$*,$*,$*.v,stages)
+	@sha256sum $(BODY_RUN)/results/6_final.v > $(EQ_DIR)/body-$*/netlist.sha256
+	@$(call eq_run,$(EQ_DIR)/body-$*); status=$$?; \
+	 echo "eq-body-$*: $$(head -1 $(EQ_DIR)/body-$*/result)"; exit $$status
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized block (outside CI)
