@@ -87,10 +87,12 @@ row is killed only by a failed check, a failed assertion or the cycle
 watchdog, and only where its test passes on the unmutated tree.
 `bash .ci/run` installs the Python packages at fixed versions into a
 virtual environment in `build/venv`, made with whichever `python3` is on
-`PATH`. It runs lint and elab, and then `make -k -j$(nproc) ci`, which runs
-the tests, coverage, the proofs and the mutants side by side in one make
-graph, the longest first, and fails when any of their summaries fails. It
-closes with the run's wall time and CPU time ("Tamarisk-DPD
+`PATH`. It then runs `make -k -j$(nproc) ci`, whose goals are `make test`,
+`make coverage`, `make formal`, `make mutants`, lint and elab in one make
+graph, the longest chains first. Each test's inputs are prepared once and
+serve its run, its coverage run and the planted faults that name it. It
+fails when any summary fails and closes with the jobs of most CPU time
+(`build/ci-jobs.log`) and the run's wall and CPU time ("Tamarisk-DPD
 verification", section "Continuous integration").
 
 The physical steps run outside CI and are described in the README of `syn/`
@@ -149,7 +151,7 @@ The figures below were measured on this release by the make target named.
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the actuator and the learning engine flat, from the config and constraints of the units taken whole, the same corners | the same | not reached, one attempt each: `tdpd_act` (1,156,758 cells) stopped in global placement when the shared machine ran short of memory (9.3 GB in the placer, 898 s); `tdpd_learn` (785,168 cells) was placed, then failed hold at 24,575 endpoints after its clock tree of 599 to 618 ps latency, and hold repair stopped at its buffer limit with -563 ps left (1,549 s, 10.8 GB) | `make pnr-flat-tdpd_act`, `make pnr-flat-tdpd_learn` |
 | Layout of the body logic of the two units alone, the same corners, on the present RTL | the same | both met: `tdpd_act` +1,489.8 ps setup at WC and +16.0 ps hold at BC, `tdpd_learn` +144.3 ps and +19.7 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
-| Routed netlists equal to their RTL | every proof passes, none undecided | 21 proved: the 9 units laid out whole (`tdpd_pachar` and `tdpd_stat` against their present RTL, the others against the RTL of release 1.1), `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine against their present RTL, the CFR generator and the other four sub-blocks against the RTL of release 1.0, which later releases do not change for them, and the actuator's body run joined again to its sub-blocks as boxes against the present RTL; the learning engine's body run has no finished proof (see the known issues) | `make eq-routed-NAME`, `make eq-body-tdpd_act` |
+| Routed netlists equal to their RTL | every proof passes, none undecided | 22 proved: the 9 units laid out whole (`tdpd_pachar` and `tdpd_stat` against their present RTL, the others against the RTL of release 1.1), `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine against their present RTL, the CFR generator and the other four sub-blocks against the RTL of release 1.0, which later releases do not change for them, and both body runs joined again to their sub-blocks as boxes against the present RTL | `make eq-routed-NAME`, `make eq-body-tdpd_act`, `make eq-body-tdpd_learn` |
 | Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 3,356,311-cell netlist of the present RTL: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
 | The same netlist with envelope tracking on | the codes of the model | `env_identity` passes: 6,000 output lines and every supply code equal to the model | `make gate GATE_CASE=env_identity` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
@@ -208,7 +210,7 @@ and the actuator and the learning engine by sub-block and body logic.
 Each line gives an issue and its reason.
 
 - `make synth` fails on the learning engine's own run, which misses 368.64 MHz by 39 ps by the synthesis estimate on its 64-bit tap accumulators, which synthesis builds as ripple chains (-322 ps by the ideal timer at the array's products). The whole block meets the clock by 40 ps by the estimate in two runs of the present RTL, against 2 ps short before, but short of the 60 ps of margin that the work aimed at against the scatter of runs on nearly the same RTL. Its worst paths by the ideal timer are listed above. The actuator alone meets by 8 ps (its worst ideal paths are the gain ramp commands into the gain copies, -268 ps, and the samples into the power rows' squares, -198 ps, both from ports with the 542 ps input budget) and the statistics unit by 5 ps (its latest path moved to the histogram's host read). This is the second round of work on the block's timing after the higher-effort runs of release 1.1, so the miss is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
-- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. The actuator's body run, joined again to its sub-blocks as boxes, is proved equal to the RTL (`make eq-body-tdpd_act`); the learning engine's proof was stopped twice before it ended (see the verification of layout in "Synthesis", section "Equivalence"). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1.
+- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1.
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
