@@ -141,11 +141,12 @@ The figures below were measured on this release by the make target named.
 | PAPR at 1e-4 CCDF and EVM with CFR, four stimulus seeds for each signal, every output sample equal to the model | 7.5 dB and 3 % or below | 7.44 to 7.45 dB and at most 2.88 % (100 MHz carrier), 7.44 to 7.45 dB and at most 2.80 % (four carriers over 400 MHz), at most 2 and 3 peaks of 2^20 samples dropped by stages A and B | `make test` (`cfr_papr_100m*`, `cfr_papr_400m*`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
-| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | 99.3 % of lines and 98.5 % of branches over all units, `tdpd_env` 100 % of both, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`) |
-| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | 172 of 173 bins hit, including the 20 bins of the envelope settings, codes and table writes; the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
-| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 2,506 s of wall time and 18,938 s of CPU time on the released tree: lint, elab, `make test` 225 passed and 0 failed, proofs, coverage and planted faults. Release 1.0 passed in 1,473 s to 3,733 s on the same kind of machine; see the known issues | `.ci/run` |
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | on the release 1.1 tree: 99.3 % of lines and 98.5 % of branches over all units, `tdpd_env` 100 % of both, lowest unit 97.0 % of lines (`tdpd_coef`) and 93.5 % of branches (`rtl/common`); not summed on the present tree, whose last CI run was stopped before its summary | `make coverage` (in `.ci/run`) |
+| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | on the release 1.1 tree: 172 of 173 bins hit, including the 20 bins of the envelope settings, codes and table writes; the other (`event_group.supervisor_event.saturated`) excluded; not summed on the present tree | `make coverage` (in `.ci/run`) |
+| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | not measured on the present tree: a run restricted to six cores beside other work had passed every one of its 173 finished jobs (42 of 228 tests, 123 coverage runs, lint, elab and four of the six proofs) after 70 minutes, with 21,052 s of CPU time spent, when it was stopped at the end of the work on this tree. The loop cases now take about 2,100 to 2,300 s of CPU time each. The release 1.1 tree passed in 2,506 s of wall time and 18,938 s of CPU time; see the known issues | `.ci/run` |
+| Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | no run on two cores finished; at the CPU time of the present tree (more than 21,000 s) it cannot | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
-| Planted faults (deliberate test bugs), 47 rows | every row killed or proved equivalent, at most two waived | 39 killed by a failed check, assertion or watchdog in the log (the six envelope rows M47 to M52 among them), 6 proved equivalent, 2 waived (M05, M14), none failed | `make mutants` (in `.ci/run`) |
+| Planted faults (deliberate test bugs), 48 rows | every row killed or proved equivalent, at most two waived | on the release 1.1 tree 39 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. Since then M23, M24 and M53 left the table (their lines are gone, or the fault does not build), M54 to M56 were drawn over the new actuator files, and M22, M30, M55 and M56 were killed and M54 proved equivalent in runs of their own; the table was not run whole on the present tree | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_pachar` (+492.5 ps, +18.8 ps) and `tdpd_stat` (+305.4 ps, +17.9 ps) laid out again on their re-pipelined RTL, the others on the RTL of release 1.1 | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
@@ -214,7 +215,7 @@ Each line gives an issue and its reason.
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
-- `.ci/run` does not reliably meet its aim of about half an hour on eight cores. On the released tree it passed in 2,506 s of wall time with 18,938 s of CPU time. The tree of release 1.0 took 1,473 s, 3,500 s and 3,733 s in three runs with 10,368 s, 25,360 s and 14,383 s of CPU time, with the same tests, so the time depends on the speed of the machine, which no run measured. At the slowest speed seen, on two cores, the CPU time alone would take about 211 minutes, more than the 120-minute limit of a CI run. No run on two cores was made.
+- `.ci/run` does not fit a machine of two cores and does not meet its aim of about half an hour on eight. Its preparations are now shared, its coverage builds joined and its planted faults reuse the prepared inputs, but the re-pipelined actuator and learning engine made every top-level simulation slower: the three closed-loop cases took about 2,100 to 2,300 s of CPU time each in the last run, against about 1,100 to 1,300 s before, and that run had spent 21,052 s of CPU time when it was stopped with most short tests and every planted fault still to run. No run restricted to two cores finished: five attempts were cut short (the disk filled up, an ordering fault of the make graph since fixed, runs waiting on a shared lock, and a last run that could not end in time). The cut left open is to run each short case once, where its Verilator coverage run could also serve as its test, which this project does not do because the simulator runs the tests. The CI time of the release 1.1 tree was 2,506 s of wall time with 18,938 s of CPU time on eight cores.
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
