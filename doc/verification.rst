@@ -3097,3 +3097,16 @@ of 4 to 11, its finished jobs had used 4,329 s of CPU time by the job log:
 1,662 s in 149 coverage runs, 1,557 s in the 18 coverage builds, 582 s in
 the six SymbiYosys proofs (455 s of them in ``tdpd_sup_recovery.cover``),
 405 s in the 202 preparations and 124 s in 31 tests.
+
+The tree with the re-pipelined actuator and learning engine was run once
+more, on a clean clone with an empty ``HOME`` under ``taskset -c 2-7``, so
+that ``nproc`` gave 6, beside a two-core run and an equivalence check. It
+was stopped after 70 minutes, when the work on the tree had to end, with
+173 jobs finished and none failed: 42 of the 228 tests, 123 coverage runs,
+lint, elab and four of the six proofs. Its job log then held 21,052 s of
+CPU time, 9,629 s of it in tests and 7,745 s in coverage runs. The three
+closed-loop cases took 2,073 to 2,269 s of CPU time each, against about
+1,100 to 1,300 s on the tree before, because every top-level simulation
+now carries the larger actuator and learning engine. The two-core run
+beside it was stopped after 41 minutes, once it was clear that it could
+not end in time.
