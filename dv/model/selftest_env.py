@@ -325,14 +325,19 @@ def write_reads(path, meta, offsets=None):
                                                               base + entry["complete"] + shift, base))
 
 
+def generated_case(folder, name):
+    """Case NAME written by the generator into FOLDER, and its case.json."""
+    outdir = os.path.join(folder, name)
+    subprocess.run([sys.executable, os.path.join(HERE, "make_case.py"), name, outdir],
+                   check=True, stdout=subprocess.DEVNULL)
+    with open(os.path.join(outdir, "case.json")) as handle:
+        return outdir, json.load(handle)
+
+
 def post_checks(check):
     print("envelope post-checks on synthetic dumps")
     with tempfile.TemporaryDirectory() as folder:
-        outdir = os.path.join(folder, "env_fir_sets")
-        subprocess.run([sys.executable, os.path.join(HERE, "make_case.py"), "env_fir_sets", outdir],
-                       check=True, stdout=subprocess.DEVNULL)
-        with open(os.path.join(outdir, "case.json")) as handle:
-            meta = json.load(handle)
+        outdir, meta = generated_case(folder, "env_fir_sets")
         arrays = np.load(os.path.join(outdir, "model.npz"))
         valid, codes, _ = envcheck._expect(outdir)
         dump = os.path.join(outdir, "env_dump.txt")
@@ -385,11 +390,7 @@ def write_tries(outdir, meta, end=20, offset=1, changed=None):
 def protection_check(check):
     print("envelope protection post-check on synthetic outcomes")
     with tempfile.TemporaryDirectory() as folder:
-        outdir = os.path.join(folder, "env_protect_end")
-        subprocess.run([sys.executable, os.path.join(HERE, "make_case.py"), "env_protect_end", outdir],
-                       check=True, stdout=subprocess.DEVNULL)
-        with open(os.path.join(outdir, "case.json")) as handle:
-            meta = json.load(handle)
+        outdir, meta = generated_case(folder, "env_protect_end")
         write_tries(outdir, meta)
         ok, text = envcheck.run("env_protection", meta, None, outdir)
         check(ok, "env_protection passes the outcomes of D + 20: %s" % text)
