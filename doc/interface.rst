@@ -12,8 +12,8 @@ by direct learning from an observation receiver. The algorithm follows the
 thesis "An FPGA Implementation of Adaptive Linearization of Power Amplifiers"
 (Sections 2.2 to 2.4). This document specifies everything that is seen at
 the ports and registers. It is the reference from which the transaction-level
-model and the tests are written. It describes release 1.1 of the block,
-whose ``VERSION`` register reads 0x00010001.
+model and the tests are written. It describes release 1.2 of the block,
+whose ``VERSION`` register reads 0x00010002.
 
 .. include:: interface/ports.rst
 .. include:: interface/transmit.rst
@@ -26,4 +26,5 @@ whose ``VERSION`` register reads 0x00010001.
 .. include:: interface/supervisor.rst
 .. include:: interface/statistics.rst
 .. include:: interface/envelope.rst
+.. include:: interface/subnyquist.rst
 .. include:: interface/registers.rst

@@ -38,7 +38,7 @@
 #define TDPD_ID_RESET                       0x54445044u
 
 #define TDPD_VERSION                        0x004u        /* Block version */
-#define TDPD_VERSION_RESET                  0x00010001u
+#define TDPD_VERSION_RESET                  0x00010002u
 #define TDPD_VERSION_MAJOR_SHIFT            16u
 #define TDPD_VERSION_MAJOR_MASK             0xFFFF0000u
 #define TDPD_VERSION_MINOR_SHIFT            0u
@@ -212,6 +212,12 @@
 #define TDPD_CAP_TIMEOUT                    0x158u        /* Trigger timeout in cycles */
 #define TDPD_CAP_TIMEOUT_RESET              0x00100000u
 
+#define TDPD_OBS_DECIMATION                 0x15Cu        /* Observation decimation log2 R, the ADC at 1474.56/R Msps */
+#define TDPD_OBS_DECIMATION_RESET           0u
+#define TDPD_OBS_DECIMATION_MASK            0x007u
+#define TDPD_OBS_DECIMATION_MIN             0u
+#define TDPD_OBS_DECIMATION_MAX             3u
+
 #define TDPD_ALIGN_WINDOW                   0x160u        /* Correlation window in samples */
 #define TDPD_ALIGN_WINDOW_RESET             4096u
 #define TDPD_ALIGN_WINDOW_MASK              0x1FFFu
@@ -269,7 +275,7 @@
 #define TDPD_SUP_DIVERGENCE_MARGIN_RESET    0x100u
 #define TDPD_SUP_DIVERGENCE_MARGIN_MASK     0xFFFFu
 
-#define TDPD_SUP_OBS_POWER_FLOOR            0x1ACu        /* Minimum observation power */
+#define TDPD_SUP_OBS_POWER_FLOOR            0x1ACu        /* Minimum mean observation power per written sample */
 #define TDPD_SUP_OBS_POWER_FLOOR_RESET      0x00100000u
 
 #define TDPD_SUP_RETRY_INTERVAL             0x1B0u        /* Retry interval in cycles */
@@ -655,6 +661,8 @@
 #define TDPD_ALIGN_STATUS_DELAY_HOLD        (1u << 10)
 #define TDPD_ALIGN_STATUS_PASS_SHIFT        12u
 #define TDPD_ALIGN_STATUS_PASS_MASK         0x3000u
+#define TDPD_ALIGN_STATUS_DECIMATION_SHIFT  14u
+#define TDPD_ALIGN_STATUS_DECIMATION_MASK   0xC000u
 #define TDPD_ALIGN_STATUS_MANUAL            (1u << 16)
 #define TDPD_ALIGN_REASON_OK                0u            /* Alignment passed */
 #define TDPD_ALIGN_REASON_QUALITY           1u            /* Normalized peak below the quality limit */
@@ -978,9 +986,11 @@
 #define TDPD_CAP_STATUS_REASON_SHIFT        4u
 #define TDPD_CAP_STATUS_REASON_MASK         0x070u
 #define TDPD_CAP_STATUS_MANUAL              (1u << 8)
+#define TDPD_CAP_STATUS_DECIMATION_SHIFT    10u
+#define TDPD_CAP_STATUS_DECIMATION_MASK     0xC00u
 #define TDPD_CAP_REASON_OK                  0u            /* All samples written */
 #define TDPD_CAP_REASON_GAP                 1u            /* A u or y group to be written is not valid */
-#define TDPD_CAP_REASON_OBS_MISS            2u            /* An observation beat to be written is not valid */
+#define TDPD_CAP_REASON_OBS_MISS            2u            /* An observation beat to be written is not valid, or at R > 1 a beat off its due edges */
 #define TDPD_CAP_REASON_TIMEOUT             3u            /* No window triggered in time */
 #define TDPD_CAP_REASON_STOPPED             4u            /* A stop arrived while busy */
 
@@ -997,6 +1007,16 @@
 
 #define TDPD_CAP_START_CYCLE                0x014u        /* Edge of u(0) in the last triggered capture */
 #define TDPD_CAP_START_CYCLE_RESET          0u
+
+#define TDPD_CAP_OBS_ENERGY_LO              0x018u        /* Result observation energy bits 31:0 */
+#define TDPD_CAP_OBS_ENERGY_LO_RESET        0u
+
+#define TDPD_CAP_OBS_ENERGY_HI              0x01Cu        /* Result observation energy bits 45:32 */
+#define TDPD_CAP_OBS_ENERGY_HI_RESET        0u
+#define TDPD_CAP_OBS_ENERGY_HI_MASK         0x3FFFu
+
+#define TDPD_CAP_OBS_FIRST                  0x020u        /* Result n_0, full-rate index of the first observation sample, signed */
+#define TDPD_CAP_OBS_FIRST_RESET            0u
 
 /* events of window 12, in IRQ_STATUS3 */
 #define TDPD_EVENT_CAP_DONE                 0u            /* A capture ended with CAP_OK */

@@ -7,7 +7,10 @@ unambiguous. It then streams the captured block as (u, y_c, z) tuples, in
 which y_c is the captured actuator output and z is the observation shifted
 by the measured delay with an 8-tap Farrow interpolator and multiplied by a
 complex normalization factor. The same block can be streamed several times,
-once for the evaluate sums and then to the engines.
+once for the evaluate sums and then to the engines. With a decimated
+observation the observation is not interpolated. The unit moves u and y_c
+to the observation instants instead, and z is zero between them (Section
+"Decimated observation" below).
 
 Notation
 --------
@@ -21,6 +24,16 @@ below is on integers. floor() rounds toward minus infinity, sat_N() clamps
 to the signed N-bit range, and a complex product is formed exactly as
 (a + jb)(c + jd) = (ac - bd) + j(ad + bc). Samples are the 16-bit integers of
 the port format.
+
+At decimation R > 1 (Capture section, "Decimated observation") the
+observation buffer holds J ADC samples, and sample j stands at the
+full-rate index n_0 + jR. The unit then works on the full-rate sequence
+that holds ADC sample j at index n_0 + jR and zero at every other index,
+and o(i) denotes that sequence in every formula of this section. An index
+of the form n_0 + jR with j from 0 to J - 1 is an observed position. At
+R = 1 every index is observed. R and n_0 are the capture unit's
+``decimation`` and ``obs_first``, taken at the start of every correlation
+and kept for the stream passes of its block.
 
 The unit derives three lengths from L and the programmed window
 (``ALIGN_WINDOW``) at the start of a correlation.
@@ -57,12 +70,19 @@ The unit also forms the two window energies
 
 .. math::
 
-   E_u = \sum_{n=0}^{W-1} |u(n)|^2, \qquad
+   E_u = \sum_{n \in U} |u(n)|^2, \qquad
    E_o = \sum_{n=0}^{W-1} |o(n + 3 + 32 p_{pk})|^2
 
 where p_pk = floor((l_pk + 257) / 32) is the pass that holds the peak lag
-l_pk. E_o is the observation energy at the first lag of that pass, which is
-within 31 samples of the peak, and is used only for the quality figure.
+l_pk, and U holds the n from 0 to W - 1 with (n - rho) mod R = 0, where
+rho = (n_0 - 260 - l_pk) mod R. E_o is the observation energy at the first
+lag of that pass, which is within 31 samples of the peak, and is used only
+for the quality figure. At R = 1, rho is 0 and E_u sums every u
+sample of the window. At R > 1, E_u sums only the u samples that meet an
+observed position at the peak lag, the same samples whose products form
+c(l_pk), and E_o has about W / R nonzero terms. The quality figure q below
+is therefore close to 1.0 for a noiseless observation at every R. At R > 1
+each c(l) sums about W / R products.
 
 The lags are computed by 32 complex lag lanes in 17 passes. Pass p
 (0 to 16) computes lags -257 + 32p + j for lanes j = 0 to 31, and in its
@@ -100,10 +120,10 @@ f           0 if K = 0, else sign(Delta) floor((64 \|Delta\| + K) / (2K))
 ==========  =================================================================
 
 q is the normalized peak in units of 2^-16 (1.0 for a noiseless, perfectly
-correlated observation). kappa is the curvature of the peak in units of
-2^-16 of the peak. f is the parabola fraction in 1/64 sample (-32 to +32),
-from the vertex of the parabola through the peak and its two neighbours. It
-is the starting point of the refinement below.
+correlated observation, at every R). kappa is the curvature of the peak in
+units of 2^-16 of the peak. f is the parabola fraction in 1/64 sample (-32
+to +32), from the vertex of the parabola through the peak and its two
+neighbours. It is the starting point of the refinement below.
 
 The checks are made in the order below against the limits ``ALIGN_QUALITY``,
 ``ALIGN_UNIQUE_RATIO`` and ``ALIGN_MIN_CURVATURE`` of the configuration
@@ -285,11 +305,13 @@ For n = 0 to B - 1 the stream delivers the tuple (u(n), y(n), z(n)) with
 per component, where N is the applied complex normalization factor (18-bit
 components, 15 fraction bits) described below. With l_i between -257 and
 +256 the interpolator reads observation indices 0 to L - 9 only, so stale
-observation data from an earlier capture is never read.
+observation data from an earlier capture is never read. Every tuple has
+its ``observed`` flag high at R = 1.
 
 The stream runs at up to one tuple per cycle through ``tdpd_aligned_if``.
-``first`` marks n = 0 and ``last`` marks n = B - 1. A tuple is held with
-``valid`` high until it is taken, and it is taken in the cycle in which
+``first`` marks the first tuple of the block and ``last`` the last. A tuple
+is held with ``valid`` high until it is taken, and it is taken in the cycle
+in which
 every engine named by ``take_pachar`` and ``take_learn`` has its ready high.
 The take flags depend on the pass, as the table below gives.
 
@@ -304,11 +326,63 @@ Pass               ``take_pachar``  ``take_learn``  Sums
 In the evaluate pass no engine is named, so the block streams at one tuple
 per cycle whenever the read port keeps up.
 
+Decimated observation
+---------------------
+
+At R > 1 the observation samples alias, so they cannot be interpolated.
+The correlation, the checks, the refinement, the delay hold and the phase
+measurement run as above on the sequence o with its zeros, and the applied
+delay d_a is used the other way round. The observation samples are kept at
+their instants, and u and y are moved to those instants by two reference
+interpolators with the taps of the Farrow interpolator above.
+
+The reference interpolators work at the integer lag l_r and the fraction
+m_r of the delay -m / 64, where l_i and m are those of the applied delay as
+above. For m = 0, l_r and m_r are both 0. Otherwise l_r = -1 and
+m_r = 64 - m. The taps h_r(k), k = -3 to +4, are evaluated at m_r with the
+table and the rounding of the Farrow interpolator.
+
+For t = 0 to B - 1 the stream delivers the tuple of the full-rate index
+n = t + 4, so the block starts at index 4 and ends at index B + 3 =
+L - 525. The tuple holds u and y moved by the reference interpolators,
+
+.. math::
+
+   x_u(n) = \sum_{k=-3}^{4} h_r(k)\, u(n + l_r + k), \qquad
+   \hat u(n) = \mathrm{sat}_{16}(\lfloor (x_u(n) + 2^{15}) / 2^{16} \rfloor)
+
+per component, and \hat y(n) formed from y in the same way. \hat u(n) is u
+at the instant n - m / 64, which is the instant of the observation index
+i = n + 260 + l_i. When i is an observed position n_0 + jR, the tuple's
+``observed`` flag is high and
+
+.. math::
+
+   z(n) = \mathrm{sat}_{16}(\lfloor (o_j\, N + 2^{14}) / 2^{15} \rfloor)
+
+per component, where o_j is the 16-bit ADC sample j. Otherwise the flag is
+low and z(n) is zero. Because B is a multiple of 16, exactly B / R tuples of
+a block are observed.
+
+The interpolators read u and y at indices 0 to L - 521 and the stream reads
+the observation at the full-rate indices 7 to L - 9. Both ranges lie inside
+the data written in the capture, which covers the full-rate indices from
+n_0 (0 or less) to at least L - R + 1, so no tap and no observation of an
+earlier capture is read. The correlation reads the full-rate indices 3 to
+W + 516, which lie inside the same range.
+
+Because o is zero between its observed positions, the interpolated
+correlation A(d) of the refinement is the correlation of the observation
+samples with u moved by the reference interpolator to the delay d / 64, so
+the refinement balances the same quantity as at R = 1.
+
 Evaluate sums
 -------------
 
-The evaluate pass forms the sums below over n = 0 to B - 1, exactly and
-unsigned.
+The evaluate pass forms the sums below over the tuples of the block whose
+``observed`` flag is high, exactly and unsigned. In them u(n) is the u of
+the tuple, which is \hat u(n) at R > 1. At R = 1 the sums run over every
+tuple, n = 0 to B - 1.
 
 ================  ======  ===================================
 Port              Width   Sum
@@ -318,9 +392,9 @@ Port              Width   Sum
 ``obs_energy``    48      sum of \|z(n)\|^2
 ================  ======  ===================================
 
-It also forms the cross sum S = sum of z(n) u*(n), exactly and signed, and
-the residual complex gain g = S / ``ref_energy`` as two signed 16-bit
-components with 14 fraction bits. Each component is
+It also forms the cross sum S = sum of z(n) u*(n) over the same tuples,
+exactly and signed, and the residual complex gain g = S / ``ref_energy`` as
+two signed 16-bit components with 14 fraction bits. Each component is
 sign(S) min(32767, floor(2^14 \|S\| / ``ref_energy``)), and it is zero when
 ``ref_energy`` is zero. The system NMSE is ``err_energy`` / ``ref_energy``,
 and the supervisor forms it.
@@ -402,7 +476,9 @@ it and held until the next start.
 Pass at ``start``   Action
 ==================  ===========================================================
 ``PASS_EVALUATE``   Correlation over the capture of length ``cap_length``,
-                    checks, then on success the evaluate stream
+                    with the capture unit's ``decimation`` and
+                    ``obs_first``, checks, then on success the evaluate
+                    stream
 ``PASS_CHAR``       Stream of the block of the last successful correlation
 ``PASS_LEARN``      Stream of the block of the last successful correlation
 ==================  ===========================================================
@@ -424,7 +500,8 @@ taken is withdrawn in the same way, and its word is never read.
 
 A manual pass can also be started through the register window while
 ``busy`` is low. It runs as an evaluate pass over the capture of the length
-held in ``LENGTH``, updates the results and the status register, and
+held in ``LENGTH``, with the capture unit's ``decimation`` and
+``obs_first``. It updates the results and the status register, and it
 leaves ``done`` on ``tdpd_alignctl_if`` low. Firmware should start it only
 while adaptation is stopped.
 
@@ -447,7 +524,7 @@ w) of one buffer. Up to 24 requests are outstanding, and responses return
 in request order. The requests of each buffer are issued in increasing word
 order, and the three buffers are interleaved in round-robin order among
 those whose receive queue has space. No request addresses a word at or
-beyond L / 4. The words read are listed in the table below.
+beyond L / 4. The words read at R = 1 are listed in the table below.
 
 ==============  ========  ===========================================================
 Phase           Buffer    Words
@@ -457,6 +534,15 @@ Pass p          o         floor((3 + 32p) / 4) to floor(min(W + 33 + 32p, W + 51
 Stream          u, y      0 to B/4 - 1
 Stream          o         floor((257 + l_i) / 4) to floor((B + 263 + l_i) / 4)
 ==============  ========  ===========================================================
+
+At R > 1 the u words of a pass are the same. The stream reads the u and y
+words 0 to B/4 + 1. For the observation, a range a to b of full-rate
+indices is read as the words floor(j_a / 4) to floor(j_b / 4), with
+j_a = ceil((a - n_0) / R) and j_b = floor((b - n_0) / R), the first and
+last ADC sample in the range. The ranges are 3 + 32p to
+min(W + 33 + 32p, W + 516) for pass p and 264 + l_i to B + 263 + l_i for
+the stream. No observation request addresses a word at or beyond
+L / (4R) + 1.
 
 With W = 4096 and a read port that accepts every request, a correlation with
 its checks, the refinement, the phase measurement and the tap evaluation
@@ -475,9 +561,10 @@ reads 16384 after reset and every other register reads zero, because reset
 clears every result, the holds and N. LAG, FRACTION, PEAK, SIDE, QUALITY,
 CURVATURE, PHASE, WINDOW, CYCLES and PARABOLA are updated when the checks of
 an evaluate pass end, whether they pass or fail. DELAY changes only with
-d_a, so it keeps the last applied delay after a failure. BLOCK and the
-evaluate sums are updated when its stream ends, and GAIN after them. NORM_RE
-and NORM_IM show the applied factor N. All results hold until they are next
+d_a, so it keeps the last applied delay after a failure. STATUS[15:14]
+takes r at the start of every correlation. BLOCK and the evaluate sums are
+updated when its stream ends, and GAIN after them. NORM_RE and NORM_IM show
+the applied factor N. All results hold until they are next
 updated, so a stopped pass, a stream pass or a correlation refused for its
 length changes none of them. After failed checks the figures that were not
 formed read zero. These are kappa after an ``ALIGN_QUALITY``, ``ALIGN_EDGE``
@@ -492,6 +579,7 @@ Offset   Name          Access  Content
 0x008    STATUS        RO      [0] busy, [1] done since the last start, [2] fail,
                                [6:4] reason, [8] phase hold set, [9] block valid,
                                [10] delay hold set, [13:12] pass,
+                               [15:14] r of the last correlation,
                                [16] last pass was manual
 0x00C    LAG           RO      l_pk, signed
 0x010    FRACTION      RO      r, signed

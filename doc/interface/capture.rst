@@ -8,9 +8,9 @@ The capture unit records a block of L samples of three streams into three
 buffers of 16,384 samples each: the actuator input u, the block output y and
 the observation. It is armed by the supervisor or by firmware, waits until
 the mean power of u over a window lies between two thresholds, and then
-writes the three buffers at full rate. The buffers are read afterwards by the
-alignment unit through the engine read port and by software through three
-APB windows.
+writes u and y at full rate and the observation at the rate of the
+observation ADC. The buffers are read afterwards by the alignment unit
+through the engine read port and by software through three APB windows.
 
 Time is counted in rising edges of ``clk``. Edge 0 is the first rising edge
 at which ``rst_n`` is sampled high, and the group of a stream sampled at edge
@@ -47,6 +47,8 @@ Field                        Symbol  Use
 ``CAP_LOOP_DELAY``           D       Coarse loop delay from u to the observation, in samples
 ``CAP_OVERRANGE``            T       Overrange threshold
 ``CAP_TIMEOUT``              T_out   Trigger timeout in cycles, 0 for none
+``OBS_DECIMATION``           r       Observation decimation R = 2^r (Section "Decimated
+                                     observation")
 ===========================  ======  =====================================================
 
 Arming
@@ -119,7 +121,8 @@ in the same cycle as u(n). The 72 groups between the trigger window and u(0)
 give the trigger its pipeline and let the observation start up to 260
 samples ahead of u(0). Samples outside the written range keep their earlier
 values. ``CAP_START_CYCLE`` holds e + 72, the edge of u(0), as a 32-bit
-count that wraps.
+count that wraps. At R > 1 the observation buffer is filled as Section
+"Decimated observation" gives.
 
 Every buffer is 4,096 words of 128 bits, and word w holds the samples
 4w to 4w + 3 with sample 4w + l in bits [32l + 31:32l]. Each sample holds
@@ -134,8 +137,8 @@ e + max(94, 9 + floor(D / 4)) + W + 1, and every buffer write has completed
 by then.
 
 A capture that meets one of the conditions below ends early with its reason,
-length 0 and overrange count 0. The buffers then hold a mix of new and old
-samples. For a gap or a stop the done cycle is the cycle after the edge that
+length 0, overrange count 0, observation energy 0 and n_0 = 0. The buffers
+then hold a mix of new and old samples. For a gap or a stop the done cycle is the cycle after the edge that
 sampled the condition, and for a missing observation beat it comes at most
 two cycles later than that. For a timeout it is the cycle after edge
 e_j + 8 of the expired window. When conditions meet in one cycle, the reason
@@ -146,7 +149,8 @@ Code  Reason            Condition
 ====  ================  =============================================================
 0     ``CAP_OK``        All samples written
 1     ``CAP_GAP``       A u or y group to be written is not valid
-2     ``CAP_OBS_MISS``  An observation beat that holds a sample to be written is not valid
+2     ``CAP_OBS_MISS``  An observation beat that holds a sample to be written is not valid,
+                        or at R > 1 a beat breaks the rules of "Decimated observation"
 3     ``CAP_TIMEOUT``   No window triggered in time, as the Trigger section defines
 4     ``CAP_STOPPED``   A stop arrived while busy
 ====  ================  =============================================================
@@ -165,6 +169,72 @@ and T is unsigned. Each overranged sample counts once. The count of a
 complete capture is at most 16,384 and is reported with the result. A
 threshold of 0 counts every sample.
 
+Observation energy
+------------------
+
+The capture sums the power I^2 + Q^2 of every observation sample that it
+writes, with the 16-bit components taken as signed integers, into the
+observation energy E_obs. The sum is exact. It has at most 16,384 terms of
+at most 2^31 each, so it fits 46 bits. E_obs of a complete capture is
+reported with the result and read in ``CAP_OBS_ENERGY_LO`` and
+``CAP_OBS_ENERGY_HI``. The supervisor compares it with the power floor
+before it starts the alignment (Supervisor section, "Capture cycle").
+
+Decimated observation
+---------------------
+
+The observation ADC can run at 1474.56/R Msps, with R = 2^r and r the value
+of ``OBS_DECIMATION`` copied at the arm. At r = 0 the rules of the sections
+above hold as written and n_0 is 0. At R = 2, 4 or 8 the ADC drives
+``s_axis_obs`` as an isochronous stream, one valid beat every R cycles. A
+beat holds four consecutive ADC samples, sample 0 the earliest, R full-rate
+samples apart. ADC sample l of a beat accepted at edge k is taken as
+observation sample 4k + lR of the full-rate numbering used above, so a beat
+stands for the R cycles that begin at its edge.
+
+Let s_0 = 4 (e + 72) + D - 260 be the observation sample that a capture at
+R = 1 writes first, and k_0 = e + 7 + floor(D / 4) the edge of its beat.
+The first beat of a capture at R > 1 is the valid beat accepted at an edge
+k_1 from k_0 - R + 1 to k_0. A beat is then due at every edge k_1 + tR,
+t = 1 to L / (4R). The capture writes the J = L / R + 4 ADC samples of the
+first beat and the due beats, the last of which is accepted at edge
+k_1 + L / 4. Beat t goes to word t of the observation
+buffer, sample l in lane l, so ADC sample j of the capture is lane j mod 4
+of word j div 4. Words from L / (4R) + 1 on keep their earlier contents.
+
+Index n of the observation buffer at R = 1 holds the sample D - 260 samples
+after u(n). In that index space, which is the one of u and y, ADC sample j
+stands at the full-rate index n_0 + jR with
+
+.. math::
+
+   n_0 = 4 k_1 - s_0 = 4 (k_1 - k_0) - (D - 4 \lfloor D / 4 \rfloor)
+
+so n_0 lies between -(4R - 1) and 0, and the observation starts at least
+260 samples ahead of u(0), as at R = 1. The written samples cover the
+full-rate indices n_0 to n_0 + (J - 1) R, which include every index from
+0 to L - R + 1. The capture reports n_0 with its result (``obs_first`` and
+``CAP_OBS_FIRST``). The overrange count and E_obs are taken over the J
+written samples.
+
+At R > 1 the capture aborts with ``CAP_OBS_MISS`` in each of the three
+cases below.
+
+1. No valid beat is accepted at the edges k_0 - R + 1 to k_0. The condition
+   is sampled at edge k_0.
+2. No valid beat is accepted at a due edge.
+3. A valid beat is accepted at an edge between k_1 and k_1 + L / 4 that is
+   not a due edge.
+
+Valid beats before edge k_0 - R + 1 and after edge k_1 + L / 4 are not
+checked. A link that delivers no beat therefore ends the capture at edge
+k_0, and an ADC
+that runs at a rate other than the one that ``OBS_DECIMATION`` gives makes
+the capture abort rather than write a wrong block. The done cycle of an
+abort follows "Completion and aborts". A capture at R > 1 that writes every
+sample ends in the cycle after edge max(e + 95 + W, k_1 + W + 4), with
+W = L / 4, and every buffer write has completed by then.
+
 Capture control interface
 -------------------------
 
@@ -179,12 +249,19 @@ Signal               Dir   Width  Function
 ``busy``             out   1      A capture is armed or in progress
 ``done``             out   1      One-cycle pulse at the end of every capture
 ``reason``           out   3      Result reason
-``length``           out   15     Samples written, L or 0
+``length``           out   15     Samples of u and y written, L or 0
 ``overrange_count``  out   16     Overranged observation samples
+``obs_energy``       out   46     Observation energy E_obs
+``obs_first``        out   6      n_0, signed
+``decimation``       out   2      r of the current or last capture
 ===================  ====  =====  ===========================================
 
 The done pulse follows every capture, including manual ones, so the
-supervisor must not arm while busy is high.
+supervisor must not arm while busy is high. ``obs_energy`` and
+``obs_first`` belong to the result. ``decimation`` is the value of r copied
+at the arm and holds until the next arm, and it is 0 after reset. The
+alignment unit takes ``decimation`` and ``obs_first`` at the start of every
+correlation.
 
 Capture window
 --------------
@@ -202,6 +279,9 @@ Offset  Name                     Access  Function
 0x0C    ``CAP_OVERRANGE_COUNT``  RO      Result overrange count, bits [15:0]
 0x10    ``CAP_WINDOW_POWER``     RO      Mean power of the last evaluated window
 0x14    ``CAP_START_CYCLE``      RO      Edge of u(0) in the last triggered capture
+0x18    ``CAP_OBS_ENERGY_LO``    RO      Result observation energy, bits [31:0]
+0x1C    ``CAP_OBS_ENERGY_HI``    RO      Result observation energy, bits [45:32] in [13:0]
+0x20    ``CAP_OBS_FIRST``        RO      Result n_0, signed, sign-extended to 32 bits
 ======  =======================  ======  ===============================================
 
 ``CAP_CONTROL`` acts on the bits of byte 0 only when ``pstrb[0]`` is set.
@@ -216,6 +296,7 @@ Bits     Name            Function
 2        ``DONE``        The last capture has ended, cleared by the next arm
 6:4      ``REASON``      Result reason
 8        ``MANUAL``      The current or last capture was armed by firmware
+11:10    ``DECIMATION``  r of the current or last capture
 =======  ==============  ======================================================
 
 A write to a read-only register or to an offset that the table does not list,
@@ -234,7 +315,8 @@ Buffer windows
 
 The buffers are read over APB at the bases in the table below, one 32-bit
 word per sample. The word at byte offset 4n holds sample n, I in bits [15:0]
-and Q in bits [31:16].
+and Q in bits [31:16]. At R > 1 the word at byte offset 4j of the
+observation window holds ADC sample j of the capture.
 
 =======  ===========  =======================
 Base     Buffer       Samples

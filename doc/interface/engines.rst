@@ -4,7 +4,11 @@ Estimation engines
 Two engines estimate from the aligned stream. The PA characterization engine
 fits a model of the PA to the captured actuator output and the observation,
 and the predistorter learning engine uses that model to update the
-predistorter.
+predistorter. Both engines take every tuple of a block, so their histories,
+pipelines and pass schedules are the same at every observation decimation
+R. A tuple whose ``observed`` flag is low (Alignment section, "Decimated
+observation") carries no observation, and both engines take its error as
+zero. At R = 1 every tuple is observed.
 
 PA characterization
 -------------------
@@ -93,8 +97,9 @@ forms the model output and the error
 
    e(n) = \mathrm{sat}_{17}(\lfloor (2^{17} z(n) - A(n) + 2^{16}) / 2^{17} \rfloor)
 
-where A is exact (it stays below 2^50 in magnitude). It then updates every
-enabled slot with
+where A is exact (it stays below 2^50 in magnitude). When the ``observed``
+flag of the tuple is low, e(n) is zero instead, so no coefficient changes
+for that sample. The engine then updates every enabled slot with
 
 .. math::
 
@@ -128,8 +133,9 @@ Over the samples of a block the engine forms
    E_{err} = \sum_n |e(n)|^2, \qquad E_{ref} = \sum_n |z(n)|^2
 
 as unsigned integers with the LSB weight 2^-30, reported in 48 bits
-(``err_energy`` and ``ref_energy``). Each term is at most 2^33, so both sums
-are exact for blocks of up to 16384 samples. Longer blocks wrap modulo
+(``err_energy`` and ``ref_energy``). A tuple that is not observed has e(n)
+and z(n) at zero, so both sums run over the observed tuples only. Each term
+is at most 2^33, so both sums are exact for blocks of up to 16384 samples. Longer blocks wrap modulo
 2^48. The PA-model NMSE is E_err / E_ref. Note that e(n) is the error of the
 model before the update of sample n, as the LMS forms it.
 
@@ -298,8 +304,12 @@ PA model snapshot, the engine forms for every sample n
           \left[\phi_{pm}(y_w)(n) - \phi_{pm}(y_c)(n)\right]
 
 so e is the observed error while w equals the set that produced y_c, and it
-follows the model's prediction as w moves. With v_j = (j + 2) \|y_w\|^j the
-gradient terms are
+follows the model's prediction as w moves. At R > 1, u and y_c are the
+moved samples of the aligned stream, and at the start of a block y_w
+differs from y_c by the error of the reference interpolators on the
+actuator's nonlinear function (Sub-Nyquist observation section,
+"Interpolation error"). With v_j = (j + 2) \|y_w\|^j the gradient terms
+are
 
 .. math::
 
@@ -401,6 +411,12 @@ For m = 0 to M_pa the engine forms the model gains of both outputs
 
    e(n) = \mathrm{sat}_{17}(\mathrm{rnd}(2^{20}(u(n) - z(n)) - D(n), 20))
 
+When the ``observed`` flag of the tuple is low, e(n) is zero instead, and
+every beta_r(n) below is zero with it. y_w(n), D(n) and the per-sample terms
+are formed for every tuple, because later samples use them. The update is
+then the gradient of the squared error summed over the observed samples of
+the block.
+
 Per-sample terms
 ~~~~~~~~~~~~~~~~
 
@@ -492,9 +508,9 @@ of later samples proceed while the error of earlier ones is formed.
 Block sums
 ~~~~~~~~~~
 
-Over the block the engine forms E_err = sum of \|e(n)\|^2 and E_ref = sum of
-\|u(n)\|^2, unsigned with the LSB weight 2^-30 and 48 bits, exact for blocks
-of up to 16384 samples, and reports them as ``err_energy`` and ``ref_energy``
+Over the observed samples of the block the engine forms E_err = sum of
+\|e(n)\|^2 and E_ref = sum of \|u(n)\|^2, unsigned with the LSB weight
+2^-30 and 48 bits, exact for blocks of up to 16384 samples, and reports them as ``err_energy`` and ``ref_energy``
 with ``done``. The ratio gives the NMSE of the corrected error.
 
 Weight load and write-back

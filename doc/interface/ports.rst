@@ -45,7 +45,10 @@ Sample format
 A beat carries four samples. Sample 0 is the earliest and occupies bits
 [31:0]. Each sample holds I in its low 16 bits and Q in its high 16 bits, both
 signed two's complement in Q1.15, so full scale is -1 to 1 - 2^-15. The
-observation stream uses the same format.
+observation stream uses the same format. With a decimated observation
+(Capture section, "Decimated observation") a valid observation beat comes
+every R cycles and holds four consecutive ADC samples, R full-rate samples
+apart, sample 0 the earliest.
 
 Reset
 -----

@@ -71,7 +71,7 @@ registers listed in the table below.
 Offset  Name             Access  Reset       Function
 ======  ===============  ======  ==========  =====================================
 0x000   ``ID``           RO      0x54445044  Block identifier, "TDPD" in ASCII
-0x004   ``VERSION``      RO      0x00010001  Major version [31:16], minor [15:0]
+0x004   ``VERSION``      RO      0x00010002  Major version [31:16], minor [15:0]
 0x008   ``LATENCY``      RO      94          Transmit latency in cycles
 0x00C   ``COMMAND``      WO      0           Command pulses
 0x010   ``STATUS``       RO      see below   Apply, adaptation and bank status
@@ -238,6 +238,7 @@ Offset  Name                         Width  Reset        Meaning and range
 0x150   ``CAP_LOOP_DELAY``           14     260          Coarse loop delay in samples
 0x154   ``CAP_OVERRANGE``            16     0x7FFF       Observation overrange threshold
 0x158   ``CAP_TIMEOUT``              32     0x00100000   Trigger timeout in cycles
+0x15C   ``OBS_DECIMATION``           3      0            Observation decimation log2 R, 0 to 3
 0x160   ``ALIGN_WINDOW``             13     4096         Correlation window in samples
 0x164   ``ALIGN_QUALITY``            16     0x2000       Minimum correlation quality
 0x168   ``ALIGN_UNIQUE_RATIO``       8      0x40         Minimum peak uniqueness ratio
@@ -250,7 +251,7 @@ Offset  Name                         Width  Reset        Meaning and range
 0x1A0   ``SUP_MODE``                 2      0            Adaptation mode, 0 to 2
 0x1A4   ``SUP_PA_NMSE_LIMIT``        16     0xE700       PA model NMSE threshold, -25 dB, signed
 0x1A8   ``SUP_DIVERGENCE_MARGIN``    16     0x0100       Divergence margin, 1 dB
-0x1AC   ``SUP_OBS_POWER_FLOOR``      32     0x00100000   Minimum observation power
+0x1AC   ``SUP_OBS_POWER_FLOOR``      32     0x00100000   Minimum mean observation power per sample
 0x1B0   ``SUP_RETRY_INTERVAL``       32     0x00400000   Retry interval in cycles
 0x1B4   ``SUP_ROLLBACK_LIMIT``       8      4            Consecutive rollbacks before learning stops
 0x1B8   ``SUP_RECHECK_MARGIN``       16     0x0600       Recheck margin, 6 dB, 0 for no recheck
@@ -287,7 +288,10 @@ for frozen, 1 for characterize only and 2 for learn. NMSE thresholds and
 margins are in dB with 8 fraction bits, the limit and the acceptance level
 signed and both margins unsigned. The register file does not relate
 ``ACT_CROSS_ORDER`` to ``ACT_ORDER``, and a cross order above P - 1 acts as
-P - 1 (Actuator section).
+P - 1 (Actuator section). ``OBS_DECIMATION`` refuses a write of 4 to 7 with
+``pslverr``, and the shadow keeps its value. ``SUP_OBS_POWER_FLOOR`` is
+compared with the mean of I^2 + Q^2 over the written observation samples,
+in units of the 16-bit components (Supervisor section, "Capture cycle").
 
 Configuration apply
 -------------------

@@ -55,6 +55,7 @@ Field                         Symbol  Use
 ``STAT_CARRIERS``             C       Number of carriers, 0 to 4
 ``STAT_CARRIER_BINc``         --      Bin range of carrier c: first bin f_c in bits 7:0, last bin
                                       l_c in bits 15:8
+``OBS_DECIMATION``            r       Observation decimation R = 2^r, for tap 3 only
 ============================  ======  ==============================================================
 
 Each field is sampled from its active register at the edge of its use, and
@@ -78,6 +79,9 @@ Field                         First use of the applied value
                               in the histogram tap meter
 ``STAT_CARRIERS``,            The first run whose last snapshot starts at an edge j0 of D + 1 or
 ``STAT_CARRIER_BINc``         later
+``OBS_DECIMATION``            The first snapshot whose start edge j0 is D + 1 or later, and the
+                              histogram tap meter's window that closes at the first closing
+                              edge from D + 1 on
 ============================  =================================================================
 
 Output power meter
@@ -102,7 +106,14 @@ stopped.
 A second meter of the same design, with the same k and the same closing
 edges, measures the histogram tap, taking each group from the tap that
 ``STAT_HIST_TAP`` selects at the edge that samples it. Its mean is only used
-as the histogram reference.
+as the histogram reference. When ``STAT_HIST_TAP`` is 3 and r is above 0 at
+the closing edge j, only one edge in R carries a valid observation beat,
+and the mean is instead
+
+  P = min(floor(2^r Σ p / 2^k), 2^32 - 1)
+
+which is the mean power per ADC sample. A window then holds exactly 2^k / R
+ADC samples when k is r + 2 or more, and it can hold none below that.
 
 Output-power trip
 -----------------
@@ -238,6 +249,36 @@ next snapshot starts. For the last snapshot of
 a run, the bin results, carrier powers, out-of-band power and
 ``STAT_SPECTRUM_COUNT`` are published together at edge j0 + 1,700 exactly,
 and the ``SPECTRUM`` event is raised.
+
+Observation tap at R > 1
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the snapshot's tap is 3 and r is above 0 at its start edge j0, the
+snapshot takes only valid beats of the observation input, so that it holds
+256 consecutive samples of the ADC stream (Capture section, "Decimated
+observation"). Its samples come from the first 64 valid beats at the edges
+j0 to j0 + 64R - 1, sample n being lane n mod 4 of the valid beat n div 4.
+Samples of beats that do not arrive in that span are zero. The isochronous
+stream of the ADC delivers exactly 64 beats in the span. Each beat is
+written into the snapshot buffer at the edge after the one that samples it.
+
+Every later edge of the snapshot's schedule moves by delta = 64 (R - 1)
+edges. The first stage reads the buffer from edge j0 + 65 + delta, stage s
+(1 to 6) from edge j0 + 203 + 136 (s - 1) + delta and stage 7 from edge
+j0 + 1,019 + delta, and the last bin sum is written at edge j0 + 1,411 +
+delta. For the last snapshot of a run, the results are published at edge
+j0 + 1,700 + delta, the bins are being replaced from edge j0 + 1,500 + delta,
+and the snapshot is in progress up to edge j0 + 1,500 + delta. At R = 8 the
+last bin sum is written at edge j0 + 1,859, so the engine is still idle when
+the next snapshot starts.
+
+The spectrum is that of the ADC stream at 1474.56/R Msps and aliases the PA
+output. Bin k stands for the frequency k 1474.56 MHz / (256 R) for k below
+128 and (k - 256) 1474.56 MHz / (256 R) from 128 up, and the carrier ranges
+of a tap-3 run are given in these bins. The histogram already counts only
+the samples of valid groups, so at R > 1 it counts the ADC samples of the
+observation tap, and its reference is the mean per ADC sample given in
+"Output power meter". Taps 0 to 2 are the same at every R.
 
 Histogram
 ---------

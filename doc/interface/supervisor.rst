@@ -37,14 +37,19 @@ section.
 
 1. The capture is armed as soon as the capture unit is not busy.
 2. When the capture ends, its result is checked. A reason other than
-   ``CAP_OK`` or an overrange count above zero makes the capture unusable.
+   ``CAP_OK``, an overrange count above zero or a low observation power
+   makes the capture unusable. The observation power is low when the
+   capture's observation energy E_obs is below ``SUP_OBS_POWER_FLOOR``
+   times the number J of observation samples written, that is when the
+   mean power per written sample is below the floor. J is L when the
+   capture's ``decimation`` r is 0 and L / 2^r + 4 otherwise, with L the
+   result length (Capture section, "Decimated observation"). The check is
+   made at every decimation, so a silent observation freezes with the
+   low-power reason and never reaches the alignment.
 3. An evaluate pass is started with the capture length. A pass that ends
    with ``fail`` makes the capture unusable.
 4. The system NMSE is formed from ``err_energy`` and ``ref_energy`` of the
-   evaluate pass, and the observation power is checked. The capture is
-   unusable when ``obs_energy`` is below ``SUP_OBS_POWER_FLOOR`` times the
-   block length B, that is when the mean observation power per sample is
-   below the floor.
+   evaluate pass, which sum over the observed tuples of the block.
 5. The usable capture is judged, as the Verification section describes.
 6. The engine pass of the mode follows, unless the set was rolled back or
    held for a recheck, an apply is pending or the mode is frozen.
@@ -159,8 +164,8 @@ Unusable captures and freeze
 ----------------------------
 
 An unusable capture freezes adaptation with the reason of the first failed
-check, in the order capture abort, overrange, alignment failure and low
-observation power. When the active set is unverified, the supervisor first
+check, in the order capture abort, overrange, low observation power and
+alignment failure. When the active set is unverified, the supervisor first
 rolls back to the last good bank and only then enters the frozen idle state.
 A stream pass that fails during an engine pass freezes with
 ``FREEZE_ALIGN`` after the engines are stopped, as for a fault.
@@ -384,7 +389,8 @@ when R is not zero, N <= N_level + R, formed in 19 bits, the recheck flag is
 low and no apply is pending. Otherwise it is rolled back. A baseline raises
 the references when N > N_best + M. The PA model is ready when
 N_pa < ``SUP_PA_NMSE_LIMIT``. The observation power is low when
-``obs_energy`` < ``SUP_OBS_POWER_FLOOR`` times B, a 48-bit product.
+E_obs < ``SUP_OBS_POWER_FLOOR`` times J, both unsigned, the product formed
+exactly in 48 bits, so no division is made.
 
 Registers
 ---------

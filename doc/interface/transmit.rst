@@ -18,8 +18,9 @@ Latency
 
 A beat sampled on ``s_axis_tx`` at rising edge t appears on ``m_axis_tx`` so
 that the downstream samples it at rising edge t + 94. The latency is 94
-cycles in every mode, for every order, memory, cross-term, CFR and gain
-setting, and across every bank swap and configuration apply. The budget
+cycles in every mode, for every order, memory, cross-term, CFR, gain and
+observation decimation setting, and across every bank swap and
+configuration apply. The budget
 below gives the depth of each section. It is exact, and the sections are in
 the order listed.
 
