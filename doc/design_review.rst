@@ -185,3 +185,46 @@ change made and the test or run that covers it.
      - low
      - tvalid is low only in reset and high from the first cycle after. Codes are 0xFFFF in reset and for the 48 beats in which the path fills. The specification states what the modulator does while tvalid is low.
      - ``env_reset_traffic``, ``unit_env_reset``, ``unit_reset_x``, ``make gate-reset``
+
+Sub-Nyquist observation
+=======================
+
+The architecture's section on sub-Nyquist observation was reviewed before
+its design by a reader who had the requirements and the whole architecture.
+Each row below gives the failing case, its severity, the change made and the
+test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 34 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SN-1
+     - In learn mode every gap between capture cycles has a committed set awaiting verification, so an apply of the decimation, or of order and memory, would wait as long as learning succeeds.
+     - high
+     - None needed in the block. With an apply pending, the running cycle verifies or rolls back the active set and makes no commit, so the safe point comes within one capture cycle. The specification states how the decimation apply meets it.
+     - ``obs_apply_learn`` (R changed by an apply while learning, baseline after it, holds released), ``unit_sup`` (apply pending in steady learning)
+   * - SN-2
+     - The CFR stages stopped allocating peaks from the apply request on, so peaks went to the hard clip for a whole capture cycle rather than 32 cycles.
+     - high
+     - None needed in the block. The drain request rises only at the safe point, and the apply waits at most 32 cycles for it.
+     - ``obs_apply_drain`` (peaks dropped only in the 32 edges before the apply edge of a decimation apply), ``cfr_apply_capture``, ``static_apply_pending``
+   * - SN-3
+     - At R > 1 a beat was due only from the first beat on, so a dead observation link never aborted the capture, never froze or rolled back an unverified set, and left a pending apply waiting for ever. A late first beat also moved the block past u.
+     - high
+     - The first beat must arrive in the R cycles that end at the edge that the coarse loop delay gives, or the capture aborts with ``CAP_OBS_MISS``. After it a beat is due every R cycles, and a missing or extra beat aborts. The observation starts at least 260 samples ahead of u(0).
+     - ``obs_first_beat_window`` (first beat at each edge of the window and one edge either side, R = 2, 4 and 8), ``obs_beat_miss`` (missing and early beats), ``obs_dead_link`` (tvalid low at R = 4, abort, rollback of an unverified set)
+   * - SN-4
+     - At R = 4 a block carries a quarter of the errors, so 2^19 processed samples hold 2^17 errors, and the target assumed learning as fast as at R = 1 with the same steps.
+     - medium
+     - At R > 1 the step exponents are lowered by up to log2 R. The vectors for R = 4 were chosen in the float twin, which showed the delayed update stable at them, and the specification states them with the R = 4 target.
+     - Float twin at R = 4 (seeds 16, 1, 2 and 3), ``twin_check`` (decimated loop), ``loop_learn_subnyq`` (closed loop at R = 4)
+   * - SN-5
+     - A dead or silent observation failed the alignment before the evaluate pass measured its power, so the low-power freeze reason never appeared and firmware could not tell a dead receiver from a wrong delay, at every R.
+     - low
+     - The capture sums the energy of the observation samples it writes, and the supervisor compares it per written sample with the power floor before it starts the alignment, at every R.
+     - ``obs_low_power`` (silent observation at R = 1 and R = 4 freezes with ``FREEZE_LOW_POWER``, no alignment started), ``capture_obs_energy`` (energy sum against the model)
