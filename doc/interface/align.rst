@@ -156,7 +156,9 @@ Code    Reason
 ``ALIGN_UNIQUE_RATIO`` is an unsigned 4.4 fixed-point power ratio. A tone or
 other periodic input gives several lobes of nearly equal height and fails
 the uniqueness check, and a flat correlation fails the curvature check. A
-dead observation fails the quality check. For signals narrower than about
+dead observation fails the quality check, but the supervisor stops a
+capture with a silent observation by its power before it starts the
+alignment. For signals narrower than about
 50 MHz the main lobe at 1474.56 Msps is so flat that noise can split it,
 and such signals may fail the uniqueness or curvature check.
 
@@ -562,7 +564,7 @@ clears every result, the holds and N. LAG, FRACTION, PEAK, SIDE, QUALITY,
 CURVATURE, PHASE, WINDOW, CYCLES and PARABOLA are updated when the checks of
 an evaluate pass end, whether they pass or fail. DELAY changes only with
 d_a, so it keeps the last applied delay after a failure. STATUS[15:14]
-takes r at the start of every correlation. BLOCK and the evaluate sums are
+is updated with LAG and shows the r of that correlation. BLOCK and the evaluate sums are
 updated when its stream ends, and GAIN after them. NORM_RE and NORM_IM show
 the applied factor N. All results hold until they are next
 updated, so a stopped pass, a stream pass or a correlation refused for its

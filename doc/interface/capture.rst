@@ -251,14 +251,14 @@ Signal               Dir   Width  Function
 ``reason``           out   3      Result reason
 ``length``           out   15     Samples of u and y written, L or 0
 ``overrange_count``  out   16     Overranged observation samples
-``obs_energy``       out   46     Observation energy E_obs
+``energy``           out   46     Observation energy E_obs
 ``obs_first``        out   6      n_0, signed
 ``decimation``       out   2      r of the current or last capture
 ===================  ====  =====  ===========================================
 
 The done pulse follows every capture, including manual ones, so the
-supervisor must not arm while busy is high. ``obs_energy`` and
-``obs_first`` belong to the result. ``decimation`` is the value of r copied
+supervisor must not arm while busy is high. ``energy`` and ``obs_first``
+belong to the result. ``decimation`` is the value of r copied
 at the arm and holds until the next arm, and it is 0 after reset. The
 alignment unit takes ``decimation`` and ``obs_first`` at the start of every
 correlation.
