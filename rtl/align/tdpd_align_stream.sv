@@ -207,6 +207,7 @@ module tdpd_align_stream
   assign aligned.u = head.side.u;
   assign aligned.yc = head.side.y;
   assign aligned.z = head.z;
+  assign aligned.observed = 1'b1;
   assign aligned.first = head.side.first && !queue_empty;
   assign aligned.last = head.side.last && !queue_empty;
 

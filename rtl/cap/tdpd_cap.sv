@@ -194,6 +194,9 @@ module tdpd_cap
   assign capctl.reason          = reason;
   assign capctl.length          = length;
   assign capctl.overrange_count = overrange_count;
+  assign capctl.energy          = '0;
+  assign capctl.obs_first       = '0;
+  assign capctl.decimation      = '0;
 
   // ---------------------------------------------------------------------------
   // Engine read port

@@ -130,6 +130,11 @@ package tdpd_pkg;
   localparam int unsigned CapLeadIn     = 260;
   localparam int unsigned CapMaxLengthK = CapDepth / 1024;
 
+  // decimated observation, R = 2^r
+  localparam int unsigned DecimWidth     = 2;
+  localparam int unsigned ObsEnergyWidth = 46;
+  localparam int unsigned ObsFirstWidth  = 6;
+
   typedef enum logic [1:0] {
     BUF_U   = 2'd0,
     BUF_Y   = 2'd1,
@@ -228,6 +233,7 @@ package tdpd_pkg;
     logic [13:0] loop_delay;
     logic [15:0] overrange;
     logic [31:0] timeout;
+    logic [DecimWidth-1:0] obs_decimation;
   } cap_cfg_t;
 
   typedef struct packed {
