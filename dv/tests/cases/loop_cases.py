@@ -529,7 +529,7 @@ def build_unusable(name, seed):
     case.obspath(good)
     # path change, freeze reason, path restore, capture event of the retry
     phases = [
-        ("dead 1", [("dead", 1)], FREEZE_ALIGN, [("dead", 0)], EVENT_CAPTURE_DONE),
+        ("dead 1", [("dead", 1)], FREEZE_LOW_POWER, [("dead", 0)], EVENT_CAPTURE_DONE),
         ("gain 3", [("gain", 3)], FREEZE_OVERRANGE, [("gain", 1)], EVENT_CAPTURE_DONE),
         ("dead 2", [("dead", 2)], FREEZE_ABORT, [("dead", 0)], EVENT_CAPTURE_ABORT),
         ("gain 0.01", [("gain", 0.01)], FREEZE_LOW_POWER, [("gain", 1)], EVENT_CAPTURE_DONE),
