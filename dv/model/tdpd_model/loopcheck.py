@@ -221,8 +221,9 @@ def twin_figure(meta):
 
     The twin runs its own loop on its own capture blocks of the same kind of
     stimulus, with the structure, steps, block length, PA limit, divergence
-    margin, rollback limit, clip level, RMS and SNR of the case, and with the
-    bank rounded to 18 bits as the actuator reads it. Its final set is then
+    margin, rollback limit, clip level, RMS, SNR and observation decimation
+    of the case, and with the bank rounded to 18 bits as the actuator reads
+    it. Its final set is then
     measured over fresh blocks that hold at least as many samples as the
     measurement window of the case.
     """
@@ -250,7 +251,9 @@ def twin_figure(meta):
     else:
         pa = plant.make_pa(loop["pa"])
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
-                                 snr_db=loop["snr"], seed=meta["seed"])
+                                 snr_db=loop["snr"], seed=meta["seed"],
+                                 decimation=loop.get("decimation", 1),
+                                 phase=loop.get("sample_phase", 0), lag=loop.get("lag", 0))
     runner = twin.Twin(settings, stimulus, pa, path)
     runner.run()
     final = runner.records[-1]

@@ -187,6 +187,7 @@ class LoopSettings:
     accept_db: float = -128.0
     delay_shift: int = 0
     cfr: CfrConfig = LOOP_CFR
+    obs_decimation: int = 0
 
 
 def path_settings(pa, **changes):
@@ -289,6 +290,8 @@ class LoopCase(CommandFile):
         self.write(CAP_LOOP_DELAY, LOOP_DELAY)
         self.write(ALIGN_WINDOW, s.window)
         self.write(regmap.ALIGN_DELAY_SHIFT, s.delay_shift)
+        if s.obs_decimation:
+            self.write(regmap.OBS_DECIMATION, s.obs_decimation)
         self.write(ENG_PA_ORDER, s.pa_order)
         self.write(ENG_PA_MEMORY, s.pa_memory)
         self.write(SUP_MODE, mode)
@@ -303,6 +306,8 @@ class LoopCase(CommandFile):
         self.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 2000)
         self.read(regmap.ACTIVE_OFFSET + SUP_MODE, mode)
         self.read(regmap.ACTIVE_OFFSET + regmap.CLIP_LEVEL, s.cfr.clip_level)
+        if s.obs_decimation:
+            self.read(regmap.ACTIVE_OFFSET + regmap.OBS_DECIMATION, s.obs_decimation)
 
         self.comment("step exponents, written while stopped")
         for slot in range(104):
