@@ -18,6 +18,9 @@ REFINE_STEPS = 16
 REFINE_LAG = 252
 DELAY_MIN = -16448
 DELAY_MAX = 16447
+DECIMATION_MAX = 3
+STREAM_START = 4
+OBS_EXTRA = 4
 
 ALIGN_OK = 0
 ALIGN_QUALITY = 1
@@ -103,6 +106,8 @@ class Correlation:
     fraction: int = 0
     lobes: int = 0
     steps: int = 0
+    decimation: int = 0
+    obs_first: int = 0
 
     @property
     def ok(self):
@@ -131,9 +136,47 @@ def length_valid(length):
 # -----------------------------------------------------------------------------
 # Correlation, peak search and checks
 # -----------------------------------------------------------------------------
-def correlate(u, obs, length, cfg):
-    """Correlation over the capture u(n), o(n) of length L, and its checks."""
-    result = Correlation(length=length)
+def observed_sequence(obs, length, decimation=0, obs_first=0):
+    """Full-rate o(i), i = 0..L-1, and its observed positions.
+
+    obs is the observation buffer as written. At R > 1 ADC sample j stands at
+    i = n_0 + jR for j below J = L / R + 4, and o is zero between. Indices
+    below 0 are dropped, since nothing reads them.
+    """
+    check_decimation(decimation, obs_first)
+    obs = np.asarray(obs)
+    if decimation == 0:
+        o_re, o_im = split(obs[:length])
+        return o_re, o_im, np.ones(length, bool)
+    rate = 1 << decimation
+    count = min(obs.size, length // rate + OBS_EXTRA)
+    position = obs_first + rate * np.arange(count)
+    keep = (position >= 0) & (position < length)
+    s_re, s_im = split(obs[:count])
+    o_re = np.zeros(length, np.int64)
+    o_im = np.zeros(length, np.int64)
+    observed = np.zeros(length, bool)
+    o_re[position[keep]] = s_re[keep]
+    o_im[position[keep]] = s_im[keep]
+    observed[position[keep]] = True
+    return o_re, o_im, observed
+
+
+def check_decimation(decimation, obs_first):
+    if not 0 <= decimation <= DECIMATION_MAX:
+        raise ValueError("decimation r = %d is outside 0 to 3" % decimation)
+    low = 0 if decimation == 0 else 1 - (4 << decimation)
+    if not low <= obs_first <= 0:
+        raise ValueError("n_0 = %d is outside -(4R - 1) to 0 at r = %d" % (obs_first, decimation))
+
+
+def correlate(u, obs, length, cfg, decimation=0, obs_first=0):
+    """Correlation over the capture u(n), o(n) of length L, and its checks.
+
+    obs is the observation buffer as written, decimation is r and obs_first
+    n_0 of the capture. The defaults give the full-rate correlation.
+    """
+    result = Correlation(length=length, decimation=decimation, obs_first=obs_first)
     if not length_valid(length):
         result.reason = ALIGN_QUALITY
         return result
@@ -141,7 +184,7 @@ def correlate(u, obs, length, cfg):
     result.block = block
     result.window = window
     u_re, u_im = split(np.asarray(u)[:length])
-    o_re, o_im = split(np.asarray(obs)[:length])
+    o_re, o_im, _ = observed_sequence(obs, length, decimation, obs_first)
     ur = u_re[:window]
     ui = u_im[:window]
 
@@ -186,7 +229,11 @@ def correlate(u, obs, length, cfg):
     result.lobes = len(lobe_max)
 
     # window energies
-    result.energy_u = int(np.dot(ur, ur) + np.dot(ui, ui))
+    rate = 1 << decimation
+    phase = (obs_first - LEAD_IN - lag) % rate
+    met_re = ur[phase::rate]
+    met_im = ui[phase::rate]
+    result.energy_u = int(np.dot(met_re, met_re) + np.dot(met_im, met_im))
     pass_index = (lag + MAX_LAG) // LAG_LANES
     start = 3 + LAG_LANES * pass_index
     orr = o_re[start:start + window]
@@ -371,6 +418,84 @@ def applied_norm(cfg, phi):
 # -----------------------------------------------------------------------------
 # Aligned stream and its sums
 # -----------------------------------------------------------------------------
+def reference_delay(delay):
+    """l_r and m_r of the reference interpolators for the applied delay d_a."""
+    m = delay % FRAC_ONE
+    if m == 0:
+        return 0, 0
+    return -1, FRAC_ONE - m
+
+
+def move(samples, lag, taps, count):
+    """x(n) rounded to 16 bits for n = 4..count+3, the reference interpolator."""
+    s_re, s_im = split(samples)
+    x_re = np.zeros(count, dtype=np.int64)
+    x_im = np.zeros(count, dtype=np.int64)
+    n = np.arange(STREAM_START, STREAM_START + count)
+    for index, k in enumerate(FARROW_K):
+        src = n + lag + k
+        x_re += taps[index] * s_re[src]
+        x_im += taps[index] * s_im[src]
+    m_re = sat_array((x_re + (1 << 15)) >> 16, 16)
+    m_im = sat_array((x_im + (1 << 15)) >> 16, 16)
+    return m_re + 1j * m_im
+
+
+@dataclass
+class AlignedBlock:
+    index: np.ndarray
+    u: np.ndarray
+    y: np.ndarray
+    z: np.ndarray
+    observed: np.ndarray
+
+
+def aligned_stream(u, y, obs, block, delay, norm, decimation=0, obs_first=0):
+    """The B tuples (u, y, z, observed) of one stream pass, in stream order.
+
+    u, y and obs are the capture buffers as written, block is B, delay the
+    applied delay d_a in 1/64 sample and norm the applied factor N. index
+    holds the full-rate index n of each tuple.
+
+    At R = 1 tuple t is n = t, with u(n) and y(n) as captured and z(n) the
+    observation interpolated by the Farrow taps at d_a and multiplied by N.
+    Every tuple is observed.
+
+    At R > 1 tuple t is n = t + 4. u and y are moved by the reference
+    interpolators at l_r and m_r, and the tuple is observed when the
+    observation index n + 260 + floor(d_a / 64) is n_0 + jR for a written
+    ADC sample j. z is N o_j there and zero elsewhere.
+
+    y may be None, and the block then carries no y.
+    """
+    length = block + GUARD
+    lag_int, m = divmod(delay, FRAC_ONE)
+    if decimation == 0:
+        check_decimation(decimation, obs_first)
+        w_re, w_im = interpolate(obs, lag_int, farrow_taps(m), block)
+        z_re, z_im = normalize(w_re, w_im, *norm)
+        index = np.arange(block)
+        u_tuple = np.asarray(u)[:block]
+        y_tuple = None if y is None else np.asarray(y)[:block]
+        return AlignedBlock(index, u_tuple, y_tuple, z_re + 1j * z_im, np.ones(block, bool))
+
+    # u and y to the observation instants
+    lag_ref, m_ref = reference_delay(delay)
+    taps = farrow_taps(m_ref)
+    index = np.arange(STREAM_START, STREAM_START + block)
+    u_tuple = move(np.asarray(u)[:length], lag_ref, taps, block)
+    y_tuple = None if y is None else move(np.asarray(y)[:length], lag_ref, taps, block)
+
+    # observation at the observed positions only
+    o_re, o_im, observed = observed_sequence(obs, length, decimation, obs_first)
+    position = index + LEAD_IN + lag_int
+    observed = observed[position]
+    z_re, z_im = normalize(o_re[position], o_im[position], *norm)
+    z_re = np.where(observed, z_re, 0)
+    z_im = np.where(observed, z_im, 0)
+    return AlignedBlock(index, u_tuple, y_tuple, z_re + 1j * z_im, observed)
+
+
 @dataclass
 class StreamSums:
     err_energy: int = 0
@@ -379,27 +504,31 @@ class StreamSums:
     gain_re: int = 0
     gain_im: int = 0
     z: np.ndarray = None
+    u: np.ndarray = None
+    observed: np.ndarray = None
     undecided: bool = False
 
 
-def stream_sums(u, obs, block, delay, norm):
+def stream_sums(u, obs, block, delay, norm, decimation=0, obs_first=0):
     """Evaluate sums of the block streamed at the applied delay with the factor norm."""
-    lag_int, m = divmod(delay, FRAC_ONE)
-    w_re, w_im = interpolate(obs, lag_int, farrow_taps(m), block)
-    z_re, z_im = normalize(w_re, w_im, *norm)
-    u_re, u_im = split(np.asarray(u)[:block])
+    tuples = aligned_stream(u, None, obs, block, delay, norm, decimation, obs_first)
+    z_re, z_im = split(tuples.z[tuples.observed])
+    u_re, u_im = split(tuples.u[tuples.observed])
     e_re = u_re - z_re
     e_im = u_im - z_im
     sums = StreamSums()
     sums.err_energy = int(np.dot(e_re, e_re) + np.dot(e_im, e_im))
     sums.ref_energy = int(np.dot(u_re, u_re) + np.dot(u_im, u_im))
     sums.obs_energy = int(np.dot(z_re, z_re) + np.dot(z_im, z_im))
+
     # S = z u*
     s_re = int(np.dot(z_re, u_re) + np.dot(z_im, u_im))
     s_im = int(np.dot(z_im, u_re) - np.dot(z_re, u_im))
     sums.gain_re = residual_gain(s_re, sums.ref_energy)
     sums.gain_im = residual_gain(s_im, sums.ref_energy)
-    sums.z = z_re + 1j * z_im
+    sums.z = tuples.z
+    sums.u = tuples.u
+    sums.observed = tuples.observed
     return sums
 
 
@@ -435,7 +564,13 @@ class EvaluateResult:
     gain_re: int = 0
     gain_im: int = 0
     z: np.ndarray = None
+    u: np.ndarray = None
+    observed: np.ndarray = None
     undecided: bool = False
+
+    @property
+    def decimation(self):
+        return self.correlation.decimation
 
     @property
     def fail(self):
@@ -450,6 +585,7 @@ class AlignUnit:
         self.norm = (0, 0)
         self.delay_hold = False
         self.delay = 0
+        self.correlation = None
 
     def release(self):
         self.hold = False
@@ -474,15 +610,18 @@ class AlignUnit:
         self.delay = clamp_delay(delay)
         return jump
 
-    def evaluate(self, u, obs, length, cfg, apply_during=False, apply_at=None):
+    def evaluate(self, u, obs, length, cfg, apply_during=False, apply_at=None,
+                 decimation=0, obs_first=0):
         """One evaluate pass on the unit.
 
         apply_at places a configuration apply in the correlation: 'early'
         before either hold is read, 'middle' after the delay hold is read and
         before the phase hold is, 'late' after both reads up to the cycle of
         the update. apply_during leaves the placement open instead.
+        decimation and obs_first are r and n_0 of the capture.
         """
-        corr = correlate(u, obs, length, cfg)
+        corr = correlate(u, obs, length, cfg, decimation, obs_first)
+        self.correlation = corr
         if not apply_during:
             return self.update(corr, u, obs, cfg, apply_at)
 
@@ -522,14 +661,29 @@ class AlignUnit:
         if apply_at is not None:
             self.release()
 
-        sums = stream_sums(u, obs, corr.block, self.delay, self.norm)
+        sums = stream_sums(u, obs, corr.block, self.delay, self.norm,
+                           corr.decimation, corr.obs_first)
         result.err_energy = sums.err_energy
         result.ref_energy = sums.ref_energy
         result.obs_energy = sums.obs_energy
         result.gain_re = sums.gain_re
         result.gain_im = sums.gain_im
         result.z = sums.z
+        result.u = sums.u
+        result.observed = sums.observed
         return result
+
+    def stream(self, u, y, obs):
+        """Tuples of a characterization or learning pass, or None when it fails.
+
+        The pass streams the block of the last correlation at the applied
+        delay and factor, with the r and n_0 of that correlation.
+        """
+        corr = self.correlation
+        if corr is None or not corr.ok:
+            return None
+        return aligned_stream(u, y, obs, corr.block, self.delay, self.norm,
+                              corr.decimation, corr.obs_first)
 
 
 def register_figures(result):
