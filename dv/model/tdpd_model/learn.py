@@ -185,12 +185,15 @@ def _phasor_terms(y, stats):
     return q, (clip(rnd(prod[0], 16), 18, stats, "R"), clip(rnd(prod[1], 16), 18, stats, "R"))
 
 
-def run_block(cfg, h, steps, weights, u, yc, z, stats=None):
+def run_block(cfg, h, steps, weights, u, yc, z, stats=None, observed=None):
     """One learning block from working weights W (160 pairs).
 
     Returns the working and rounded weights at the end, the saturation flag
     and the sums E_err and E_ref. stats, when given, counts the clamped
-    components of every intermediate result by name.
+    components of every intermediate result by name. observed, when given,
+    holds the flag of each tuple. An unobserved tuple has e(n) and every
+    beta_r(n) zero and adds nothing to either sum, while y_w, D(n) and the
+    per-sample terms are still formed.
     """
     cfg = Config.of(cfg)
     count = len(u)
@@ -237,10 +240,13 @@ def run_block(cfg, h, steps, weights, u, yc, z, stats=None):
                     diff[0] += sign * p[0]
                     diff[1] += sign * p[1]
             un = forward.sample(n)
-            e = (clip(rnd(((un[0] - z[n][0]) << 20) - diff[0], 20), ERROR_BITS, stats, "error"),
-                 clip(rnd(((un[1] - z[n][1]) << 20) - diff[1], 20), ERROR_BITS, stats, "error"))
-            err_energy += e[0] * e[0] + e[1] * e[1]
-            ref_energy += un[0] * un[0] + un[1] * un[1]
+            if observed is None or observed[n]:
+                e = (clip(rnd(((un[0] - z[n][0]) << 20) - diff[0], 20), ERROR_BITS, stats, "error"),
+                     clip(rnd(((un[1] - z[n][1]) << 20) - diff[1], 20), ERROR_BITS, stats, "error"))
+                err_energy += e[0] * e[0] + e[1] * e[1]
+                ref_energy += un[0] * un[0] + un[1] * un[1]
+            else:
+                e = (0, 0)
             e_conj = (e[0], -e[1])
 
             # gradient terms of sample n, summed into eps(n - r)

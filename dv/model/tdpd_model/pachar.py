@@ -90,11 +90,13 @@ class PaChar:
     # ---------------------------------------------------------------------
     # Block
     # ---------------------------------------------------------------------
-    def run_block(self, tuples, complete=True):
+    def run_block(self, tuples, complete=True, observed=None):
         """Run the tuples ((yr, yi), (zr, zi)) that the engine took after a start.
 
         A stopped block (complete False) processes every taken tuple but keeps
-        the sums of the last completed block.
+        the sums of the last completed block. observed, when given, holds the
+        flag of each tuple. An unobserved tuple has e(n) zero, so it moves no
+        coefficient and adds nothing to either sum.
         """
         on = enabled_slots(self.order, self.memory)
         self.work_re[~on] = 0
@@ -113,7 +115,8 @@ class PaChar:
         history = []
         err_energy = 0
         ref_energy = 0
-        for (yr, yi), (zr, zi) in tuples:
+        for position, ((yr, yi), (zr, zi)) in enumerate(tuples):
+            seen = observed is None or bool(observed[position])
             history.insert(0, basis_rows(yr, yi))
             del history[MEMORY:]
             phi_re = np.zeros(slots.size, dtype=np.int64)
@@ -129,10 +132,13 @@ class PaChar:
             h_im = h_im[slots] << shift
             acc_re = int(np.sum(h_re * phi_re - h_im * phi_im))
             acc_im = int(np.sum(h_re * phi_im + h_im * phi_re))
-            err_re = int(sat(((int(zr) << 17) - acc_re + (1 << 16)) >> 17, ERROR_BITS))
-            err_im = int(sat(((int(zi) << 17) - acc_im + (1 << 16)) >> 17, ERROR_BITS))
-            err_energy += err_re * err_re + err_im * err_im
-            ref_energy += int(zr) * int(zr) + int(zi) * int(zi)
+            if seen:
+                err_re = int(sat(((int(zr) << 17) - acc_re + (1 << 16)) >> 17, ERROR_BITS))
+                err_im = int(sat(((int(zi) << 17) - acc_im + (1 << 16)) >> 17, ERROR_BITS))
+                err_energy += err_re * err_re + err_im * err_im
+                ref_energy += int(zr) * int(zr) + int(zi) * int(zi)
+            else:
+                err_re = err_im = 0
 
             # update e phi*
             grad_re = err_re * phi_re + err_im * phi_im

@@ -1,0 +1,157 @@
+# =============================================================================
+# selftest_obs.py : checks of the model at decimated observation
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+from tdpd_model import learn, pachar  # noqa: E402
+
+LEARN_CONFIG = learn.Config(order=5, memory=2, lag=1, lead=0, cross_order=3,
+                            pa_order=5, pa_memory=2)
+
+
+def flags(count, decimation, phase):
+    return [(n - phase) % decimation == 0 for n in range(count)]
+
+
+def random_pairs(rng, count, scale):
+    values = np.round(rng.normal(0.0, scale, (count, 2))).astype(np.int64)
+    return [(int(a), int(b)) for a, b in np.clip(values, -32768, 32767)]
+
+
+# -----------------------------------------------------------------------------
+# PA characterization engine
+# -----------------------------------------------------------------------------
+def pachar_block(tuples, observed=None, blocks=1):
+    engine = pachar.PaChar()
+    engine.order = 5
+    engine.memory = 2
+    for slot in range(pachar.SLOTS):
+        engine.set_step(slot, 6)
+    for _ in range(blocks):
+        engine.run_block(tuples, observed=observed)
+    return engine
+
+
+def pachar_checks(rng, check):
+    count = 600
+    yc = random_pairs(rng, count, 5000)
+    z = [(int(0.9 * a - 0.1 * b) + 40, int(0.1 * a + 0.9 * b)) for a, b in yc]
+    tuples = list(zip(yc, z))
+
+    # every tuple observed
+    plain = pachar_block(tuples)
+    every = pachar_block(tuples, [True] * count)
+    check(np.array_equal(plain.work_re, every.work_re) and np.array_equal(plain.work_im, every.work_im)
+          and (plain.err_energy, plain.ref_energy) == (every.err_energy, every.ref_energy),
+          "PA engine: every flag high gives the unflagged result")
+
+    # no tuple observed
+    none = pachar_block(tuples, [False] * count)
+    check(not np.any(none.work_re) and not np.any(none.work_im)
+          and none.err_energy == 0 and none.ref_energy == 0 and none.tuples == count,
+          "PA engine: every flag low moves no coefficient and sums nothing over %d tuples" % count)
+
+    # z of an unobserved tuple is never read
+    observed = flags(count, 4, 1)
+    garbage = [(z_pair if seen else (32767, -32768)) for z_pair, seen in zip(z, observed)]
+    clean = [(z_pair if seen else (0, 0)) for z_pair, seen in zip(z, observed)]
+    first = pachar_block(list(zip(yc, garbage)), observed)
+    second = pachar_block(list(zip(yc, clean)), observed)
+    check(np.array_equal(first.work_re, second.work_re) and np.array_equal(first.work_im, second.work_im)
+          and (first.err_energy, first.ref_energy) == (second.err_energy, second.ref_energy),
+          "PA engine at R = 4: z of the unobserved tuples changes nothing")
+    expected_ref = sum(a * a + b * b for (a, b), seen in zip(z, observed) if seen)
+    check(first.ref_energy == expected_ref,
+          "PA engine at R = 4: E_ref sums |z|^2 over the observed tuples alone")
+
+    # unobserved tail equals a shorter block
+    tail = 37
+    cut = [True] * (count - tail) + [False] * tail
+    long_block = pachar_block(tuples, cut)
+    short_block = pachar_block(tuples[:count - tail])
+    check(np.array_equal(long_block.work_re, short_block.work_re)
+          and np.array_equal(long_block.work_im, short_block.work_im)
+          and (long_block.err_energy, long_block.ref_energy)
+          == (short_block.err_energy, short_block.ref_energy),
+          "PA engine: %d unobserved tuples at the end leave the result of the shorter block" % tail)
+
+    # fit at R = 4 against R = 1 after as many updates
+    full_rate = pachar_block(tuples, blocks=12)
+    decimated = pachar_block(list(zip(yc, clean)), observed, blocks=48)
+    full_nmse = 10 * np.log10(full_rate.err_energy / full_rate.ref_energy)
+    decimated_nmse = 10 * np.log10(decimated.err_energy / decimated.ref_energy)
+    check(abs(decimated_nmse - full_nmse) < 3.0,
+          "PA engine: model NMSE %.1f dB at R = 4 after 48 blocks, %.1f dB at R = 1 after 12"
+          % (decimated_nmse, full_nmse))
+
+
+# -----------------------------------------------------------------------------
+# Predistorter learning engine
+# -----------------------------------------------------------------------------
+def learn_inputs(rng, count):
+    coef = [(0, 0)] * learn.SLOTS
+    coef[0] = (32768, 0)
+    for slot in range(1, learn.SLOTS):
+        if learn.slot_enabled(slot, LEARN_CONFIG):
+            coef[slot] = (int(rng.normal(0, 150)), int(rng.normal(0, 150)))
+    h = [(0, 0)] * learn.PA_SLOTS
+    h[0] = (30000, 2000)
+    for slot in range(1, learn.PA_SLOTS):
+        if learn.pa_slot_enabled(slot, LEARN_CONFIG):
+            h[slot] = (int(rng.normal(0, 300)), int(rng.normal(0, 300)))
+    u = random_pairs(rng, count, 5000)
+    yc = learn.actuator_output(LEARN_CONFIG, coef, u)
+    z = [(int(0.92 * a - 0.06 * b) + 30, int(0.06 * a + 0.92 * b)) for a, b in yc]
+    weights = [(a << learn.WORK_EXTRA, b << learn.WORK_EXTRA) for a, b in coef]
+    steps = [8] * learn.SLOTS
+    return h, steps, weights, u, yc, z
+
+
+def learn_checks(rng, check):
+    count = 160
+    h, steps, weights, u, yc, z = learn_inputs(rng, count)
+
+    def run(z_values, observed, length=count):
+        return learn.run_block(LEARN_CONFIG, h, steps, weights, u[:length], yc[:length],
+                               z_values[:length], observed=observed)
+
+    # every tuple observed
+    plain = run(z, None)
+    every = run(z, [True] * count)
+    check(plain == every, "learning engine: every flag high gives the unflagged result")
+    check(plain["weights"] != [tuple(w) for w in weights], "learning engine: the plain block moves the weights")
+
+    # no tuple observed
+    none = run(z, [False] * count)
+    check(none["weights"] == [tuple(w) for w in weights] and none["err"] == 0 and none["ref"] == 0,
+          "learning engine: every flag low leaves the weights and sums nothing")
+
+    # z of an unobserved tuple is never read
+    observed = flags(count, 4, 2)
+    garbage = [(z_pair if seen else (-32768, 32767)) for z_pair, seen in zip(z, observed)]
+    first = run(garbage, observed)
+    second = run(z, observed)
+    check(first == second, "learning engine at R = 4: z of the unobserved tuples changes nothing")
+    check(first["weights"] != plain["weights"] and first["weights"] != [tuple(w) for w in weights],
+          "learning engine at R = 4: the block moves the weights, and not as at R = 1")
+    expected_ref = sum(a * a + b * b for (a, b), seen in zip(u, observed) if seen)
+    check(first["ref"] == expected_ref, "learning engine at R = 4: E_ref sums |u|^2 over the observed tuples")
+
+    # unobserved tail equals a shorter block, with no lead terms to reach past it
+    tail = 11
+    cut = [True] * (count - tail) + [False] * tail
+    check(run(z, cut) == run(z, None, count - tail),
+          "learning engine: %d unobserved tuples at the end leave the result of the shorter block" % tail)
+
+
+def run(check):
+    rng = np.random.default_rng(12)
+    pachar_checks(rng, check)
+    learn_checks(rng, check)
