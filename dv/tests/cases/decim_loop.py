@@ -2,9 +2,11 @@
 # decim_loop.py : supervisor and closed loop at a decimated observation
 # =============================================================================
 
-from dataclasses import fields
+from dataclasses import fields, replace
 
-from tdpd_model import obs, regmap
+import numpy as np
+
+from tdpd_model import cfr, obs, regmap
 from tdpd_model.obs import ObsSettings
 
 from .cfr_cases import papr_settings
@@ -39,6 +41,9 @@ BEST_KNOWN = regmap.SUP_STATUS_BEST_KNOWN
 CAP_DECIMATION_SHIFT = regmap.CAP_STATUS_DECIMATION_SHIFT
 CAP_DECIMATION_MASK = regmap.CAP_STATUS_DECIMATION_MASK
 ALIGN_HOLDS = regmap.ALIGN_STATUS_HOLD | regmap.ALIGN_STATUS_DELAY_HOLD
+STATE_LEARN_PASS = 13
+DROP_COUNTS = (regmap.CFR_A_DROP_COUNT, regmap.CFR_B_DROP_COUNT)
+CANCEL_COUNTS = (regmap.CFR_A_CANCEL_COUNT, regmap.CFR_B_CANCEL_COUNT)
 
 
 def path_keys(r):
@@ -288,13 +293,22 @@ def build_dead_link(name, seed):
     case.read(SUP_FREEZES, 1, 0xFFFFFFFF ^ 0x7)
     case.read(SUP_STATUS, 0, TIMEOUT_MASK)
     estimate = 4 * timing.char + 4 * timing.learn + settings.retry + 4 * timing.front
-    built = seal(case, estimate, ["loop_clean"], margin=3.0)
+    built = seal(case, estimate, ["loop_clean"], margin=2.0)
     case.loop.update({"pa": "wh"})
     case.figures["lines"] = case.lines
     return built
 
 
-def build_apply_learn(name, seed):
+# Stage thresholds of the drain case. The pulse tables of the loop cases are
+# zero, so the thresholds change no sample, and at this level the stimulus
+# of the case has a peak about every 82 lines and none dropped.
+DRAIN_THRESHOLD = 16000
+DRAIN_SEED = 1905
+# cycles after the apply command in which the engine pass still runs
+PENDING_CHECK = 2000
+
+
+def build_apply(name, seed, drain=False):
     """R = 1 to R = 4 by an apply while learning, with the path switched right after it.
 
     The apply takes effect at the safe point, before the next arm, and the
@@ -302,19 +316,42 @@ def build_apply_learn(name, seed):
     a path switched as soon as the apply reads done meets the new rate.
     """
     settings = mode_settings()
+    if drain:
+        settings.cfr = replace(settings.cfr, stage_threshold=(DRAIN_THRESHOLD, DRAIN_THRESHOLD))
     timing = Timing(settings)
-    case = new_case(name, seed, "OBS_DECIMATION applied while learning, R = 1 to 4", settings)
+    description = "OBS_DECIMATION applied while learning, R = 1 to 4"
+    if drain:
+        description += ", CFR peaks dropped only in the drain"
+    case = new_case(name, seed, description, settings)
     begin(case)
     await_accept(case, 8 * timing.bound)
     poll_nmse(case, LEARNED_BAND, 4 * timing.bound)
 
+    if drain:
+        case.comment("apply during a learning pass, which suppresses its commit")
+        case.poll(SUP_STATUS, STATE_LEARN_PASS << STATE_SHIFT, STATE_MASK, 2 * timing.bound)
+        for counter in DROP_COUNTS:
+            case.write(counter, 0)
     case.comment("R = 4 into the shadow, the steps of R = 1 kept")
     case.write(regmap.OBS_DECIMATION, R4)
     case.read(regmap.ACTIVE_OFFSET + regmap.OBS_DECIMATION, 0)
     case.command(regmap.CMD_APPLY)
+    if drain:
+        case.wait(PENDING_CHECK)
+        case.comment("still pending away from the safe point, no peak dropped")
+        case.read(regmap.STATUS, regmap.STATUS_APPLY_PENDING,
+                  regmap.STATUS_APPLY_PENDING | regmap.STATUS_DRAINING)
+        for counter in DROP_COUNTS:
+            case.read(counter, 0)
+        for counter in CANCEL_COUNTS:
+            case.log(counter)
     case.comment("the apply takes effect within one capture cycle")
     case.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING, 2 * timing.bound)
     switch_path(case, R4)
+    if drain:
+        case.comment("the drain of at most 32 edges drops fewer than 64 peaks per stage")
+        for counter in DROP_COUNTS:
+            case.read(counter, 0, 0xFFFFFFC0)
     case.read(regmap.ACTIVE_OFFSET + regmap.OBS_DECIMATION, R4)
     case.comment("verified set on air, PA model not ready, baseline pending, holds released")
     case.read(SUP_STATUS, BASELINE | RUNNING, BASELINE | RUNNING | PA_READY | VERIFY_PENDING)
@@ -333,9 +370,14 @@ def build_apply_learn(name, seed):
     case.read(SUP_FREEZES, 0)
     case.read(SUP_STATUS, 0, TIMEOUT_MASK | REASON_MASK)
     estimate = 6 * timing.char + 8 * timing.learn + 4 * timing.front
-    built = seal(case, estimate, ["loop_clean"], margin=3.0)
+    built = seal(case, estimate, ["loop_clean"], margin=2.0)
     case.loop.update({"pa": "wh"})
     case.figures["lines"] = case.lines
+    if drain:
+        front = cfr.cfr_front(case.segment.ravel(), np.ones(case.segment.shape[0], bool),
+                              settings.cfr)
+        assert not any(d.any() for d in front.dropped), "the stimulus drops peaks by itself"
+        case.figures["peaks per stage in the stimulus tile"] = [int(p.sum()) for p in front.peaks]
     return built
 
 
@@ -346,5 +388,7 @@ CASES = {
                            "and 4, low-power freeze"),
     "obs_overrange_r4": Entry(build_overrange, 1902, "overranged observation at R = 4"),
     "obs_dead_link": Entry(build_dead_link, 1903, "tvalid low at R = 4, abort and rollback"),
-    "obs_apply_learn": Entry(build_apply_learn, 1904, "R = 1 to 4 applied while learning"),
+    "obs_apply_learn": Entry(build_apply, 1904, "R = 1 to 4 applied while learning"),
+    "obs_apply_drain": Entry(lambda name, seed: build_apply(name, seed, drain=True), DRAIN_SEED,
+                             "R = 1 to 4 applied in a learning pass, CFR drain"),
 }
