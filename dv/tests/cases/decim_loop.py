@@ -11,6 +11,8 @@ from tdpd_model.obs import ObsSettings
 
 from .cfr_cases import papr_settings
 from .common import Entry
+from .learn_modes import build_zero_tone
+from .stat_cases import obs_tap_case
 from .learn_modes import (BANK_BUSY, BANK_VERIFIED, BASELINE, LEARNED_BAND, Timing,
                           await_accept, begin, learn_steps, mode_settings, new_case, poll_nmse,
                           seal)
@@ -381,6 +383,14 @@ def build_apply(name, seed, drain=False):
     return built
 
 
+def build_stat_tap(name, seed):
+    return obs_tap_case(name, seed, decimation=R4, path_keys=path_keys(R4))
+
+
+def build_zero_tone_r4(name, seed):
+    return build_zero_tone(name, seed, settings=r4_settings(), path=path_keys(R4), warm=12)
+
+
 CASES = {
     "loop_learn_subnyq": Entry(build_learn_subnyq, 16, "learn 2^19 updates at R = 4, WH PA "
                                "13/3, CFR on, NMSE and ACPR"),
@@ -389,6 +399,10 @@ CASES = {
     "obs_overrange_r4": Entry(build_overrange, 1902, "overranged observation at R = 4"),
     "obs_dead_link": Entry(build_dead_link, 1903, "tvalid low at R = 4, abort and rollback"),
     "obs_apply_learn": Entry(build_apply, 1904, "R = 1 to 4 applied while learning"),
+    "stat_obs_tap_r4": Entry(build_stat_tap, 1906, "spectrum and histogram of the observation "
+                             "input at R = 4"),
+    "learn_zero_tone_r4": Entry(build_zero_tone_r4, 1907, "zero input and a full-scale tone "
+                                "while learning at R = 4"),
     "obs_apply_drain": Entry(lambda name, seed: build_apply(name, seed, drain=True), DRAIN_SEED,
                              "R = 1 to 4 applied in a learning pass, CFR drain"),
 }

@@ -338,12 +338,19 @@ def build_arctan(name, seed):
 TONE_CYCLES = 13
 
 
-def build_zero_tone(name, seed):
-    settings = mode_settings()
+def build_zero_tone(name, seed, settings=None, path=None, warm=6):
+    """`path` holds further keys of the observation path, and `warm` the
+    learn cycles allowed ahead of the zero input."""
+    settings = mode_settings() if settings is None else settings
     timing = Timing(settings)
-    case = new_case(name, seed, "zero input and a full-scale tone while learning", settings)
+    description = "zero input and a full-scale tone while learning"
+    if settings.obs_decimation:
+        description += " at R = %d" % (1 << settings.obs_decimation)
+    case = new_case(name, seed, description, settings)
+    for key, value in (path or {}).items():
+        case.obskey(key, value)
     begin(case)
-    first = SETTLE_LINES + 6 * timing.learn
+    first = SETTLE_LINES + warm * timing.learn
     # the cycle under way, then the first unusable capture and two retries
     episode = timing.learn + 3 * (timing.front + settings.retry)
     # A capture that straddles the end of a section can be judged diverged,

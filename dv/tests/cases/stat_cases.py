@@ -4,6 +4,7 @@
 
 import json
 import os
+from dataclasses import replace
 
 import numpy as np
 
@@ -105,10 +106,10 @@ class StatCase(Case):
             json.dump(meta, handle, indent=1)
 
 
-def carrier_range(centre_hz, width_hz=CARRIER_HZ):
+def carrier_range(centre_hz, width_hz=CARRIER_HZ, bin_hz=BIN_HZ):
     """STAT_CARRIER_BIN value of the bins that lie inside a carrier."""
-    first = int(np.ceil((centre_hz - width_hz / 2) / BIN_HZ))
-    last = int(np.floor((centre_hz + width_hz / 2) / BIN_HZ))
+    first = int(np.ceil((centre_hz - width_hz / 2) / bin_hz))
+    last = int(np.floor((centre_hz + width_hz / 2) / bin_hz))
     return carrier_field(first % stat.FFT_POINTS, last % stat.FFT_POINTS)
 
 
@@ -237,32 +238,42 @@ OBS_WINDOW_LOG2 = 12
 OBS_DROP = (9000, 37)
 
 
-def obs_tap_case(name, seed):
+def obs_tap_case(name, seed, decimation=0, path_keys=None):
     """Spectrum and histogram on tap 3 with the testbench observation path enabled.
 
     The Wiener-Hammerstein PA of the path gives the observation its own
     spectral regrowth. The observation valid follows the transmit gaps
     through the path, so snapshots and the histogram meet beats without
     tvalid, and a burst of dropped beats falls inside the histogram run.
+    At a decimation r the path delivers one beat in 2^r, the bins are
+    2^r times narrower and every snapshot takes 64 (2^r - 1) edges longer.
     """
-    case = StatCase(name, seed, "spectrum and histogram of the observation input")
+    rate = 1 << decimation
+    description = "spectrum and histogram of the observation input"
+    if decimation:
+        description += " at R = %d" % rate
+    case = StatCase(name, seed, description)
     rng = case.rng
     data = stimulus.ofdm_lines(rng, OBS_LINES, OBS_RMS_DBFS)
     valid = stimulus.gap_pattern(rng, OBS_LINES, gap_probability=0.005, longest=12)
     data = stimulus.with_garbage(rng, valid, data)
     cfg = StatConfig(window_log2=OBS_WINDOW_LOG2, fft_tap=stat.TAP_OBS, hist_tap=stat.TAP_OBS, carriers=1,
-                     carrier_bins=(carrier_range(0.0), 0, 0, 0))
+                     carrier_bins=(carrier_range(0.0, bin_hz=BIN_HZ / rate), 0, 0, 0))
     case.comment("observation path, and its beats recorded for the post-check")
-    case.commands.extend(OBS_PATH.commands())
+    path = OBS_PATH if not decimation else replace(OBS_PATH, **path_keys)
+    case.commands.extend(path.commands())
     case.commands.append("obsrecord %d" % (OBS_LINES + 4000))
     case.set_stat(cfg, averages=CARRIER_AVERAGES)
+    if decimation:
+        case.write(regmap.OBS_DECIMATION, decimation)
+        case.meta_extra["obs_decimation"] = decimation
     case.apply()
     case.write(regmap.IRQ_STATUS2, 0xFFFFFFFF)
     case.start_stream(valid, data)
     state = regmap.STAT_STATUS_HIST_STATE_MASK
     window = 1 << (OBS_WINDOW_LOG2 - 2)
 
-    run = stat.SNAPSHOT_PERIOD << CARRIER_AVERAGES
+    run = (stat.SNAPSHOT_PERIOD + 64 * (rate - 1)) << CARRIER_AVERAGES
     # The path's valid history holds unknown values from before reset, so the
     # valid follows the delayed output only once that history has passed.
     case.plan(100, lambda: case.commands.append("obspath valid_mode 1"))
@@ -292,6 +303,8 @@ def obs_tap_case(name, seed):
               regmap.IRQ_STAT_SPECTRUM | regmap.IRQ_STAT_HIST_COUNTING)
     case.checks.append("stat_ccdf")
 
+    if decimation:
+        return case
     # independent figure from the model path with its own noise sequence
     output = transmit.run(valid, data, case.regime()).data
     observed = obs.obs_stream_from_y(output.ravel(), OBS_PATH, OBS_LINES)
