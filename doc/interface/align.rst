@@ -363,8 +363,8 @@ i = n + 260 + l_i. When i is an observed position n_0 + jR, the tuple's
    z(n) = \mathrm{sat}_{16}(\lfloor (o_j\, N + 2^{14}) / 2^{15} \rfloor)
 
 per component, where o_j is the 16-bit ADC sample j. Otherwise the flag is
-low and z(n) is zero. Because B is a multiple of 16, exactly B / R tuples of
-a block are observed.
+low and z(n) is zero. B is a multiple of 16 at every capture length, so
+exactly B / R tuples of a block are observed.
 
 The interpolators read u and y at indices 0 to L - 521 and the stream reads
 the observation at the full-rate indices 7 to L - 9. Both ranges lie inside

@@ -194,8 +194,10 @@ stands for the R cycles that begin at its edge.
 
 Let s_0 = 4 (e + 72) + D - 260 be the observation sample that a capture at
 R = 1 writes first, and k_0 = e + 7 + floor(D / 4) the edge of its beat.
-The first beat of a capture at R > 1 is the valid beat accepted at an edge
-k_1 from k_0 - R + 1 to k_0. A beat is then due at every edge k_1 + tR,
+The first beat of a capture at R > 1 is the earliest valid beat accepted at
+the edges k_0 - R + 1 to k_0, and its edge is called k_1. A second valid
+beat in that range is not due, and it aborts the capture as case 3 below
+gives. A beat is then due at every edge k_1 + tR,
 t = 1 to L / (4R). The capture writes the J = L / R + 4 ADC samples of the
 first beat and the due beats, the last of which is accepted at edge
 k_1 + L / 4. Beat t goes to word t of the observation
