@@ -306,6 +306,7 @@ class CaptureConfig:
     loop_delay: int = 260
     overrange: int = 0x7FFF
     timeout: int = 0x00100000
+    decimation: int = 0
 
     @property
     def length(self):
@@ -328,6 +329,10 @@ class CaptureResult:
     u: np.ndarray = None
     y: np.ndarray = None
     obs: np.ndarray = None
+    energy: int = 0
+    obs_first: int = 0
+    decimation: int = 0
+    first_edge: int = -1
 
 
 def group_power(groups):
@@ -403,7 +408,9 @@ def trigger(streams, arm_edge, cfg):
 
 
 def capture(streams, arm_edge, cfg, stop_edge=None):
-    """Capture as the unit does after an arm taken at arm_edge."""
+    """Capture as the unit does after an arm taken at arm_edge, at r = 0."""
+    if cfg.decimation:
+        raise ValueError("obs.capture() models r = 0 only, capture.capture() every r")
     e, power = trigger(streams, arm_edge, cfg)
     if e is None:
         return CaptureResult(CAP_TIMEOUT, 0, 0, power, False,
@@ -441,9 +448,10 @@ def capture(streams, arm_edge, cfg, stop_edge=None):
     start = obs_first - LANES * (obs_first // LANES)
     obs = flat[start:start + length]
     count = overrange_count(obs, cfg.overrange)
+    energy = int(group_power(obs[None, :])[0])
     done = e + max(94, 9 + cfg.loop_delay // 4) + words + 2
     return CaptureResult(CAP_OK, length, count, power, True, trigger_edge=e, end_edge=done,
-                         u=u, y=y, obs=obs)
+                         u=u, y=y, obs=obs, energy=energy, first_edge=obs_first // LANES)
 
 
 def trigger_is_robust(streams, arm_edges, cfg):
