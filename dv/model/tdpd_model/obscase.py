@@ -8,7 +8,7 @@ from dataclasses import asdict
 
 import numpy as np
 
-from . import align, obs, ofdm
+from . import align, capture, obs, ofdm
 from .obs import CaptureConfig, ObsSettings
 from .stimulus import FOUR_CARRIERS
 from .stream import LANES, expect_lines, stream_lines
@@ -19,6 +19,9 @@ CAP_STATUS = 0xC0004
 CAP_LENGTH = 0xC0008
 CAP_OVERRANGE = 0xC000C
 CAP_WINDOW_POWER = 0xC0010
+CAP_OBS_ENERGY_LO = 0xC0018
+CAP_OBS_ENERGY_HI = 0xC001C
+CAP_OBS_FIRST = 0xC0020
 CAP_ARM = 1 << 0
 CAP_STOP = 1 << 1
 CAP_BUSY = 1 << 0
@@ -26,6 +29,8 @@ CAP_TRIGGERED = 1 << 1
 CAP_DONE = 1 << 2
 CAP_MANUAL = 1 << 8
 CAP_STATUS_MASK = 0x177
+CAP_DECIMATION_SHIFT = 10
+CAP_DECIMATION_MASK = 0x3 << CAP_DECIMATION_SHIFT
 
 BUFFER_BASE = {"u": 0x90000, "y": 0xA0000, "obs": 0xB0000}
 
@@ -48,6 +53,8 @@ ALIGN_STOP = 1 << 1
 ALIGN_STATUS_MASK = 0x10177
 ALIGN_PHASE_HOLD = 1 << 8
 ALIGN_DELAY_HOLD = 1 << 10
+ALIGN_DECIMATION_SHIFT = 14
+ALIGN_DECIMATION_MASK = 0x3 << ALIGN_DECIMATION_SHIFT
 
 # global window
 COMMAND = 0x0000C
@@ -64,7 +71,7 @@ IRQ_CAP_ABORT = 1 << 1
 # shadow configuration
 SHADOW = {
     "length_k": 0x140, "window_log2": 0x144, "power_low": 0x148, "power_high": 0x14C,
-    "loop_delay": 0x150, "overrange": 0x154, "timeout": 0x158,
+    "loop_delay": 0x150, "overrange": 0x154, "timeout": 0x158, "decimation": 0x15C,
 }
 ALIGN_SHADOW = {
     "window": 0x160, "quality": 0x164, "unique_ratio": 0x168, "min_curvature": 0x16C,
@@ -132,6 +139,11 @@ class ObsCase:
         self.unchecked = []
         self.in_pass = False
         self.apply_in_pass = False
+        # the earlier cases read neither the energy, n_0 nor r of a capture
+        self.obs_checks = False
+        self.cap_decimation = 0
+        self.cap_obs_first = 0
+        self.adc = [(0, 0, 0)]
 
     # -------------------------------------------------------------------------
     # command helpers
@@ -201,7 +213,14 @@ class ObsCase:
         """Observation lines without tvalid."""
         self.obs_gaps.append((first, count))
 
-    def build_streams(self, lines):
+    def build_streams(self, lines, decimation=0, obs_phase=0, adc_changes=()):
+        """Transmit and observation streams of the planned segments.
+
+        The observation ADC runs at 1474.56/R Msps with R = 2^decimation and
+        gives its beats at the edges k with k mod R = obs_phase. adc_changes
+        holds (line, decimation, obs_phase) entries that change the ADC from
+        that line on.
+        """
         self.lines = lines
         data = np.zeros((lines, LANES), complex)
         valid = np.ones(lines, bool)
@@ -221,7 +240,16 @@ class ObsCase:
             last = self.switches[index + 1] if index + 1 < len(self.switches) else lines
             part = obs.obs_stream_from_y(y_flat, segment.settings, lines)
             obs_data[first:last] = part[first:last]
+        self.adc = [(0, decimation, obs_phase)] + sorted(adc_changes)
         obs_valid = np.ones(lines, bool)
+        if any(r for _, r, _ in self.adc):
+            assert self.obs_mode == "file", "a decimated observation needs the observation file"
+            flat = obs_data.ravel()
+            for index, (first, r, phase) in enumerate(self.adc):
+                last = self.adc[index + 1][0] if index + 1 < len(self.adc) else lines
+                valid, beats = capture.adc_beats(flat, r, phase, lines)
+                obs_valid[first:last] = valid[first:last]
+                obs_data[first:last] = beats[first:last]
         for first, count in self.obs_gaps:
             obs_valid[first:first + count] = False
         for segment in self.segments:
@@ -298,7 +326,9 @@ class ObsCase:
         if stop_after is not None:
             self.wait(stop_after)
             self.write(CAP_CONTROL, CAP_STOP)
-            result = obs.CaptureResult(obs.CAP_STOPPED, 0, 0, 0, False)
+            result = obs.CaptureResult(obs.CAP_STOPPED, 0, 0, 0, False, decimation=cfg.decimation)
+            self.cap_decimation = cfg.decimation
+            self.cap_obs_first = 0
             for key in self.known:
                 self.known[key][:] = False
             self.poll(CAP_STATUS, CAP_DONE, CAP_DONE | CAP_BUSY, 200)
@@ -310,14 +340,14 @@ class ObsCase:
             self.last_capture = result
             return result
 
-        result = obs.capture(self.streams, arm_edge, cfg)
+        result = capture.capture(self.streams, arm_edge, cfg)
         robust = obs.trigger_is_robust(self.streams, arms, cfg)
         if not robust:
             # A window longer than a group starts at the arm edge, so only the
             # outcome that every possible arm edge shares is checked.
             assert not exact, "trigger depends on the arm edge"
             outcomes = {(r.reason, r.length) for r in
-                        (obs.capture(self.streams, a, cfg) for a in arms)}
+                        (capture.capture(self.streams, a, cfg) for a in arms)}
             assert len(outcomes) == 1, "capture outcome depends on the arm edge"
         limit = (result.end_edge - line) + 2000 if result.end_edge > 0 else cfg.timeout + 2000
         self.poll(CAP_STATUS, CAP_DONE, CAP_DONE | CAP_BUSY, limit)
@@ -328,6 +358,8 @@ class ObsCase:
         self.read(CAP_LENGTH, result.length, 0x7FFF)
         if robust:
             self.read(CAP_OVERRANGE, result.overrange, 0xFFFF)
+        if self.obs_checks:
+            self.read_obs_result(result, robust)
         powers = {obs.trigger(self.streams, a, cfg)[1] for a in arms}
         if len(powers) == 1:
             self.read(CAP_WINDOW_POWER, result.window_power)
@@ -340,20 +372,31 @@ class ObsCase:
                 self.known[key][:] = False
             self.cap_length = result.length
         elif result.reason == obs.CAP_OK:
-            length = result.length
             for key, values in (("u", result.u), ("y", result.y), ("obs", result.obs)):
-                self.buffers[key][:length] = values
-                self.known[key][:length] = True
-            self.cap_length = length
+                self.buffers[key][:values.size] = values
+                self.known[key][:values.size] = True
+            self.cap_length = result.length
         else:
             for key in self.known:
                 self.known[key][:] = False
+        self.cap_decimation = result.decimation
+        self.cap_obs_first = result.obs_first
         self.last_capture = result
-        self.figures["capture %d" % len(self.figures)] = (
-            "%s L=%d overrange=%d power=%d trigger line %d"
-            % (obs.CAP_REASONS[result.reason], result.length, result.overrange,
-               result.window_power, result.trigger_edge - obs.CFR_DELAY))
+        figure = ("%s L=%d overrange=%d power=%d trigger line %d"
+                  % (obs.CAP_REASONS[result.reason], result.length, result.overrange,
+                     result.window_power, result.trigger_edge - obs.CFR_DELAY))
+        if result.decimation:
+            figure += " r=%d n_0=%d" % (result.decimation, result.obs_first)
+        self.figures["capture %d" % len(self.figures)] = figure
         return result
+
+    def read_obs_result(self, result, robust):
+        """CAP_STATUS.DECIMATION, and E_obs and n_0 when the trigger edge is certain."""
+        self.read(CAP_STATUS, result.decimation << CAP_DECIMATION_SHIFT, CAP_DECIMATION_MASK)
+        if robust:
+            self.read(CAP_OBS_ENERGY_LO, result.energy & 0xFFFFFFFF)
+            self.read(CAP_OBS_ENERGY_HI, result.energy >> 32, 0x3FFF)
+            self.read(CAP_OBS_FIRST, result.obs_first)
 
     def read_buffers(self, indices, keys=("u", "y", "obs")):
         for key in keys:
@@ -372,6 +415,8 @@ class ObsCase:
         self.align_active = align.AlignConfig()
         self.align_shadow = align.AlignConfig()
         self.unit = align.AlignUnit()
+        self.cap_decimation = 0
+        self.cap_obs_first = 0
 
     # -------------------------------------------------------------------------
     # alignment
@@ -422,12 +467,15 @@ class ObsCase:
         self.poll(ALIGN_STATUS, 0x2, 0x3, self.align_budget(max(length, 1024)))
         self.now += self.align_budget(max(length, 1024))
 
+        decimation = self.cap_decimation
+        written = {"u": length, "y": length, "obs": capture.sample_count(length, decimation)}
         if align.length_valid(length):
-            for key in ("u", "y", "obs"):
-                assert self.known[key][:length].all(), "alignment would read unknown samples"
+            for key, count in written.items():
+                assert self.known[key][:count].all(), "alignment would read unknown samples"
         u = self.buffers["u"][:length]
-        o = self.buffers["obs"][:length]
-        result = self.unit.evaluate(u, o, length, cfg, apply_during=self.apply_in_pass)
+        o = self.buffers["obs"][:written["obs"]]
+        result = self.unit.evaluate(u, o, length, cfg, apply_during=self.apply_in_pass,
+                                    decimation=decimation, obs_first=self.cap_obs_first)
         self.apply_in_pass = False
         assert not result.undecided, \
             "the update of a pass that meets an apply depends on when it reads the holds"
@@ -437,7 +485,11 @@ class ObsCase:
         status = 0x2 | (result.reason << 4) | (1 << 16)
         status |= 0x4 if result.fail else 0
         status |= self.hold_bits()
-        self.read(ALIGN_STATUS, status, self.status_mask())
+        mask = self.status_mask()
+        if self.obs_checks and align.length_valid(length):
+            status |= decimation << ALIGN_DECIMATION_SHIFT
+            mask |= ALIGN_DECIMATION_MASK
+        self.read(ALIGN_STATUS, status, mask)
         irq = IRQ_ALIGN_END | (IRQ_ALIGN_FAIL if result.fail else 0)
         self.read(IRQ_STATUS1, irq, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
         self.write(IRQ_STATUS1, IRQ_ALIGN_END | IRQ_ALIGN_FAIL)
@@ -472,9 +524,12 @@ class ObsCase:
                 self.read(regs + ALIGN_REGS[key + "_lo"], value & 0xFFFFFFFF)
                 self.read(regs + ALIGN_REGS[key + "_hi"], value >> 32, 0xFFFF)
         nmse = 10 * np.log10(max(result.err_energy, 1) / max(result.ref_energy, 1))
-        self.figures["align %d" % len(self.figures)] = (
-            "lag %d fraction %d/64 parabola %d/64 q %d kappa %d side %d lobes %d nmse %.1f dB"
-            % (corr.lag, corr.fraction, corr.parabola, corr.quality, corr.curvature, corr.side, corr.lobes, nmse))
+        figure = ("lag %d fraction %d/64 parabola %d/64 q %d kappa %d side %d lobes %d nmse %.1f dB"
+                  % (corr.lag, corr.fraction, corr.parabola, corr.quality, corr.curvature,
+                     corr.side, corr.lobes, nmse))
+        if decimation:
+            figure += " r %d observed %d" % (decimation, int(result.observed.sum()))
+        self.figures["align %d" % len(self.figures)] = figure
         return result
 
     def hold_bits(self):

@@ -310,7 +310,8 @@ class HoldSteps:
         cfg = case.align_active
 
         # what a unit without the hold, or measuring at d_a, would give
-        tracked = align.stream_sums(u, o, corr.block, corr.refined, step["norm"])
+        tracked = align.stream_sums(u, o, corr.block, corr.refined, step["norm"],
+                                    corr.decimation, corr.obs_first)
         step["stream_differs"] = tracked.err_energy != result.err_energy
         step["phase_differs"] = align.measured_phase(corr, cfg, result.delay) != result.phase
         step["fresh_norm"] = align.applied_norm(cfg, result.phase)
