@@ -247,8 +247,8 @@ class ObsCase:
             flat = obs_data.ravel()
             for index, (first, r, phase) in enumerate(self.adc):
                 last = self.adc[index + 1][0] if index + 1 < len(self.adc) else lines
-                valid, beats = capture.adc_beats(flat, r, phase, lines)
-                obs_valid[first:last] = valid[first:last]
+                beat_valid, beats = capture.adc_beats(flat, r, phase, lines)
+                obs_valid[first:last] = beat_valid[first:last]
                 obs_data[first:last] = beats[first:last]
         for first, count in self.obs_gaps:
             obs_valid[first:first + count] = False
