@@ -904,7 +904,21 @@ then writes ideal dumps for cases with transitions and checks that
 ``check_case.py`` passes them and fails a dump with one group that mixes two
 sets, a dump that switches back inside a window, and a dump off by one LSB,
 and that the CFR post-check passes a drain of the specified length and fails
-one that is 8 edges too long. The figures of the last run are given below.
+one that is 8 edges too long.
+
+For the decimated observation the self-check captures OFDM at R = 2, 4 and 8,
+at every observation phase and every value of D mod 4. The J written ADC
+samples, E_obs and the overrange count must equal those of the full-rate
+observation at the indices n_0 + jR, and n_0 must take every value from
+-(4R - 1) to 0. Each of the three beat rules, a second beat in the window of
+the first and an ADC at R = 2 must abort a capture at R = 4 with
+``CAP_OBS_MISS`` at the edge of the fault, and beats outside the checked
+edges must change nothing. On a noiseless observation q must be 65535 at the
+lags of lane 0 and within 2 % of 1.0 at other lags, at every R, with exactly
+B / R tuples observed. A stream at the path delay must reach an NMSE below
+-40 dB. The stream is then run at the lag limits on buffers whose samples
+outside the read ranges of the Alignment section are full scale, and its
+tuples must not change. The figures of the last run are given below.
 
 =============================================  ==============================
 Figure                                         Value
@@ -925,24 +939,33 @@ goal ``ci`` start these tests ahead of the design's tests, which do not wait
 for them, because a failure fails the run either way and waiting would add
 the self-check's minute to every run.
 
-==================  ==========================================================
-Test                Check
-==================  ==========================================================
-``model_selftest``  ``python3 dv/model/selftest.py``, as described above
-``twin_check``      ``python3 dv/model/run_twin.py --check``, the float twin's
-                    self-checks (section "Float twin")
-``regs_header``     ``python3 sw/gen_regs.py --check``, the register header
-                    against the register map
-``table_pow``       ``rtl/common/gen_pow_table.py`` writes the table again into
-                    the test folder, which must equal ``tdpd_pow_table.sv``
-                    byte for byte
-``table_rsqrt``     The same for ``gen_rsqrt_table.py`` and
-                    ``tdpd_rsqrt_table.sv``
-``table_stat``      The same for ``rtl/stat/gen_stat_tables.py`` and
-                    ``tdpd_stat_tables.sv``
-``table_sup_log``   The same for ``rtl/sup/gen_sup_log_table.py`` and
-                    ``tdpd_sup_log_table.sv``
-==================  ==========================================================
+==========================  ==========================================================
+Test                        Check
+==========================  ==========================================================
+``model_selftest``          ``python3 dv/model/selftest.py``, as described above
+``twin_check``              ``python3 dv/model/run_twin.py --check``, the float twin's
+                            self-checks (section "Float twin")
+``regs_header``             ``python3 sw/gen_regs.py --check``, the register header
+                            against the register map
+``table_pow``               ``rtl/common/gen_pow_table.py`` writes the table again into
+                            the test folder, which must equal ``tdpd_pow_table.sv``
+                            byte for byte
+``table_rsqrt``             The same for ``gen_rsqrt_table.py`` and
+                            ``tdpd_rsqrt_table.sv``
+``table_stat``              The same for ``rtl/stat/gen_stat_tables.py`` and
+                            ``tdpd_stat_tables.sv``
+``table_sup_log``           The same for ``rtl/sup/gen_sup_log_table.py`` and
+                            ``tdpd_sup_log_table.sv``
+``model_subnyquist_delay``  ``python3 dv/model/selftest_subnyquist.py --delay``, the
+                            measured delay of a noiseless four-carrier OFDM observation
+                            at L = 16K, W = 4096 and every R within 3/64 sample of the
+                            path, as the full-rate alignment cases check it
+==========================  ==========================================================
+
+``model_subnyquist_delay`` fails at R = 4 and 8, where the worst delay is
+4/64 sample off (``make selfcheck``), and it is a listed known issue. Each
+lag of the correlation sums only W / R products at R > 1, and the
+refinement inherits the scatter of that shorter sum.
 
 Transitions
 -----------

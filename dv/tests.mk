@@ -37,9 +37,10 @@ copy_prepared = { $(call prepared,$(1)) && \
 # Each passes when its command exits with 0. make test and the goal ci start
 # these ahead of the design's tests, which do not wait for them.
 CHECK_TESTS := model_selftest twin_check regs_header table_pow table_rsqrt table_stat table_sup_log \
-               table_env
+               table_env model_subnyquist_delay
 
 model_selftest_CHECK := $(PYTHON) dv/model/selftest.py
+model_subnyquist_delay_CHECK := $(PYTHON) dv/model/selftest_subnyquist.py --delay
 twin_check_CHECK     := $(PYTHON) dv/model/run_twin.py --check
 regs_header_CHECK    := $(PYTHON) sw/gen_regs.py --check
 

@@ -19,6 +19,7 @@ from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.emulate import synthetic_dump, write_dump  # noqa: E402
 
 import selftest_env  # noqa: E402
+import selftest_subnyquist  # noqa: E402
 
 failures = []
 
@@ -386,6 +387,7 @@ def main():
     post_checks(rng)
     cfr_post_check(rng)
     selftest_env.run(check)
+    selftest_subnyquist.run(check)
     print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
     return 1 if failures else 0
 
