@@ -918,7 +918,10 @@ lags of lane 0 and within 2 % of 1.0 at other lags, at every R, with exactly
 B / R tuples observed. A stream at the path delay must reach an NMSE below
 -40 dB. The stream is then run at the lag limits on buffers whose samples
 outside the read ranges of the Alignment section are full scale, and its
-tuples must not change. The figures of the last run are given below.
+tuples must not change. The observation words of the read schedule must hold
+every sample that the stream uses, and no read may address a word at or
+beyond L / (4R) + 1 of the observation or L / 4 of u and y. The figures of
+the last run are given below.
 
 =============================================  ==============================
 Figure                                         Value

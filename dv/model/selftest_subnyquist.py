@@ -272,6 +272,7 @@ def read_range_checks(check, rng):
             rate = 1 << decimation
             inside = True
             counted = True
+            covered = True
             for first in (0, -(4 * rate - 1), -1):
                 count = length // rate + 4
                 written = ofdm.to_fixed(ofdm.nr_ofdm(count, rng), -6.0)
@@ -297,9 +298,36 @@ def read_range_checks(check, rng):
                         (clean.u, poisoned.u), (clean.y, poisoned.y), (clean.z, poisoned.z),
                         (clean.observed, poisoned.observed)))
                     counted = counted and int(clean.observed.sum()) == block // rate
+
+                    # the words of the read schedule hold every sample the stream uses
+                    position = clean.index[clean.observed] + obs.CAP_LEAD_IN + delay // align.FRAC_ONE
+                    words = (position - first) // rate // LANES
+                    low, high = align.read_words(length, 4096, delay, decimation, first)["stream"]["obs"]
+                    covered = covered and low <= words.min() and words.max() <= high
             check(inside, "L = %d, R = %d: u and y taps stay in 0 to L - 521 and the observation "
                   "in 7 to L - 9 at every lag limit" % (length, rate))
             check(counted, "L = %d, R = %d: B/R tuples observed at every lag limit" % (length, rate))
+            check(covered, "L = %d, R = %d: the stream's observation words hold every observed "
+                  "sample at every lag limit" % (length, rate))
+
+
+def read_word_checks(check):
+    print("capture words read at the lag limits")
+    for decimation in range(4):
+        rate = 1 << decimation
+        firsts = (0,) if decimation == 0 else (0, -(4 * rate - 1))
+        inside = True
+        for length in (1024, 4096, 16384):
+            limit = length // 4 if decimation == 0 else length // (4 * rate) + 1
+            for first in firsts:
+                for delay in (align.DELAY_MIN, align.DELAY_MAX, 0):
+                    plan = align.read_words(length, 4096, delay, decimation, first)
+                    for ranges in plan.values():
+                        for key, (low, high) in ranges.items():
+                            top = limit if key == "obs" else length // 4
+                            inside = inside and 0 <= low <= high < top
+        check(inside, "R = %d: every capture read addresses a word below %s" %
+              (rate, "L/4" if decimation == 0 else "L/(4R) + 1 in the observation, L/4 elsewhere"))
 
 
 def end_to_end_checks(check, rng):
@@ -330,6 +358,7 @@ def run(check):
     quality_checks(check, rng)
     stream_checks(check, rng)
     read_range_checks(check, rng)
+    read_word_checks(check)
     end_to_end_checks(check, rng)
 
 

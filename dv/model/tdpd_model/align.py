@@ -532,6 +532,41 @@ def stream_sums(u, obs, block, delay, norm, decimation=0, obs_first=0):
     return sums
 
 
+def observation_words(first, last, decimation=0, obs_first=0):
+    """Observation words read for the full-rate indices first..last."""
+    if decimation == 0:
+        return first // 4, last // 4
+    rate = 1 << decimation
+    return -((obs_first - first) // rate) // 4, (last - obs_first) // rate // 4
+
+
+def read_words(length, window, delay, decimation=0, obs_first=0):
+    """First and last word of each buffer read by the passes and the stream.
+
+    The keys are ('pass', p) for p = 0..16, each with the u and observation
+    ranges, and 'stream' with the u, y and observation ranges at the applied
+    delay d_a.
+    """
+    block, window = lengths(length, window)
+    lag_int = delay // FRAC_ONE
+    plan = {}
+    for p in range((2 * MAX_LAG) // LAG_LANES + 1):
+        last = min(window + 33 + LAG_LANES * p, window + 516)
+        plan[("pass", p)] = {"u": (0, window // 4 - 1),
+                             "obs": observation_words(3 + LAG_LANES * p, last, decimation,
+                                                      obs_first)}
+    if decimation == 0:
+        stream_u = (0, block // 4 - 1)
+        first = LEAD_IN - 3 + lag_int
+    else:
+        stream_u = (0, block // 4 + 1)
+        first = LEAD_IN + STREAM_START + lag_int
+    plan["stream"] = {"u": stream_u, "y": stream_u,
+                      "obs": observation_words(first, block + 263 + lag_int, decimation,
+                                               obs_first)}
+    return plan
+
+
 def held_delay(applied, refined, shift):
     """d_a after a successful correlation with the delay hold set, and whether it jumped."""
     difference = refined - applied
