@@ -29,9 +29,10 @@ def segment_lines(length):
 
 
 def plan(case, paths, length, align_after=True, rms_dbfs=-15.0, kinds=None, window=4096,
-         passes=None):
+         passes=None, extra=0):
     """Signal segments, one per path, spaced so that each capture and its
-    alignment passes end before the next arm. Returns the arm line of every segment."""
+    alignment passes end before the next arm, with `extra` lines more for
+    reads. Returns the arm line of every segment."""
     start = QUIET
     arms = []
     lines = segment_lines(length)
@@ -45,7 +46,7 @@ def plan(case, paths, length, align_after=True, rms_dbfs=-15.0, kinds=None, wind
             spacing += count * case.align_budget(length, window) + 2000
         else:
             spacing += 2000
-        start += spacing
+        start += spacing + extra
     return arms, start
 
 
@@ -55,8 +56,8 @@ def new_case(name, seed, description, obs_mode="file"):
     return case
 
 
-def check_delay(case, applied):
-    case.check_delay(applied - NOMINAL)
+def check_delay(case, applied, tolerance=3.0 / 64):
+    case.check_delay(applied - NOMINAL, tolerance)
 
 
 # -----------------------------------------------------------------------------

@@ -2,35 +2,26 @@
 # decim_cases.py : capture and alignment at a decimated observation
 # =============================================================================
 
-from dataclasses import fields, replace
+from dataclasses import replace
 
 import numpy as np
 
-from tdpd_model import align, obs, regmap
+from tdpd_model import align, capture, obs
 from tdpd_model.align import AlignConfig
-from tdpd_model.obscase import ARM_LATENCY, SHADOW, ObsCase, settings
+from tdpd_model.obscase import ACCESS_CYCLES, ARM_LATENCY, ObsCase, settings
 
-from .capture_cases import LOOP_DELAY, NOMINAL, base_config, check_delay, plan
+from .capture_cases import NOMINAL, base_config, check_delay, plan
 from .common import Entry
 
-CAP_STATUS_DECIMATION = regmap.CAP_STATUS_DECIMATION_MASK
-ALIGN_STATUS_DECIMATION = regmap.ALIGN_STATUS_DECIMATION_MASK
 
-
-def first_edge(trigger_edge, loop_delay):
-    """k_0, the edge of the beat that a capture at R = 1 writes first."""
-    return trigger_edge + 7 + loop_delay // 4
-
-
-def written_samples(length, r):
-    return length if r == 0 else length // (1 << r) + 4
+# Each lag of the correlation sums W / R products, so the measured delay
+# scatters more at R = 4 and 8. These bounds only keep the stimulus plan
+# honest; the registers are compared with the model.
+DELAY_TOLERANCE = {1: 3.0 / 64, 2: 5.0 / 64, 3: 10.0 / 64}
 
 
 def decimated_config(length_k, r, **changes):
-    cfg = base_config(length_k, **changes)
-    if "obs_decimation" not in {f.name for f in fields(cfg)}:
-        raise RuntimeError("the capture model has no obs_decimation field")
-    return replace(cfg, obs_decimation=r)
+    return replace(base_config(length_k, **changes), decimation=r)
 
 
 # -----------------------------------------------------------------------------
@@ -47,7 +38,7 @@ class DecimCase(ObsCase):
 
     def __init__(self, name, seed, description):
         super().__init__(name, seed, description, obs_mode="file")
-        self.r = 0
+        self.obs_checks = True
         self.beat_plans = []
         self.anchors = []
 
@@ -61,77 +52,49 @@ class DecimCase(ObsCase):
         valid = np.zeros(lines, bool)
         beats = np.zeros((lines, 4), complex)
         bounds = self.switches[1:] + [lines]
-        edges = np.arange(lines)
-        for index, plan_entry in enumerate(self.beat_plans):
+        for index, entry in enumerate(self.beat_plans):
             lo = self.switches[index]
             hi = bounds[index]
-            r = plan_entry["r"]
-            rate = 1 << r
-            cfg = replace(base_config(plan_entry["length_k"]), loop_delay=LOOP_DELAY)
-            edge, _ = obs.trigger(self.streams, plan_entry["arm"] + ARM_LATENCY[0], cfg)
+            r = entry["r"]
+            step = capture.rate(r)
+            cfg = decimated_config(entry["length_k"], r)
+            edge, _ = obs.trigger(self.streams, entry["arm"] + ARM_LATENCY[0], cfg)
             assert edge is not None, "capture %d does not trigger" % index
-            start = first_edge(edge, cfg.loop_delay) - plan_entry["offset"]
+            start = capture.first_beat_edge(edge, cfg.loop_delay) - entry["offset"]
             self.anchors.append(start)
-            span = (edges >= lo) & (edges < hi)
-            if r == 0:
-                valid[span] = self.obs_valid[span]
-                beats[span] = self.obs_data[span]
-                continue
-            mine = span & ((edges - start) % rate == 0)
-            for delta in plan_entry["missing"]:
+            mine, content = capture.adc_beats(full, r, start % step, lines)
+            mine = mine.copy()
+            for delta in entry["missing"]:
                 mine[start + delta] = False
-            for delta in plan_entry["extra"]:
-                mine[start + delta] = True
-            valid[mine] = True
-            for k in np.flatnonzero(mine):
-                index_full = 4 * k + rate * np.arange(4)
-                inside = index_full < full.size
-                beats[k, inside] = full[index_full[inside]]
+            for delta in entry["extra"]:
+                k = start + delta
+                mine[k] = True
+                content[k] = capture.adc_beats(full, r, k % step, lines)[1][k]
+            valid[lo:hi] = mine[lo:hi]
+            beats[lo:hi] = content[lo:hi]
         self.obs_valid = valid
         self.obs_data = np.where(valid[:, None], beats, 0)
         self.streams = obs.EdgeStreams(self.valid, self.data, self.data, self.obs_valid,
                                        self.obs_data)
 
-    def set_rate(self, r, length_k, **changes):
-        cfg = decimated_config(length_k, r, **changes)
-        if "obs_decimation" not in SHADOW:
-            self.write(regmap.OBS_DECIMATION, r)
-        return cfg
-
     def capture(self, index, expect_reason=obs.CAP_OK, read_words=True):
-        """Arm capture `index` of the beat plan and read its result registers."""
+        """Arm capture `index` of the beat plan, with its result and buffer reads."""
         entry = self.beat_plans[index]
         r = entry["r"]
         result = self.arm(entry["arm"])
         assert result.reason == expect_reason, \
             "capture %d ends with %s" % (index, obs.CAP_REASONS[result.reason])
-        self.read(regmap.CAP_STATUS, r << regmap.CAP_STATUS_DECIMATION_SHIFT,
-                  CAP_STATUS_DECIMATION)
-        energy = result.energy if result.reason == obs.CAP_OK else 0
-        first = result.obs_first if result.reason == obs.CAP_OK else 0
         if result.reason == obs.CAP_OK and r:
-            # n_0 from the planned first beat, as a check of the plan itself
-            edge = result.trigger_edge
-            due = first_edge(edge, self.cap_active.loop_delay)
-            spare = self.cap_active.loop_delay % 4
-            assert first == 4 * (self.anchors[index] - due) - spare, "n_0 is not the planned one"
-        self.read(regmap.CAP_OBS_FIRST, first & 0xFFFFFFFF)
-        self.read(regmap.CAP_OBS_ENERGY_LO, energy & 0xFFFFFFFF)
-        self.read(regmap.CAP_OBS_ENERGY_HI, energy >> 32, regmap.CAP_OBS_ENERGY_HI_MASK)
-        self.figures["capture %d detail" % index] = (
-            "R %d offset %d n_0 %d E_obs %d" % (1 << r, entry["offset"], first, energy))
+            assert result.first_edge == self.anchors[index], "the first beat is not the planned one"
+        self.figures["capture %d plan" % index] = (
+            "R %d offset %d n_0 %d E_obs %d" % (1 << r, entry["offset"], result.obs_first,
+                                                 result.energy))
         if read_words and result.reason == obs.CAP_OK:
             length = result.length
-            count = written_samples(length, r)
+            count = capture.sample_count(length, r)
             ends = set(range(0, 64)) | set(range(count - 16, min(count + 16, length)))
             self.read_buffers(sorted(ends | set(range(0, count, 7))), keys=("obs",))
             self.read_buffers(range(0, length, 29), keys=("u", "y"))
-        return result
-
-    def align_decimated(self, r):
-        result = self.align()
-        self.read(regmap.ALIGN_STATUS, r << regmap.ALIGN_STATUS_DECIMATION_SHIFT,
-                  ALIGN_STATUS_DECIMATION)
         return result
 
 
@@ -144,7 +107,10 @@ def new_case(name, seed, description):
 def schedule(case, captures, length_k, align_after=False, window=4096, delays=None):
     """Segments, one per capture; returns their arm lines."""
     paths = [settings(NOMINAL + (delays[i] if delays else 0.0)) for i in range(len(captures))]
-    arms, total = plan(case, paths, 1024 * length_k, align_after=align_after, window=window)
+    length = 1024 * length_k
+    reads = 2 * length // 29 + length // 7 + 200
+    arms, total = plan(case, paths, length, align_after=align_after, window=window,
+                       extra=ACCESS_CYCLES * reads)
     for arm, (r, offset, missing, extra) in zip(arms, captures):
         case.add_capture(arm, r, length_k, offset, missing, extra)
     case.build_streams(total)
@@ -163,7 +129,7 @@ def capture_rate(r, length_k):
                         "its window" % rate)
         captures = [(r, offset, (), ()) for offset in range(rate)]
         schedule(case, captures, length_k)
-        case.configure(cap=case.set_rate(r, length_k))
+        case.configure(cap=decimated_config(length_k, r))
         for index in range(rate):
             case.capture(index)
         case.end()
@@ -193,7 +159,7 @@ def first_beat_window(name, seed):
     for index, (r, offset, _, _) in enumerate(captures):
         if r != current:
             case.comment("R = %d" % (1 << r))
-            case.configure(cap=case.set_rate(r, 1))
+            case.configure(cap=decimated_config(1, r))
             current = r
         case.capture(index, expected[index], read_words=offset == 0)
     case.end()
@@ -216,7 +182,7 @@ def beat_miss(name, seed):
     case = new_case(name, seed, "missing, extra and early beats at R = 4 inside and just "
                     "after the written range")
     schedule(case, captures, 2)
-    case.configure(cap=case.set_rate(r, 2))
+    case.configure(cap=decimated_config(2, r))
     for index in range(len(captures)):
         case.capture(index, expected[index], read_words=expected[index] == obs.CAP_OK)
     case.end()
@@ -229,14 +195,14 @@ def align_rate(r, delays, length_k=8, window=4096, expect=None):
                         % (1 << r, ", ".join("%g" % d for d in delays)))
         captures = [(r, index % (1 << r), (), ()) for index in range(len(delays))]
         schedule(case, captures, length_k, align_after=True, window=window, delays=delays)
-        case.configure(cap=case.set_rate(r, length_k), align_cfg=AlignConfig(window=window))
+        case.configure(cap=decimated_config(length_k, r), align_cfg=AlignConfig(window=window))
         for index, delay in enumerate(delays):
             if index:
                 case.path_switch(index)
             case.capture(index, read_words=False)
-            result = case.align_decimated(r)
+            result = case.align()
             if expect is None:
-                check_delay(case, NOMINAL + delay)
+                check_delay(case, NOMINAL + delay, DELAY_TOLERANCE[r])
             else:
                 assert result.reason == expect, align.ALIGN_REASONS[result.reason]
         case.end()
@@ -249,14 +215,15 @@ def obs_energy(name, seed):
                     "capture at full scale")
     hot = settings(NOMINAL, gain=3.0)
     paths = [settings(NOMINAL), hot, settings(NOMINAL), hot]
-    arms, total = plan(case, paths, 16384, align_after=False, rms_dbfs=-12.0)
+    arms, total = plan(case, paths, 16384, align_after=False, rms_dbfs=-12.0,
+                       extra=ACCESS_CYCLES * 6000)
     for arm, r in zip(arms, (0, 0, 2, 2)):
         case.add_capture(arm, r, 16, 2 if r else 0)
     case.build_streams(total)
     case.start_streams()
     for index, r in enumerate((0, 0, 2, 2)):
         if index in (0, 2):
-            case.configure(cap=case.set_rate(r, 16))
+            case.configure(cap=decimated_config(16, r))
         result = case.capture(index, read_words=index % 2 == 0)
         if index % 2:
             assert result.energy > (1 << 42) >> (2 * r), "the hot capture is not near full scale"
