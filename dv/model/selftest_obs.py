@@ -10,7 +10,10 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from tdpd_model import learn, pachar  # noqa: E402
+from dataclasses import replace  # noqa: E402
+
+from tdpd_model import learn, obs, ofdm, pachar  # noqa: E402
+from tdpd_model.stream import LANES  # noqa: E402
 
 LEARN_CONFIG = learn.Config(order=5, memory=2, lag=1, lead=0, cross_order=3,
                             pa_order=5, pa_memory=2)
@@ -151,7 +154,88 @@ def learn_checks(rng, check):
           "learning engine: %d unobserved tuples at the end leave the result of the shorter block" % tail)
 
 
+# -----------------------------------------------------------------------------
+# Observation path
+# -----------------------------------------------------------------------------
+def beat_outcome(valid, k0, decimation, length):
+    """Result of the beat rules of a capture at R > 1, 'ok' or the abort case 1 to 3."""
+    window = [k for k in range(k0 - decimation + 1, k0 + 1) if valid[k]]
+    if not window:
+        return 1, None
+    k1 = window[0]
+    last = k1 + length // LANES
+    for k in range(k1 + 1, last + 1):
+        due = (k - k1) % decimation == 0
+        if due and not valid[k]:
+            return 2, k1
+        if not due and valid[k]:
+            return 3, k1
+    return "ok", k1
+
+
+def path_checks(rng, check):
+    lines = 1200
+    y = np.zeros(lines * LANES, complex)
+    y[200 * LANES:] = ofdm.to_fixed(ofdm.nr_ofdm((lines - 200) * LANES, rng), -12.0)
+
+    # R = 1 unchanged
+    base = obs.ObsSettings(pa=obs.PA_ARCTAN, delay_samples=140, fraction=0.25, phase=30.0,
+                           noise_dbfs=-60.0, seed=4)
+    valid, beats = obs.path_beats(y, base, lines)
+    check(valid.all() and np.array_equal(beats, obs.observe(y, base).reshape(-1, LANES)),
+          "path at R = 1: every line valid and the beats are the path samples")
+    check(base.commands() == ["obspath %s %s" % (name, obs._number(getattr(base, name)))
+                              for name in list(base.__dataclass_fields__)[:15]] + ["obspath enable 1"],
+          "path at R = 1: case lines carry no link key")
+
+    # one sample in R, at 4k + lR of the full-rate path
+    quiet = replace(base, noise_dbfs=-2000.0)
+    full = obs.observe(y, quiet)
+    for decimation, phase in ((2, 1), (4, 3), (8, 6)):
+        settings = replace(quiet, decimation=decimation, beat_phase=phase)
+        valid, beats = obs.path_beats(y, settings, lines)
+        k = np.nonzero(valid)[0]
+        index = LANES * k[:, None] + np.arange(LANES)[None, :] * decimation
+        inside = index[:, -1] < full.size
+        check(np.array_equal(k, np.arange(phase, lines, decimation))
+              and np.array_equal(beats[k[inside]], full[index[inside]])
+              and not np.any(beats[~valid]),
+              "path at R = %d, phase %d: beats every R lines, sample l at 4k + lR" % (decimation, phase))
+
+    # too short a delay for the look-ahead
+    try:
+        obs.path_beats(y, replace(quiet, decimation=8, delay_samples=46), lines)
+        refused = False
+    except ValueError:
+        refused = True
+    check(refused, "path at R = 8: a fractional delay under 47 samples is refused")
+
+    # link modes against the beat rules of the capture
+    length = 1024
+    k0 = 400
+    expected = {"regular": "ok", "first_early": "ok", "first_late": "ok", "none_in_window": 1,
+                "miss": 2, "extra": 3, "dead_adc": "ok", "silent": "ok", "dead_link": 1}
+    for decimation in (2, 4, 8):
+        for mode, outcome in expected.items():
+            settings = obs.link_mode(replace(base, decimation=decimation, beat_phase=1), mode, k0,
+                                     length)
+            valid, beats = obs.path_beats(y, settings, lines)
+            seen, k1 = beat_outcome(valid, k0, decimation, length)
+            good = seen == outcome
+            if mode == "first_early":
+                good = good and k1 == k0 - decimation + 1
+            if mode == "first_late":
+                good = good and k1 == k0
+            if mode == "dead_adc":
+                good = good and not np.any(beats)
+            if mode == "silent":
+                noise = beats[valid]
+                good = good and np.any(noise) and np.mean(np.abs(noise) ** 2) < 1e-4 * 32768 ** 2
+            check(good, "link mode %s at R = %d: %s (first beat %s)" % (mode, decimation, seen, k1))
+
+
 def run(check):
     rng = np.random.default_rng(12)
     pachar_checks(rng, check)
     learn_checks(rng, check)
+    path_checks(rng, check)

@@ -37,6 +37,11 @@ module tdpd_obs_path
   localparam int MinFracDelay = Lanes + InterpHalf - 1;
   localparam int MaxDelay = HistDepth - InterpTaps - 2 * Lanes;
 
+  // ADC samples of the decimated stream, after quantization
+  localparam int AdcBits = 6;
+  localparam int AdcDepth = 1 << AdcBits;
+  localparam int MaxDecimation = 8;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -54,10 +59,17 @@ module tdpd_obs_path
   int              dead = 0;
   int              valid_mode = 0;
   int              drop_left;
+  int              decimation = 1;
+  int              beat_phase = 0;
+  int              start_line = -1;
+  int              miss_line = -1;
+  int              extra_line = -1;
+  int              silent = 0;
   pa_model_c       pa = new();
   et_modulator_c   modulator = new();
 
   int              delay_int;
+  int              lookahead;
   real             delay_frac;
   real             interp                                          [InterpTaps];
   real             gain_re;
@@ -120,8 +132,12 @@ module tdpd_obs_path
     real offset;
     real sum;
 
+    // At R > 1 the samples of a beat span 3R + 1 full-rate samples, so the
+    // path runs R - 1 cycles ahead of the beats and the beat is picked out
+    // of the ADC ring. The delay seen at the beats is still the setting.
+    lookahead  = (decimation > 1) ? decimation - 1 : 0;
     total      = real'(Lanes) * delay_cycles + delay_samples + fraction;
-    delay_int  = int'($floor(total));
+    delay_int  = int'($floor(total)) - Lanes * lookahead;
     delay_frac = total - $floor(total);
     // taps for x(base + 1 - frac), base = p - delay_int - 1, j = -15..16
     offset     = 1.0 - delay_frac;
@@ -151,9 +167,24 @@ module tdpd_obs_path
     real total;
     total = real'(Lanes) * delay_cycles + delay_samples + fraction;
     if (delay_frac > 0.0 && delay_int < MinFracDelay)
-      $error("obs path: fractional delay %f below %0d samples", total, MinFracDelay);
-    else if (delay_int < MinDelay) $error("obs path: delay %f below %0d samples", total, MinDelay);
+      $error(
+          "obs path: fractional delay %f below %0d samples at R = %0d",
+          total,
+          MinFracDelay + Lanes * lookahead,
+          decimation
+      );
+    else if (delay_int < MinDelay)
+      $error(
+          "obs path: delay %f below %0d samples at R = %0d",
+          total,
+          MinDelay + Lanes * lookahead,
+          decimation
+      );
     if (delay_int > MaxDelay) $error("obs path: delay %f above %0d samples", total, MaxDelay);
+    if (decimation != 1 && decimation != 2 && decimation != 4 && decimation != MaxDecimation)
+      $error("obs path: decimation %0d", decimation);
+    if (beat_phase < 0 || beat_phase >= decimation)
+      $error("obs path: beat phase %0d at R = %0d", beat_phase, decimation);
 
     if (pa_kind < 0 || pa_kind > 3) $error("obs path: unknown PA %0d", pa_kind);
     if (!modulator.settings_ok()) $error("obs path: modulator settings out of range");
@@ -189,6 +220,12 @@ module tdpd_obs_path
       "dead":            dead = int'(value);
       "valid_mode":      valid_mode = int'(value);
       "drop":            drop_left = int'(value);
+      "decimation":      decimation = int'(value);
+      "beat_phase":      beat_phase = int'(value);
+      "start_line":      start_line = int'(value);
+      "miss_line":       miss_line = int'(value);
+      "extra_line":      extra_line = int'(value);
+      "silent":          silent = int'(value);
       "seed":            rng_seed(longint'(value));
       "clear": begin
         pa.clear();
@@ -223,6 +260,12 @@ module tdpd_obs_path
       "adc_bits",
       "dead",
       "valid_mode",
+      "decimation",
+      "beat_phase",
+      "start_line",
+      "miss_line",
+      "extra_line",
+      "silent",
       "seed"
   };
 
@@ -238,10 +281,21 @@ module tdpd_obs_path
   // ---------------------------------------------------------------------------
   // Sample history and output
   // ---------------------------------------------------------------------------
-  real  hist_i     [        HistDepth];
-  real  hist_q     [        HistDepth];
-  int   position;
-  logic tvalid_hist[HistDepth / Lanes];
+  real                    hist_i         [        HistDepth];
+  real                    hist_q         [        HistDepth];
+  int                     position;
+  logic                   tvalid_hist    [HistDepth / Lanes];
+  logic [SampleWidth-1:0] adc_i          [         AdcDepth];
+  logic [SampleWidth-1:0] adc_q          [         AdcDepth];
+
+  // edges counted as the testbench counts cycles, and the edge that samples
+  // transmit line 0, from which the beat lines are numbered
+  int                     edge_count = 0;
+  int                     origin = 0;
+
+  function automatic void set_origin(input int first_edge);
+    origin = first_edge;
+  endfunction
 
   // the history is a ring, so only the low bits of a position are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -254,6 +308,12 @@ module tdpd_obs_path
     return BeatBits'(n / Lanes);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AdcBits-1:0] adc_slot(input int n);
+    return AdcBits'(n);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   initial begin
     position = 0;
     for (int n = 0; n < HistDepth; n++) begin
@@ -261,6 +321,10 @@ module tdpd_obs_path
       hist_q[n] = 0.0;
     end
     for (int n = 0; n < HistDepth / Lanes; n++) tvalid_hist[n] = 1'b0;
+    for (int n = 0; n < AdcDepth; n++) begin
+      adc_i[n] = '0;
+      adc_q[n] = '0;
+    end
   end
 
   function automatic int adc(input real value);
@@ -287,6 +351,7 @@ module tdpd_obs_path
     real y_q;
     int  src;
     int  p;
+    int  line;
 
     if (check_pending) begin
       check_settings();
@@ -333,6 +398,10 @@ module tdpd_obs_path
 
       y_i = gain_re * x_i - gain_im * x_q;
       y_q = gain_re * x_q + gain_im * x_i;
+      if (silent != 0) begin
+        y_i = 0.0;
+        y_q = 0.0;
+      end
 
       if (noise_sigma > 0.0) begin
         real u1;
@@ -345,8 +414,19 @@ module tdpd_obs_path
         y_q = y_q + r * $sin(2.0 * Pi * u2);
       end
 
-      beat[2*SampleWidth*l+:SampleWidth]             = SampleWidth'(adc(y_i));
+      beat[2*SampleWidth*l+:SampleWidth] = SampleWidth'(adc(y_i));
       beat[2*SampleWidth*l+SampleWidth+:SampleWidth] = SampleWidth'(adc(y_q));
+      adc_i[adc_slot(p)] = beat[2*SampleWidth*l+:SampleWidth];
+      adc_q[adc_slot(p)] = beat[2*SampleWidth*l+SampleWidth+:SampleWidth];
+    end
+
+    // decimated beat, ADC sample l at 4k + lR
+    if (decimation > 1) begin
+      for (int l = 0; l < Lanes; l++) begin
+        p = position - Lanes * lookahead + l * decimation;
+        beat[2*SampleWidth*l+:SampleWidth] = adc_i[adc_slot(p)];
+        beat[2*SampleWidth*l+SampleWidth+:SampleWidth] = adc_q[adc_slot(p)];
+      end
     end
 
     // valid follows the delayed block output valid in valid_mode 1
@@ -356,6 +436,13 @@ module tdpd_obs_path
     end else begin
       beat_valid = 1'b1;
     end
+
+    // beat schedule of the link, by the line of the edge that samples it
+    line = edge_count + 1 - origin;
+    if (decimation > 1 && ((line - beat_phase) % decimation) != 0) beat_valid = 1'b0;
+    if (start_line >= 0 && line < start_line) beat_valid = 1'b0;
+    if (line == miss_line) beat_valid = 1'b0;
+    if (line == extra_line) beat_valid = 1'b1;
 
     if (dead == 1) beat = '0;
     if (dead == 2) beat_valid = 1'b0;
@@ -371,6 +458,7 @@ module tdpd_obs_path
     logic [BeatWidth-1:0] beat;
 
     advance(beat_valid, beat);
+    edge_count = edge_count + 1;
     if (!rst_n) begin
       obs_tvalid <= 1'b0;
       obs_tdata  <= '0;

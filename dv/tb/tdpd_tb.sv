@@ -533,8 +533,10 @@ module tdpd_tb;
       good = parse_args(words, "s", hex, dec, name);
       if (good) begin
         name = join_path(case_dir, name);
-        if (word == "tx") good = tx_stream.start(name, cycle);
-        else if (word == "obs") good = obs_stream.start(name, cycle);
+        if (word == "tx") begin
+          good = tx_stream.start(name, cycle);
+          u_obs_path.set_origin(tx_stream.edge_of(0));
+        end else if (word == "obs") good = obs_stream.start(name, cycle);
         else if (word == "expect") good = board.load(name);
         else good = board.open_dump(name);
         if (!good) begin

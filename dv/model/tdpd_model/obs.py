@@ -2,7 +2,7 @@
 # obs.py : observation path, PA models and capture unit
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, fields, replace
 
 import numpy as np
 
@@ -28,6 +28,7 @@ INTERP_TAPS = 2 * INTERP_HALF
 KAISER_BETA = 8.0
 MIN_DELAY = LANES
 MIN_FRAC_DELAY = LANES + INTERP_HALF - 1
+DECIMATIONS = (1, 2, 4, 8)
 
 # Capture unit
 CAP_DEPTH = 16384
@@ -196,17 +197,39 @@ class ObsSettings:
     adc_bits: int = 14
     dead: int = 0
     seed: int = 1
+    decimation: int = 1
+    beat_phase: int = 0
+    start_line: int = -1
+    miss_line: int = -1
+    extra_line: int = -1
+    silent: int = 0
 
     @property
     def delay(self):
         return LANES * self.delay_cycles + self.delay_samples + self.fraction
 
+    @property
+    def lookahead(self):
+        """Cycles that the testbench path runs ahead of its beats at R > 1."""
+        return self.decimation - 1
+
     def commands(self):
-        """obspath lines that set every key of this path in the testbench, enable last."""
-        lines = ["obspath %s %s" % (name, _number(getattr(self, name)))
-                 for name in self.__dataclass_fields__]
+        """obspath lines that set every key of this path in the testbench, enable last.
+
+        The link keys are written only where they differ from their reset
+        value, so a path at R = 1 gives the same lines as before they existed.
+        """
+        lines = []
+        for item in fields(self):
+            value = getattr(self, item.name)
+            if item.name in LINK_KEYS and value == item.default:
+                continue
+            lines.append("obspath %s %s" % (item.name, _number(value)))
         lines.append("obspath enable 1")
         return lines
+
+
+LINK_KEYS = ("decimation", "beat_phase", "start_line", "miss_line", "extra_line", "silent")
 
 
 def _number(value):
@@ -261,6 +284,9 @@ def observe(y, settings, rng_seed=None):
     g_im = settings.gain * np.sin(settings.phase * np.pi / 180.0)
     o_i = g_re * x_i - g_im * x_q
     o_q = g_re * x_q + g_im * x_i
+    if settings.silent:
+        o_i = np.zeros(count)
+        o_q = np.zeros(count)
 
     if settings.snr > -1000.0:
         sigma = np.sqrt(10.0 ** ((settings.signal_dbfs - settings.snr) / 10.0) / 2.0)
@@ -284,14 +310,114 @@ def obs_stream_from_y(y_lines_flat, settings, lines):
     """Observation beats sampled at the same edges as the transmit lines.
 
     y_lines_flat holds the block output of transmit line i at samples 4i..4i+3,
-    which reach the observation sampler 94 cycles later than the line.
+    which reach the observation sampler 94 cycles later than the line. At
+    R > 1 a line without a valid beat holds zeros.
     """
+    return obs_beats_from_y(y_lines_flat, settings, lines)[1]
+
+
+def obs_beats_from_y(y_lines_flat, settings, lines):
+    """Valid flags and data of the observation beats of lines 0 to lines - 1."""
     shift = LANES * TX_LATENCY
     y = np.zeros(lines * LANES, complex)
     take = min(y.size - shift, np.asarray(y_lines_flat).size)
     if take > 0:
         y[shift:shift + take] = np.asarray(y_lines_flat).ravel()[:take]
-    return observe(y, settings).reshape(-1, LANES)
+    return path_beats(y, settings, lines)
+
+
+def path_beats(y, settings, lines):
+    """Beats of lines 0 to lines - 1 from the PA input y, sample p in line p div 4."""
+    valid = link_valid(settings, lines)
+    if settings.decimation == 1:
+        data = observe(y, settings).reshape(-1, LANES)
+    else:
+        data = decimated_beats(observe(y, ahead_settings(settings)), settings, lines)
+    if settings.dead == 1:
+        data = np.zeros_like(data)
+    return valid, np.where(valid[:, None], data, 0)
+
+
+def check_link(settings):
+    if settings.decimation not in DECIMATIONS:
+        raise ValueError("observation decimation %d" % settings.decimation)
+    if not 0 <= settings.beat_phase < settings.decimation:
+        raise ValueError("beat phase %d at R = %d" % (settings.beat_phase, settings.decimation))
+
+
+def ahead_settings(settings):
+    """The path as the testbench runs it at R > 1, R - 1 cycles ahead of its beats."""
+    check_link(settings)
+    return replace(settings, delay_samples=settings.delay_samples - LANES * settings.lookahead)
+
+
+def decimated_beats(ahead, settings, lines):
+    """Beat of line k with ADC sample l at full-rate sample 4k + lR of the path."""
+    flat = np.asarray(ahead).ravel()
+    k = np.arange(lines)[:, None]
+    index = LANES * (k - settings.lookahead) + np.arange(LANES)[None, :] * settings.decimation
+    inside = (index >= 0) & (index < flat.size)
+    return np.where(inside, flat[np.clip(index, 0, flat.size - 1)], 0)
+
+
+def link_valid(settings, lines):
+    """tvalid of the observation link on lines 0 to lines - 1."""
+    check_link(settings)
+    k = np.arange(lines)
+    valid = (k - settings.beat_phase) % settings.decimation == 0
+    if settings.start_line >= 0:
+        valid &= k >= settings.start_line
+    if 0 <= settings.miss_line < lines:
+        valid[settings.miss_line] = False
+    if 0 <= settings.extra_line < lines:
+        valid[settings.extra_line] = True
+    if settings.dead == 2:
+        valid[:] = False
+    return valid
+
+
+LINK_MODES = ("regular", "none_in_window", "first_early", "first_late", "miss", "extra",
+              "dead_adc", "silent", "dead_link")
+
+
+def first_window(k0, decimation):
+    """Edges k_0 - R + 1 to k_0, in which a capture at R > 1 takes its first beat."""
+    return range(k0 - decimation + 1, k0 + 1)
+
+
+def link_mode(settings, mode, k0, length):
+    """Settings that give the link mode for a capture with first-beat edge k_0 and length L.
+
+    first_early and first_late put the first beat at either end of the
+    window. miss drops the due beat in the middle of the block and extra adds
+    a beat halfway between two due edges there.
+    """
+    decimation = settings.decimation
+    middle = (length // (LANES * decimation) // 2) * decimation
+    if mode == "first_early":
+        settings = replace(settings, beat_phase=(k0 - decimation + 1) % decimation)
+    elif mode == "first_late":
+        settings = replace(settings, beat_phase=k0 % decimation)
+    k1 = k0 - (k0 - settings.beat_phase) % decimation
+    if mode in ("regular", "first_early", "first_late"):
+        return settings
+    if mode == "none_in_window":
+        return replace(settings, start_line=k0 + 1)
+    if mode == "miss":
+        return replace(settings, miss_line=k1 + middle)
+    if mode == "extra":
+        if decimation == 1:
+            raise ValueError("no edge lies between due edges at R = 1")
+        return replace(settings, extra_line=k1 + middle + decimation // 2)
+    if mode == "dead_adc":
+        return replace(settings, dead=1)
+    if mode == "silent":
+        if settings.noise_dbfs <= -1000.0 and settings.snr <= -1000.0:
+            raise ValueError("a silent observation needs a noise level")
+        return replace(settings, silent=1)
+    if mode == "dead_link":
+        return replace(settings, dead=2)
+    raise ValueError("link mode %s" % mode)
 
 
 # -----------------------------------------------------------------------------

@@ -216,12 +216,13 @@ class ObsCase:
         # block output at the reset configuration equals its gap-zeroed input
         y_flat = data.ravel()
         obs_data = np.zeros((lines, LANES), complex)
+        obs_valid = np.ones(lines, bool)
         for index, segment in enumerate(self.segments):
             first = self.switches[index]
             last = self.switches[index + 1] if index + 1 < len(self.switches) else lines
-            part = obs.obs_stream_from_y(y_flat, segment.settings, lines)
+            link, part = obs.obs_beats_from_y(y_flat, segment.settings, lines)
             obs_data[first:last] = part[first:last]
-        obs_valid = np.ones(lines, bool)
+            obs_valid[first:last] = link[first:last]
         for first, count in self.obs_gaps:
             obs_valid[first:first + count] = False
         for segment in self.segments:
