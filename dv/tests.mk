@@ -274,6 +274,18 @@ unit_et_plant_PREP  := $(PYTHON) dv/unit/et_plant/gen_et_plant.py --out $(TEST_D
 unit_et_plant_ARGS  := +vectors=$(TEST_DIR)/unit_et_plant/vectors.txt
 UNIT_TESTS += unit_et_plant
 
+# observation path of the top-level testbench, R = 1 to 8 and the link modes
+OBS_PATH_CASES := r1_noise r1_links r2_frac r4_arctan r8_wh r8_short links dead_adc silent \
+                  dead_link overrange
+define obs_path_case
+unit_obs_path_$(1)_FILES := dv/unit/obs_path/files.f
+unit_obs_path_$(1)_TOP   := tdpd_obs_path_tb
+unit_obs_path_$(1)_PREP  := $(PYTHON) dv/unit/obs_path/gen_obs_path.py $(1) --out $(TEST_DIR)/unit_obs_path_$(1)/vectors.txt
+unit_obs_path_$(1)_ARGS  := +vectors=$(TEST_DIR)/unit_obs_path_$(1)/vectors.txt
+endef
+$(foreach c,$(OBS_PATH_CASES),$(eval $(call obs_path_case,$(c))))
+UNIT_TESTS += $(OBS_PATH_CASES:%=unit_obs_path_%)
+
 # the update equations in float64, which catch a sign or conjugation slip
 $(TEST_DIR)/learn_float/result: FORCE
 	@mkdir -p $(@D)
@@ -290,6 +302,7 @@ tdpd_act_tb_PASS          := ^tdpd_act_tb: 1 passed, 0 failed$$
 tdpd_cap_tb_PASS          := ^1 passed, 0 failed$$
 tdpd_cfr_tb_PASS          := ^CFR unit PASS: [0-9]+ cycles compared$$
 tdpd_et_plant_tb_PASS     := ^et plant tb: PASS [0-9]+ samples$$
+tdpd_obs_path_tb_PASS     := ^obs path tb: PASS [0-9]+ lines$$
 tdpd_cfr_stage_tb_PASS    := ^CFR stage PASS: [0-9]+ cycles compared, [0-9]+ idle beats carried a pulse$$
 tdpd_cfr_halfband_tb_PASS := ^halfband PASS: [0-9]+ groups compared$$
 tdpd_coef_tb_PASS         := ^tdpd_coef_tb: 1 passed, 0 failed$$
