@@ -2,12 +2,11 @@
 # decim_loop.py : supervisor and closed loop at a decimated observation
 # =============================================================================
 
-from dataclasses import fields, replace
+from dataclasses import replace
 
 import numpy as np
 
 from tdpd_model import cfr, obs, regmap
-from tdpd_model.obs import ObsSettings
 
 from .cfr_cases import papr_settings
 from .common import Entry
@@ -34,8 +33,7 @@ R4_PA_STEPS = (4,) + (3,) * 12
 R4_LEARN_STEPS = (2,) + (1,) * 12
 # fraction of the path delay in 1/64 sample, as the float twin takes it
 PATH_LAG = 16
-# beat phase of the path: the first ADC sample of a beat is at lane 0 of
-# the edges k with k mod R equal to this
+# the path gives its beats on the lines k with k mod R equal to this
 SAMPLE_PHASE = 1
 
 EVENT_ALIGN_END = regmap.IRQ_ALIGN_PASS_END
@@ -50,10 +48,7 @@ CANCEL_COUNTS = (regmap.CFR_A_CANCEL_COUNT, regmap.CFR_B_CANCEL_COUNT)
 
 def path_keys(r):
     """Keys of the testbench path that set the ADC to 1474.56 / 2^r Msps."""
-    names = {f.name for f in fields(ObsSettings)}
-    if "decimation" not in names or "sample_phase" not in names:
-        raise RuntimeError("the observation path model has no decimation or sample_phase key")
-    return {"decimation": 1 << r, "sample_phase": SAMPLE_PHASE % (1 << r)}
+    return {"decimation": 1 << r, "beat_phase": SAMPLE_PHASE % (1 << r)}
 
 
 def decimated_path(pa, r, **changes):
@@ -194,9 +189,12 @@ def restart_at(case, r, cycle):
     read_capture_rate(case, r)
 
 
+# A silent observation carries the path noise alone, at -60 dBFS, a mean
+# power of about 1,100 per sample against the floor of 2^20.
 LOW_POWER_PHASES = [
     ("dead 1", [("dead", 1)], FREEZE_LOW_POWER, [("dead", 0)], EVENT_CAPTURE_DONE, False),
-    ("gain 0.01", [("gain", 0.01)], FREEZE_LOW_POWER, [("gain", 1)], EVENT_CAPTURE_DONE, False),
+    ("silent", [("noise_dbfs", -60), ("silent", 1)], FREEZE_LOW_POWER,
+     [("silent", 0), ("noise_dbfs", -2000)], EVENT_CAPTURE_DONE, False),
 ]
 
 
