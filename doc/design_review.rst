@@ -212,12 +212,12 @@ test or run that covers it.
      - The CFR stages stopped allocating peaks from the apply request on, so peaks went to the hard clip for a whole capture cycle rather than 32 cycles.
      - high
      - None needed in the block. The drain request rises only at the safe point, and the apply waits at most 32 cycles for it.
-     - ``obs_apply_drain`` (peaks dropped only in the 32 edges before the apply edge of a decimation apply), ``cfr_apply_capture``, ``static_apply_pending``
+     - ``obs_apply_drain`` (no peak dropped while a decimation apply waits in a learning pass, fewer than 64 per stage once it is taken), ``cfr_apply_capture``, ``static_apply_pending``
    * - SN-3
      - At R > 1 a beat was due only from the first beat on, so a dead observation link never aborted the capture, never froze or rolled back an unverified set, and left a pending apply waiting for ever. A late first beat also moved the block past u.
      - high
      - The first beat must arrive in the R cycles that end at the edge that the coarse loop delay gives, or the capture aborts with ``CAP_OBS_MISS``. After it a beat is due every R cycles, and a missing or extra beat aborts. The observation starts at least 260 samples ahead of u(0).
-     - ``obs_first_beat_window`` (first beat at each edge of the window and one edge either side, R = 2, 4 and 8), ``obs_beat_miss`` (missing and early beats), ``obs_dead_link`` (tvalid low at R = 4, abort, rollback of an unverified set)
+     - ``obs_first_beat_window`` (first beat at each edge of the window and one edge either side, R = 2, 4 and 8), ``obs_beat_miss`` (missing and early beats at R = 4), ``obs_dead_link`` (tvalid low at R = 4, abort, rollback of an unverified set)
    * - SN-4
      - At R = 4 a block carries a quarter of the errors, so 2^19 processed samples hold 2^17 errors, and the target assumed learning as fast as at R = 1 with the same steps.
      - medium
@@ -227,4 +227,4 @@ test or run that covers it.
      - A dead or silent observation failed the alignment before the evaluate pass measured its power, so the low-power freeze reason never appeared and firmware could not tell a dead receiver from a wrong delay, at every R.
      - low
      - The capture sums the energy of the observation samples it writes, and the supervisor compares it per written sample with the power floor before it starts the alignment, at every R.
-     - ``obs_low_power`` (silent observation at R = 1 and R = 4 freezes with ``FREEZE_LOW_POWER``, no alignment started), ``capture_obs_energy`` (energy sum against the model)
+     - ``obs_low_power`` (dead ADC and silent observation at R = 1 and R = 4 freeze with ``FREEZE_LOW_POWER``, no alignment started), ``capture_obs_energy`` (energy sum against the model at R = 1 and R = 4)

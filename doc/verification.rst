@@ -1086,7 +1086,7 @@ Case                     Checks
                          timeout, commit or rollback, and every output line equal to
                          the model
 ``loop_char_wh``         The same with the Wiener-Hammerstein PA, P_pa 13, M_pa 3
-``loop_unusable``        Characterize only. Dead path with zeros (``FREEZE_ALIGN``),
+``loop_unusable``        Characterize only. Dead path with zeros (``FREEZE_LOW_POWER``),
                          gain 3 (``FREEZE_OVERRANGE``), dead path with tvalid low
                          (``FREEZE_ABORT``) and gain 0.01 (``FREEZE_LOW_POWER``), each
                          set during a PA pass. For each the case checks the reason,
@@ -1466,7 +1466,7 @@ Case                    Checks
                         eight rollbacks
 ``learn_zero_tone``     Zero input and then a tone of full scale (clipped to
                         ``CLIP_LEVEL``) for three retry periods each, while learning.
-                        Zero input must freeze with ``FREEZE_ALIGN``, the tone with
+                        Zero input must freeze with ``FREEZE_LOW_POWER``, the tone with
                         ``FREEZE_OVERRANGE`` or ``FREEZE_ALIGN``, each with a verified
                         set, no PA pass and no acceptance. After each the freeze
                         clears, the NMSE is back in [-64, -32) dB and a set is
@@ -1474,7 +1474,7 @@ Case                    Checks
 ``learn_obs_faults``    A dead path and then a path gain of 3, each set when a
                         committed set awaits verification. Each must roll the set
                         back (rolled-back event) and then freeze with
-                        ``FREEZE_ALIGN`` or ``FREEZE_OVERRANGE``, with the last good
+                        ``FREEZE_LOW_POWER`` or ``FREEZE_OVERRANGE``, with the last good
                         bank active. After the path returns the freeze clears, a set
                         is accepted and the NMSE is back in [-64, -32) dB
 ``learn_arctan``        Arctangent PA, G = 10, order 13 and memory 0 for the
@@ -1914,6 +1914,132 @@ seconds on the shared machine (14 seconds for the chosen vectors on seed
    python3 dv/model/run_twin.py --pa wh --peak-cancellation --accept-level -48 \
        --round-bank --seed 16 --obs-seed 16 --decimation 4 --farrow \
        --pa-steps 4,3,3,3,3,3,3,3,3,3,3,3,3 --learn-steps 2,1,1,1,1,1,1,1,1,1,1,1,1
+
+Cases at a decimated observation
+================================
+
+The cases below run the block with ``OBS_DECIMATION`` at 1 to 3. The
+capture and alignment cases take their observation from the file driver.
+Each capture there has a beat plan of its own, which gives the edge of its
+first beat counted back from k_0, and the beats left out or added relative
+to that beat. The beat of edge k holds the full-rate samples 4k + lR of the
+model path, and the beat phase changes only in the quiet stretch between
+segments, where no capture checks beats. The supervisor and loop cases use
+the observation path of the testbench with the keys ``decimation`` and
+``beat_phase`` (1 at R = 4). After every capture the cases read
+``CAP_STATUS.DECIMATION``, and ``CAP_OBS_FIRST``, ``CAP_OBS_ENERGY_LO`` and
+``CAP_OBS_ENERGY_HI`` where the trigger edge is certain. After every
+alignment they also read ``STATUS[15:14]``. The cases are defined in
+``dv/tests/cases/decim_cases.py`` and ``dv/tests/cases/decim_loop.py``.
+
+Capture and alignment
+---------------------
+
+The capture and alignment cases are listed in the table below. Each one
+compares the transmit output and every register read with the model, and
+the buffer reads cover the first 64 and the last 16 written observation
+samples, the 16 samples after them, every seventh written sample, and every
+29th word of u and y.
+
+=========================  ==============================================================
+Case                       Checks
+=========================  ==============================================================
+``capture_decim_r2``       L = 2K at R = 2, the first beat at each of the 2 edges of its
+                           window
+``capture_decim_r4``       L = 4K at R = 4, the first beat at each of the 4 edges
+``capture_decim_r8``       L = 16K at R = 8, the first beat at each of the 8 edges
+``obs_first_beat_window``  L = 1K at R = 2, 4 and 8. The first beat at every edge of
+                           the window passes. A beat one edge before the window or one
+                           edge after it with none inside, and a second beat at the
+                           last edge of the window, abort with ``CAP_OBS_MISS``
+``obs_beat_miss``          L = 2K at R = 4. A missing due beat, an extra beat one edge
+                           early, a due beat moved one edge early and a missing last
+                           due beat abort. An extra beat one edge after the last due
+                           beat and a missing beat R edges after it pass
+``align_decim_r2``         L = 8K, W = 4096 at R = 2, residual delays -256, 3, 3.25
+                           and 256, each against the model
+``align_decim_r4``         The same at R = 4 with -256, 3.5, -17.75 and 256
+``align_decim_r8``         The same at R = 8 with -256, 0, 5.625 and 256
+``align_decim_edge``       L = 4K, W = 1024 at R = 4, lags -257 and +257 fail with
+                           ``ALIGN_EDGE``
+``capture_obs_energy``     L = 16K at R = 1 and R = 4, at -12 dBFS and with a path gain
+                           of 3, E_obs read in full. The hot capture at R = 1 sums
+                           about 2^43
+=========================  ==============================================================
+
+The generator checks that the model takes the planned first beat, and that
+each measured delay lies within 3/64 sample of the applied one at R = 2,
+5/64 at R = 4 and 10/64 at R = 8. Each lag of the correlation sums only
+W / R products, and at R = 8 the model measured 9/64 sample at an applied
+delay of 0 (``align_decim_r8``). The bounds only keep the stimulus plan
+honest, and the registers are compared with the model.
+
+Supervisor and closed loop
+--------------------------
+
+The supervisor cases are listed in the table below. They run in the
+settings of ``loop_unusable`` (characterize only) or of the learn mode
+cases, with the step vectors of R = 4 where the case starts at R = 4.
+
+=======================  ================================================================
+Case                     Checks
+=======================  ================================================================
+``obs_low_power``        Characterize only, at R = 1 and then R = 4 after a stop, an
+                         apply and a cold start. A dead ADC (zeros) and a silent
+                         observation (path noise alone at -60 dBFS) each freeze with
+                         ``FREEZE_LOW_POWER``. The retry fails again, starts no
+                         alignment (no pass-end event) and reads E_obs of 0 for the
+                         dead ADC. The freeze clears once the path returns
+``obs_overrange_r4``     Characterize only at R = 4. A path gain of 3 freezes with
+                         ``FREEZE_OVERRANGE``, with the same retry and recovery
+``obs_dead_link``        Learn mode at R = 4. Observation tvalid low while a commit
+                         awaits verification aborts the capture with ``CAP_OBS_MISS``,
+                         rolls the set back and freezes with ``FREEZE_ABORT``. After the
+                         link returns a set is accepted again
+``obs_apply_learn``      Learn mode at R = 1 until a set is accepted, then
+                         ``OBS_DECIMATION`` = 2 applied and the path switched once
+                         the apply reads done. The verified set stays on air, the PA
+                         model is not ready, a baseline is pending and both alignment
+                         holds are released. The baseline, a PA model and an accepted
+                         set follow at R = 4, with the steps of R = 1 kept
+``obs_apply_drain``      The same with the apply written during a learning pass and
+                         both stage thresholds at 16000 (zero pulse tables, so no
+                         sample changes). No peak is dropped while the apply waits,
+                         and fewer than 64 per stage once it is taken
+``learn_zero_tone_r4``   ``learn_zero_tone`` at R = 4 with the step vectors of R = 4
+``stat_obs_tap_r4``      ``stat_obs_tap`` at R = 4, with the carrier bins at
+                         1474.56 MHz / 1024 and the snapshot schedule longer by 192
+                         edges
+``loop_learn_subnyq``    ``loop_learn_cfr`` at R = 4, described below
+=======================  ================================================================
+
+The apply cases switch the path after the apply, because the first beat of
+the next capture is checked about 330 edges after its arm. The drain case
+relies on the stimulus of its seed, in which the CFR model drops no peak at
+these thresholds and finds a peak about every 82 lines per stage, so a drain
+request held for a whole capture cycle would drop several hundred.
+
+The closed loop ``loop_learn_subnyq`` is built like ``loop_learn_cfr`` (seed
+16) with ``OBS_DECIMATION`` = 2 and the step vectors of the Sub-Nyquist
+observation section (PA 4 for p = 0 and 3 above, learning 2 for k = 0 and 1
+above). It checks the release target as ``loop_learn_cfr`` checks its own:
+NMSE against G u of -40 dB or better after 2^19 updates, within 1.5 dB of
+the float twin at R = 4 (phase 1, fraction 16/64, observation seed 16), an
+adjacent-channel improvement of 15 dB or more, and the latency of 94 through
+the compared prefix. It leaves out ``stat_oob`` and ``stat_oob_fall``, whose
+estimator sits on the observation tap, and reads ``STATUS[15:14]`` and
+``CAP_STATUS.DECIMATION`` at the end. Its budget allows four times the PA
+passes of R = 1, so its stream holds 25,875,674 lines against 21,676,427 for
+``loop_learn_cfr``.
+
+Changed expectations at R = 1
+-----------------------------
+
+The supervisor now compares E_obs with the power floor before it starts the
+alignment, so a dead path with zeros in ``loop_unusable`` and
+``learn_obs_faults`` and zero input in ``learn_zero_tone`` freeze with
+``FREEZE_LOW_POWER`` instead of ``FREEZE_ALIGN``. The command files of every
+other case at R = 1 are unchanged.
 
 Crest factor reduction
 ======================
