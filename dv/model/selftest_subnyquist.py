@@ -102,22 +102,22 @@ def capture_checks(check, rng):
     k0 = capture.first_beat_edge(good.trigger_edge, loop_delay)
     k1 = good.first_edge
     last = k1 + LENGTH // LANES
-    check(good.reason == obs.CAP_OK and k0 - rate < k1 <= k0, "R = 4: first beat within k_0 - R + 1 to k_0")
+    check(good.reason == obs.CAP_OK and k0 - rate < k1 <= k0,
+          "R = 4: first beat within k_0 - R + 1 to k_0")
 
-    def abort(label, change, edge):
-        v = valid.copy()
-        change(v)
-        result = capture.capture(edge_streams(data, v, beats), arm_edge, cfg)
+    def abort(label, edges, value, edge):
+        changed = valid.copy()
+        changed[edges] = value
+        result = capture.capture(edge_streams(data, changed, beats), arm_edge, cfg)
         zero = (result.length, result.overrange, result.energy, result.obs_first) == (0, 0, 0, 0)
         check(result.reason == obs.CAP_OBS_MISS and result.end_edge == edge and zero,
               "R = 4: %s aborts with CAP_OBS_MISS at its edge, result zero" % label)
 
-    abort("no beat in the first window", lambda v: v.__setitem__(slice(0, None), False), k0)
-    abort("a missing due beat", lambda v: v.__setitem__(k1 + 40 * rate, False), k1 + 40 * rate)
-    abort("a beat between due edges", lambda v: v.__setitem__(k1 + 7 * rate + 2, True), k1 + 7 * rate + 2)
+    abort("no beat in the first window", slice(0, None), False, k0)
+    abort("a missing due beat", k1 + 40 * rate, False, k1 + 40 * rate)
+    abort("a beat between due edges", k1 + 7 * rate + 2, True, k1 + 7 * rate + 2)
     second = k1 + 1 if k1 < k0 else k1 - 1
-    abort("a second beat in the first window", lambda v: v.__setitem__(second, True),
-          max(second, k1))
+    abort("a second beat in the first window", second, True, max(second, k1))
     fast, fast_beats = capture.adc_beats(full, 1, 1, edges)
     result = capture.capture(edge_streams(data, fast, fast_beats), arm_edge, cfg)
     check(result.reason == obs.CAP_OBS_MISS, "R = 4: an ADC at R = 2 aborts with CAP_OBS_MISS")
@@ -216,7 +216,10 @@ def stream_checks(check, rng):
         for delay in (12.25, -40.59375, 101.90625, -256.0, 255.984375):
             x, delayed = periodic(rng, size, obs.CAP_LEAD_IN + delay)
             first = -(2 * rate - 1) if decimation else 0
-            index = first + rate * np.arange(LENGTH // rate + 4) if decimation else np.arange(LENGTH)
+            if decimation:
+                index = first + rate * np.arange(LENGTH // rate + 4)
+            else:
+                index = np.arange(LENGTH)
             sums = align.stream_sums(x[:LENGTH], delayed[index % size], LENGTH - align.GUARD,
                                      int(delay * align.FRAC_ONE), unity, decimation, first)
             worst = max(worst, 10 * np.log10(max(sums.err_energy, 1) / sums.ref_energy))
@@ -243,8 +246,9 @@ def delay_checks(check, rng):
         errors = []
         for delay in SWEEP:
             x = ofdm.to_fixed(ofdm.nr_ofdm(length + 2 * pad, rng), RMS_DBFS)
-            full = obs.observe(x, obs.ObsSettings(delay_samples=int(np.floor(obs.CAP_LEAD_IN + delay)),
-                                                  fraction=delay - np.floor(delay)))
+            whole = int(np.floor(obs.CAP_LEAD_IN + delay))
+            path = obs.ObsSettings(delay_samples=whole, fraction=delay - np.floor(delay))
+            full = obs.observe(x, path)
             u = x[pad:pad + length]
             firsts = (0,) if decimation == 0 else (0, -(2 * rate - 1), -(4 * rate - 1))
             for first in firsts:
@@ -300,13 +304,16 @@ def read_range_checks(check, rng):
                     counted = counted and int(clean.observed.sum()) == block // rate
 
                     # the words of the read schedule hold every sample the stream uses
-                    position = clean.index[clean.observed] + obs.CAP_LEAD_IN + delay // align.FRAC_ONE
+                    lag = delay // align.FRAC_ONE
+                    position = clean.index[clean.observed] + obs.CAP_LEAD_IN + lag
                     words = (position - first) // rate // LANES
-                    low, high = align.read_words(length, 4096, delay, decimation, first)["stream"]["obs"]
+                    plan = align.read_words(length, 4096, delay, decimation, first)
+                    low, high = plan["stream"]["obs"]
                     covered = covered and low <= words.min() and words.max() <= high
             check(inside, "L = %d, R = %d: u and y taps stay in 0 to L - 521 and the observation "
                   "in 7 to L - 9 at every lag limit" % (length, rate))
-            check(counted, "L = %d, R = %d: B/R tuples observed at every lag limit" % (length, rate))
+            check(counted, "L = %d, R = %d: B/R tuples observed at every lag limit"
+                  % (length, rate))
             check(covered, "L = %d, R = %d: the stream's observation words hold every observed "
                   "sample at every lag limit" % (length, rate))
 
@@ -339,13 +346,16 @@ def end_to_end_checks(check, rng):
     loop_delay = 263
     full = full_rate_observation(data, loop_delay, lag, edges)
     valid, beats = capture.adc_beats(full, decimation, 3, edges)
-    result = capture.capture(edge_streams(data, valid, beats), 10, capture_config(decimation, loop_delay))
+    cfg = capture_config(decimation, loop_delay)
+    result = capture.capture(edge_streams(data, valid, beats), 10, cfg)
     unit = align.AlignUnit()
     evaluated = unit.evaluate(result.u, result.obs, result.length, align.AlignConfig(),
                               decimation=result.decimation, obs_first=result.obs_first)
     corr = evaluated.correlation
-    check(result.reason == obs.CAP_OK and corr.ok and corr.lag == lag and corr.quality >= 0.98 * 65536,
-          "the capture's buffer and n_0 align at the lag of the path (q %.4f)" % (corr.quality / 65536))
+    aligned = corr.ok and corr.lag == lag and corr.quality >= 0.98 * 65536
+    check(result.reason == obs.CAP_OK and aligned,
+          "the capture's buffer and n_0 align at the lag of the path (q %.4f)"
+          % (corr.quality / 65536))
     tuples = unit.stream(result.u, result.y, result.obs)
     check(tuples is not None and np.array_equal(tuples.z, evaluated.z)
           and int(tuples.observed.sum()) == corr.block // 4,
