@@ -360,6 +360,9 @@ def end_to_end_checks(check, rng):
     check(tuples is not None and np.array_equal(tuples.z, evaluated.z)
           and int(tuples.observed.sum()) == corr.block // 4,
           "a stream pass repeats the tuples of the evaluate pass")
+    unit.stop(correlation=True)
+    check(unit.stream(result.u, result.y, result.obs) is None,
+          "a stream pass after a stopped correlation fails")
 
 
 def run(check):

@@ -629,8 +629,12 @@ class AlignUnit:
     def apply(self):
         self.release()
 
-    def stop(self):
+    def stop(self, correlation=False):
+        """A stopped pass. A stopped correlation also fails the stream passes after it."""
         self.release()
+        if correlation:
+            length = 0 if self.correlation is None else self.correlation.length
+            self.correlation = Correlation(length=length, reason=ALIGN_STOPPED)
 
     def update_delay(self, refined, shift):
         """Move d_a by the hold table and clamp it. Returns True on a jump."""
