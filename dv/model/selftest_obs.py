@@ -12,7 +12,7 @@ sys.path.insert(0, HERE)
 
 from dataclasses import replace  # noqa: E402
 
-from tdpd_model import learn, obs, ofdm, pachar  # noqa: E402
+from tdpd_model import learn, obs, ofdm, pachar, supervisor  # noqa: E402
 from tdpd_model.stream import LANES  # noqa: E402
 
 LEARN_CONFIG = learn.Config(order=5, memory=2, lag=1, lead=0, cross_order=3,
@@ -234,8 +234,37 @@ def path_checks(rng, check):
             check(good, "link mode %s at R = %d: %s (first beat %s)" % (mode, decimation, seen, k1))
 
 
+# -----------------------------------------------------------------------------
+# Supervisor
+# -----------------------------------------------------------------------------
+def supervisor_checks(check):
+    counts = [supervisor.written_samples(16384, r) for r in range(4)]
+    check(counts == [16384, 8196, 4100, 2052] and supervisor.written_samples(1024, 3) == 132,
+          "J = L at r = 0 and L / 2^r + 4 otherwise: %s" % counts)
+
+    # the floor is a mean per written sample, the product exact
+    floor = 0xFFFFFFFF
+    for r in range(4):
+        bound = floor * supervisor.written_samples(16384, r)
+        check(not supervisor.power_low(bound, floor, 16384, r) and supervisor.power_low(bound - 1, floor, 16384, r),
+              "low power at r = %d exactly below floor times J (%d)" % (r, bound))
+
+    # reason order
+    order = [supervisor.first_failed(failed) for failed in
+             ({"abort", "overrange", "low_power", "align"}, {"overrange", "low_power", "align"},
+              {"low_power", "align"}, {"align"}, set())]
+    check(order == [supervisor.FREEZE_ABORT, supervisor.FREEZE_OVERRANGE, supervisor.FREEZE_LOW_POWER,
+                    supervisor.FREEZE_ALIGN, supervisor.FREEZE_NONE],
+          "freeze reason order abort, overrange, low power, alignment: %s" % order)
+    silent = supervisor.capture_verdict(False, 0, 131 * 1000, 1000, 1024, 3)
+    usable = supervisor.capture_verdict(False, 0, 132 * 1000, 1000, 1024, 3)
+    check(silent == (supervisor.FREEZE_LOW_POWER, False) and usable == (supervisor.FREEZE_NONE, True),
+          "a low-power capture never starts the alignment, a capture at the floor does")
+
+
 def run(check):
     rng = np.random.default_rng(12)
     pachar_checks(rng, check)
     learn_checks(rng, check)
     path_checks(rng, check)
+    supervisor_checks(check)

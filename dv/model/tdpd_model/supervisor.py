@@ -4,6 +4,8 @@
 
 import math
 
+from . import regmap
+
 NMSE_MAX = 0x7FFF
 NMSE_MIN = -0x8000
 SUM_BITS = 48
@@ -47,6 +49,61 @@ def nmse_word(err_energy, ref_energy):
     difference = log_word(err_energy) - log_word(ref_energy)
     db = (DB_PER_OCTAVE * difference + (1 << 23)) >> 24
     return max(NMSE_MIN, min(NMSE_MAX, db))
+
+
+# -----------------------------------------------------------------------------
+# Capture result and freeze reason
+# -----------------------------------------------------------------------------
+FREEZE_NONE = regmap.FREEZE_NONE
+FREEZE_OVERRANGE = regmap.FREEZE_OVERRANGE
+FREEZE_LOW_POWER = regmap.FREEZE_LOW_POWER
+FREEZE_ALIGN = regmap.FREEZE_ALIGN
+FREEZE_ABORT = regmap.FREEZE_ABORT
+
+# checks of an unusable capture in the order the supervisor makes them
+UNUSABLE_ORDER = (("abort", FREEZE_ABORT), ("overrange", FREEZE_OVERRANGE),
+                  ("low_power", FREEZE_LOW_POWER), ("align", FREEZE_ALIGN))
+PRODUCT_BITS = 48
+
+
+def written_samples(length, decimation_log2):
+    """J, the observation samples that a capture of length L writes at r."""
+    if length == 0:
+        return 0
+    if decimation_log2 == 0:
+        return length
+    return (length >> decimation_log2) + 4
+
+
+def power_low(energy, floor, length, decimation_log2):
+    """E_obs below SUP_OBS_POWER_FLOOR times J, the product exact in 48 bits."""
+    product = floor * written_samples(length, decimation_log2)
+    assert product < 1 << PRODUCT_BITS
+    return energy < product
+
+
+def first_failed(failed):
+    """Freeze reason of the first failed check among the names in failed."""
+    unknown = set(failed) - {name for name, _ in UNUSABLE_ORDER}
+    if unknown:
+        raise ValueError("unknown checks %s" % sorted(unknown))
+    for name, reason in UNUSABLE_ORDER:
+        if name in failed:
+            return reason
+    return FREEZE_NONE
+
+
+def capture_verdict(aborted, overrange, energy, floor, length, decimation_log2):
+    """Freeze reason of the capture result alone, and whether the alignment starts."""
+    failed = set()
+    if aborted:
+        failed.add("abort")
+    if overrange > 0:
+        failed.add("overrange")
+    if not aborted and power_low(energy, floor, length, decimation_log2):
+        failed.add("low_power")
+    reason = first_failed(failed)
+    return reason, reason == FREEZE_NONE
 
 
 # -----------------------------------------------------------------------------
