@@ -4,14 +4,14 @@
 
 import os
 
-from tdpd_model import obs, regmap
+from tdpd_model import obs, regmap, supervisor
 from tdpd_model.actuator import ActConfig
 from tdpd_model.learncheck import section_lines
 from tdpd_model.stream import beat_hex
 
 from .common import Entry
 from .loop_cases import (CLIP_LEVEL, EVENT_ACCEPTED, EVENT_CAPTURE_DONE, EVENT_FROZEN,
-                         EVENT_PACHAR_DONE, EVENT_ROLLED_BACK, FREEZE_ALIGN, FREEZE_OVERRANGE,
+                         EVENT_PACHAR_DONE, EVENT_ROLLED_BACK, FREEZE_OVERRANGE,
                          FROZEN, IRQ_STATUS1, IRQ_STATUS3, LEARN_STEP, MODE_CHAR, MODE_LEARN,
                          PA_READY, PACHAR_STEP, REASON_MASK, REASON_SHIFT, RMS_DBFS, RUNNING,
                          SETTLE_LINES, SNR_DB, SUP_ACCEPTED, SUP_COMMITS, SUP_CYCLES, SUP_FREEZES,
@@ -356,7 +356,8 @@ def build_zero_tone(name, seed):
     await_accept(case, first - SETTLE_LINES - 1000)
 
     for (lo, hi), label, value, mask in (
-            (zero, "zero input", FREEZE_ALIGN << REASON_SHIFT, REASON_MASK),
+            (zero, "zero input", supervisor.first_failed({"low_power", "align"}) << REASON_SHIFT,
+             REASON_MASK),
             # the tone overranges the observation or fails the alignment
             (tone, "full-scale tone", FREEZE_OVERRANGE << REASON_SHIFT, 0x5 << REASON_SHIFT)):
         case.at(lo)
@@ -399,9 +400,9 @@ def build_obs_faults(name, seed):
     await_accept(case, 8 * timing.bound)
     estimate = timing.char + 2 * timing.learn + timing.front
 
-    for label, broken, restore, reason in (("dead", ("dead", 1), ("dead", 0), FREEZE_ALIGN),
-                                           ("overranged", ("gain", 3), ("gain", 1),
-                                            FREEZE_OVERRANGE)):
+    for label, broken, restore, failed in (("dead", ("dead", 1), ("dead", 0), {"low_power", "align"}),
+                                           ("overranged", ("gain", 3), ("gain", 1), {"overrange"})):
+        reason = supervisor.first_failed(failed)
         case.comment("a commit awaits verification")
         case.poll(SUP_STATUS, VERIFY_PENDING, VERIFY_PENDING, 3 * timing.bound)
         case.comment("observation path %s before the verifying capture" % label)

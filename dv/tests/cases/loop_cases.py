@@ -8,7 +8,8 @@ from dataclasses import asdict, dataclass, field
 
 import numpy as np
 
-from tdpd_model import cfr, envelope, etplant, loopcheck, obs, ofdm, regmap, transmit, twin
+from tdpd_model import (cfr, envelope, etplant, loopcheck, obs, ofdm, regmap, supervisor,
+                        transmit, twin)
 from tdpd_model.actuator import ActConfig, identity_set
 from tdpd_model.case import CommandFile
 from tdpd_model.cfr import CfrConfig
@@ -527,13 +528,15 @@ def build_unusable(name, seed):
     case.configure(MODE_CHAR)
     good = path_settings(obs.PA_ARCTAN, snr=-2000.0)
     case.obspath(good)
-    # path change, freeze reason, path restore, capture event of the retry
+    # path change, checks that fail, path restore, capture event of the retry
     phases = [
-        ("dead 1", [("dead", 1)], FREEZE_ALIGN, [("dead", 0)], EVENT_CAPTURE_DONE),
-        ("gain 3", [("gain", 3)], FREEZE_OVERRANGE, [("gain", 1)], EVENT_CAPTURE_DONE),
-        ("dead 2", [("dead", 2)], FREEZE_ABORT, [("dead", 0)], EVENT_CAPTURE_ABORT),
-        ("gain 0.01", [("gain", 0.01)], FREEZE_LOW_POWER, [("gain", 1)], EVENT_CAPTURE_DONE),
+        ("dead 1", [("dead", 1)], {"low_power", "align"}, [("dead", 0)], EVENT_CAPTURE_DONE),
+        ("gain 3", [("gain", 3)], {"overrange"}, [("gain", 1)], EVENT_CAPTURE_DONE),
+        ("dead 2", [("dead", 2)], {"abort"}, [("dead", 0)], EVENT_CAPTURE_ABORT),
+        ("gain 0.01", [("gain", 0.01)], {"low_power"}, [("gain", 1)], EVENT_CAPTURE_DONE),
     ]
+    phases = [(label, broken, supervisor.first_failed(failed), restore, event)
+              for label, broken, failed, restore, event in phases]
     lines = SETTLE_LINES + (2 + 5 * len(phases) // 2) * cycle
     case.start_stream(loop_stimulus(seed, lines))
 
