@@ -10,20 +10,19 @@ from tdpd_model import cfr, obs, regmap
 
 from .cfr_cases import papr_settings
 from .common import Entry
-from .learn_modes import build_zero_tone
-from .stat_cases import obs_tap_case
 from .learn_modes import (BANK_BUSY, BANK_VERIFIED, BASELINE, LEARNED_BAND, Timing,
-                          await_accept, begin, learn_steps, mode_settings, new_case, poll_nmse,
-                          seal)
-from .loop_cases import (EVENT_CAPTURE_ABORT, EVENT_CAPTURE_DONE, EVENT_FROZEN, EVENT_PACHAR_DONE,
-                         EVENT_ROLLED_BACK, FREEZE_ABORT, FREEZE_LOW_POWER, FREEZE_OVERRANGE,
-                         FROZEN, IRQ_STATUS1, IRQ_STATUS3, LEARN_COMMITS, LEARN_ROLLBACKS,
-                         MEASURE_LINES, MODE_CHAR, MODE_LEARN, PA_READY, REASON_MASK,
-                         REASON_SHIFT, RUNNING, SETTLE_LINES, STATE_CHAR_PASS, STATE_IDLE,
-                         STATE_MASK, STATE_SHIFT, SUP_COMMITS, SUP_FREEZES, SUP_ROLLBACKS,
-                         SUP_STATUS, SUP_TIMEOUTS, TIMEOUT_MASK, VERIFY_PENDING, Built, LoopCase,
-                         learn_loop, learn_plan, learn_settings, loop_stimulus, path_settings,
-                         short_char_settings, stop_verified)
+                          await_accept, begin, build_zero_tone, learn_steps, mode_settings,
+                          new_case, poll_nmse, seal)
+from .loop_cases import (BLOCK, EVENT_CAPTURE_ABORT, EVENT_CAPTURE_DONE, EVENT_FROZEN,
+                         EVENT_PACHAR_DONE, EVENT_ROLLED_BACK, FREEZE_ABORT, FREEZE_LOW_POWER,
+                         FREEZE_OVERRANGE, FROZEN, IRQ_STATUS1, IRQ_STATUS3, LEARN_COMMITS,
+                         LEARN_ROLLBACKS, MEASURE_LINES, MODE_CHAR, MODE_LEARN, PA_READY,
+                         REASON_MASK, REASON_SHIFT, RUNNING, SETTLE_LINES, STATE_CHAR_PASS,
+                         STATE_IDLE, STATE_MASK, STATE_SHIFT, SUP_COMMITS, SUP_FREEZES,
+                         SUP_ROLLBACKS, SUP_STATUS, SUP_TIMEOUTS, TIMEOUT_MASK, VERIFY_PENDING,
+                         Built, LoopCase, learn_loop, learn_plan, learn_settings, loop_stimulus,
+                         path_settings, short_char_settings, stop_verified)
+from .stat_cases import obs_tap_case
 
 # -----------------------------------------------------------------------------
 # Decimation and steps
@@ -111,7 +110,7 @@ def build_learn_subnyq(name, seed):
     for counter in (regmap.SUP_CYCLES, regmap.SUP_ACCEPTED, regmap.SUP_ROLLBACKS,
                     regmap.SUP_RECHECKS):
         case.log(counter)
-    case.finish(start + 2 * 16384)
+    case.finish(start + 2 * BLOCK)
 
     case.max_cycles = lines + 3 * learn
     case.checks = ["loop_clean", "loop_nmse", "loop_acpr"]
