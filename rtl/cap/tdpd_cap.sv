@@ -47,13 +47,16 @@ module tdpd_cap
   // ---------------------------------------------------------------------------
   // Capture window decode
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    REG_CONTROL      = 3'd0,
-    REG_STATUS       = 3'd1,
-    REG_LENGTH       = 3'd2,
-    REG_OVERRANGE    = 3'd3,
-    REG_WINDOW_POWER = 3'd4,
-    REG_START_CYCLE  = 3'd5
+  typedef enum logic [3:0] {
+    REG_CONTROL      = 4'd0,
+    REG_STATUS       = 4'd1,
+    REG_LENGTH       = 4'd2,
+    REG_OVERRANGE    = 4'd3,
+    REG_WINDOW_POWER = 4'd4,
+    REG_START_CYCLE  = 4'd5,
+    REG_ENERGY_LOW   = 4'd6,
+    REG_ENERGY_HIGH  = 4'd7,
+    REG_OBS_FIRST    = 4'd8
   } reg_e;
 
   localparam int unsigned ArmBit = 0;
@@ -68,8 +71,8 @@ module tdpd_cap
   logic start;
   logic manual_refused;
 
-  assign reg_index = reg_e'(win.addr[4:2]);
-  assign reg_mapped = (win.addr[WinAddrWidth-1:5] == '0) && (win.addr[4:2] <= 3'(REG_START_CYCLE));
+  assign reg_index = reg_e'(win.addr[5:2]);
+  assign reg_mapped = (win.addr[WinAddrWidth-1:6] == '0) && (win.addr[5:2] <= 4'(REG_OBS_FIRST));
   assign control_write = win.req && win.write && reg_mapped && reg_index == REG_CONTROL &&
       win.wstrb[0];
   assign manual_stop = control_write && win.wdata[StopBit];
@@ -81,13 +84,14 @@ module tdpd_cap
   // ---------------------------------------------------------------------------
   // Configuration taken at arming
   // ---------------------------------------------------------------------------
-  logic [ 4:0] length_k_q;
-  logic [ 3:0] window_log2_q;
+  logic [4:0] length_k_q;
+  logic [3:0] window_log2_q;
   logic [31:0] power_low_q;
   logic [31:0] power_high_q;
   logic [13:0] loop_delay_q;
   logic [15:0] overrange_q;
   logic [31:0] timeout_q;
+  logic [DecimWidth-1:0] decimation_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -98,6 +102,7 @@ module tdpd_cap
       loop_delay_q  <= '0;
       overrange_q   <= '0;
       timeout_q     <= '0;
+      decimation_q  <= '0;
     end else if (start) begin
       if (cfg.cfg.cap.length_k == '0) begin
         length_k_q <= 5'd1;
@@ -116,6 +121,7 @@ module tdpd_cap
       loop_delay_q <= cfg.cfg.cap.loop_delay;
       overrange_q  <= cfg.cfg.cap.overrange;
       timeout_q    <= cfg.cfg.cap.timeout;
+      decimation_q <= cfg.cfg.cap.obs_decimation;
     end
   end
 
@@ -146,47 +152,52 @@ module tdpd_cap
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  logic                           done;
-  cap_reason_e                    reason;
-  logic        [  CapAddrWidth:0] length;
-  logic        [            15:0] overrange_count;
-  logic                           triggered;
-  logic                           manual_capture;
-  logic        [            31:0] start_cycle;
-  logic        [     Buffers-1:0] write_enable;
-  logic        [CapWordWidth-1:0] write_word      [Buffers];
-  group_t                         write_data      [Buffers];
+  logic                             done;
+  cap_reason_e                      reason;
+  logic        [    CapAddrWidth:0] length;
+  logic        [              15:0] overrange_count;
+  logic        [ObsEnergyWidth-1:0] energy;
+  logic signed [ ObsFirstWidth-1:0] obs_first;
+  logic                             triggered;
+  logic                             manual_capture;
+  logic        [              31:0] start_cycle;
+  logic        [       Buffers-1:0] write_enable;
+  logic        [  CapWordWidth-1:0] write_word      [Buffers];
+  group_t                           write_data      [Buffers];
 
   tdpd_cap_seq u_seq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start          (start),
-      .manual         (!capctl.arm),
-      .stop           (capctl.stop || manual_stop),
-      .trigger        (trigger),
-      .expired        (expired),
-      .length_k       (length_k_q),
-      .loop_delay     (loop_delay_q),
-      .overrange      (overrange_q),
-      .cycle          (cycle_q),
-      .u_valid        (u_tap.valid),
-      .u_data         (u_tap.data),
-      .y_valid        (y_tap.valid),
-      .y_data         (y_tap.data),
-      .obs_valid      (obs.valid && obs_ready),
-      .obs_data       (obs.data),
-      .busy           (busy),
-      .cancel         (cancel),
-      .done           (done),
-      .reason         (reason),
-      .length         (length),
-      .overrange_count(overrange_count),
-      .triggered      (triggered),
-      .manual_capture (manual_capture),
-      .start_cycle    (start_cycle),
-      .write_enable   (write_enable),
-      .write_word     (write_word),
-      .write_data     (write_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .manual          (!capctl.arm),
+      .stop            (capctl.stop || manual_stop),
+      .trigger         (trigger),
+      .expired         (expired),
+      .length_k        (length_k_q),
+      .loop_delay      (loop_delay_q),
+      .overrange       (overrange_q),
+      .decimation      (decimation_q),
+      .cycle           (cycle_q),
+      .u_valid         (u_tap.valid),
+      .u_data          (u_tap.data),
+      .y_valid         (y_tap.valid),
+      .y_data          (y_tap.data),
+      .obs_valid       (obs.valid && obs_ready),
+      .obs_data        (obs.data),
+      .busy            (busy),
+      .cancel          (cancel),
+      .done            (done),
+      .reason          (reason),
+      .length          (length),
+      .overrange_count (overrange_count),
+      .energy          (energy),
+      .obs_first_offset(obs_first),
+      .triggered       (triggered),
+      .manual_capture  (manual_capture),
+      .start_cycle     (start_cycle),
+      .write_enable    (write_enable),
+      .write_word      (write_word),
+      .write_data      (write_data)
   );
 
   assign capctl.busy            = busy;
@@ -194,9 +205,9 @@ module tdpd_cap
   assign capctl.reason          = reason;
   assign capctl.length          = length;
   assign capctl.overrange_count = overrange_count;
-  assign capctl.energy          = '0;
-  assign capctl.obs_first       = '0;
-  assign capctl.decimation      = '0;
+  assign capctl.energy          = energy;
+  assign capctl.obs_first       = obs_first;
+  assign capctl.decimation      = decimation_q;
 
   // ---------------------------------------------------------------------------
   // Engine read port
@@ -310,7 +321,9 @@ module tdpd_cap
     end
   end
 
-  assign status = {23'd0, manual_capture, 1'b0, reason, 1'b0, ended_q, triggered, busy};
+  assign status = {
+    20'd0, decimation_q, 1'b0, manual_capture, 1'b0, reason, 1'b0, ended_q, triggered, busy
+  };
 
   always_comb begin
     case (reg_index)
@@ -319,6 +332,9 @@ module tdpd_cap
       REG_OVERRANGE:    register_value = 32'(overrange_count);
       REG_WINDOW_POWER: register_value = window_power;
       REG_START_CYCLE:  register_value = start_cycle;
+      REG_ENERGY_LOW:   register_value = energy[31:0];
+      REG_ENERGY_HIGH:  register_value = 32'(energy[ObsEnergyWidth-1:32]);
+      REG_OBS_FIRST:    register_value = 32'(obs_first);
       default:          register_value = '0;
     endcase
   end

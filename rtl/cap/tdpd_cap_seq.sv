@@ -5,35 +5,38 @@
 module tdpd_cap_seq
   import tdpd_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic                           manual,
-    input  logic                           stop,
-    input  logic                           trigger,
-    input  logic                           expired,
-    input  logic        [             4:0] length_k,
-    input  logic        [            13:0] loop_delay,
-    input  logic        [            15:0] overrange,
-    input  logic        [            31:0] cycle,
-    input  logic                           u_valid,
-    input  group_t                         u_data,
-    input  logic                           y_valid,
-    input  group_t                         y_data,
-    input  logic                           obs_valid,
-    input  group_t                         obs_data,
-    output logic                           busy,
-    output logic                           cancel,
-    output logic                           done,
-    output cap_reason_e                    reason,
-    output logic        [  CapAddrWidth:0] length,
-    output logic        [            15:0] overrange_count,
-    output logic                           triggered,
-    output logic                           manual_capture,
-    output logic        [            31:0] start_cycle,
-    output logic        [             2:0] write_enable,
-    output logic        [CapWordWidth-1:0] write_word     [3],
-    output group_t                         write_data     [3]
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic                             manual,
+    input  logic                             stop,
+    input  logic                             trigger,
+    input  logic                             expired,
+    input  logic        [               4:0] length_k,
+    input  logic        [              13:0] loop_delay,
+    input  logic        [              15:0] overrange,
+    input  logic        [    DecimWidth-1:0] decimation,
+    input  logic        [              31:0] cycle,
+    input  logic                             u_valid,
+    input  group_t                           u_data,
+    input  logic                             y_valid,
+    input  group_t                           y_data,
+    input  logic                             obs_valid,
+    input  group_t                           obs_data,
+    output logic                             busy,
+    output logic                             cancel,
+    output logic                             done,
+    output cap_reason_e                      reason,
+    output logic        [    CapAddrWidth:0] length,
+    output logic        [              15:0] overrange_count,
+    output logic        [ObsEnergyWidth-1:0] energy,
+    output logic signed [ ObsFirstWidth-1:0] obs_first_offset,
+    output logic                             triggered,
+    output logic                             manual_capture,
+    output logic        [              31:0] start_cycle,
+    output logic        [               2:0] write_enable,
+    output logic        [  CapWordWidth-1:0] write_word      [3],
+    output group_t                           write_data      [3]
 );
 
   // ---------------------------------------------------------------------------
@@ -59,12 +62,12 @@ module tdpd_cap_seq
   logic   [PhaseWidth-1:0] words;
   logic   [PhaseWidth-1:0] obs_first;
   logic   [PhaseWidth-1:0] last_phase;
+  logic   [PhaseWidth-1:0] obs_tail;
   logic   [ LaneWidth-1:0] obs_lane;
 
-  assign words = PhaseWidth'(length_k) * PhaseWidth'(WordsPerK);
-  assign obs_lane = loop_delay[LaneWidth-1:0];
+  assign words     = PhaseWidth'(length_k) * PhaseWidth'(WordsPerK);
+  assign obs_lane  = loop_delay[LaneWidth-1:0];
   assign obs_first = PhaseWidth'(ObsStart) + PhaseWidth'(loop_delay[13:LaneWidth]);
-  assign last_phase = ((obs_first > PhaseWidth'(YStart)) ? obs_first : PhaseWidth'(YStart)) + words;
 
   // ---------------------------------------------------------------------------
   // Observation register and lane alignment
@@ -114,23 +117,155 @@ module tdpd_cap_seq
   logic [PhaseWidth-1:0] y_offset;
   logic [PhaseWidth-1:0] obs_offset;
 
-  assign running               = state_q == RUN;
-  assign u_offset              = phase_q - PhaseWidth'(UStart);
-  assign y_offset              = phase_q - PhaseWidth'(YStart);
-  assign obs_offset            = phase_q - obs_first;
-  assign u_write               = running && (phase_q >= PhaseWidth'(UStart)) && (u_offset < words);
-  assign y_write               = running && (phase_q >= PhaseWidth'(YStart)) && (y_offset < words);
-  assign obs_write             = running && (phase_q >= obs_first) && (obs_offset < words);
+  assign running    = state_q == RUN;
+  assign u_offset   = phase_q - PhaseWidth'(UStart);
+  assign y_offset   = phase_q - PhaseWidth'(YStart);
+  assign obs_offset = phase_q - obs_first;
+  assign u_write    = running && (phase_q >= PhaseWidth'(UStart)) && (u_offset < words);
+  assign y_write    = running && (phase_q >= PhaseWidth'(YStart)) && (y_offset < words);
+  assign obs_write  = running && (phase_q >= obs_first) && (obs_offset < words);
 
-  assign write_enable[BUF_U]   = u_write;
-  assign write_enable[BUF_Y]   = y_write;
-  assign write_enable[BUF_OBS] = obs_write;
-  assign write_word[BUF_U]     = CapWordWidth'(u_offset);
-  assign write_word[BUF_Y]     = CapWordWidth'(y_offset);
-  assign write_word[BUF_OBS]   = CapWordWidth'(obs_offset);
-  assign write_data[BUF_U]     = u_data;
-  assign write_data[BUF_Y]     = y_data;
-  assign write_data[BUF_OBS]   = obs_word;
+  // ---------------------------------------------------------------------------
+  // Early beats
+  // ---------------------------------------------------------------------------
+  // Beats up to edge e + 6 reach the stream stage before the trigger is
+  // known, so their valid flags and the latest valid beat are kept here.
+  localparam int unsigned EarlyBeats = (1 << ((1 << DecimWidth) - 1)) - 1;
+  localparam int unsigned EarlyLast = FirstPhase - 1;
+  localparam int unsigned EarlyWidth = $clog2(EarlyBeats);
+  localparam int unsigned LeadWidth = (1 << DecimWidth) - 1;
+
+  logic   [EarlyBeats-1:0] early_valid_q;
+  group_t                  early_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_valid_q <= '0;
+    end else begin
+      early_valid_q <= {early_valid_q[EarlyBeats-2:0], obs_valid_q2};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (obs_valid_q2) begin
+      early_beat_q <= obs_q2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decimated beat rules
+  // ---------------------------------------------------------------------------
+  logic                    decimated;
+  logic [  PhaseWidth-1:0] rate;
+  logic [  PhaseWidth-1:0] window_first;
+  logic [  PhaseWidth-1:0] last_beat;
+  logic                    decimated_run;
+  logic                    first_cycle;
+  logic [  EarlyBeats-1:0] early_hits;
+  logic                    early_found;
+  logic                    early_extra;
+  logic [  EarlyWidth-1:0] early_index;
+  logic                    found;
+  logic                    stream_first;
+  logic                    no_first;
+  logic                    due;
+  logic                    due_take;
+  logic                    due_miss;
+  logic                    extra;
+  logic                    decimated_miss;
+  logic                    decimated_write;
+  logic                    first_take;
+  logic [  PhaseWidth-1:0] first_phase;
+
+  logic                    found_q;
+  logic                    complete_q;
+  logic [CapWordWidth-1:0] beat_index_q;
+  logic [  PhaseWidth-1:0] due_phase_q;
+  logic [  PhaseWidth-1:0] obs_tail_q;
+  logic [   LeadWidth-1:0] lead_q;
+
+  assign decimated     = decimation != '0;
+  assign rate          = PhaseWidth'(1) << decimation;
+  assign window_first  = obs_first + 1'b1 - rate;
+  assign last_beat     = words >> decimation;
+  assign decimated_run = running && decimated;
+  assign first_cycle   = decimated_run && phase_q == PhaseWidth'(FirstPhase);
+
+  for (genvar j = 0; j < EarlyBeats; j++) begin : g_early
+    assign early_hits[j] = early_valid_q[j] && (PhaseWidth'(EarlyLast - j) >= window_first);
+  end
+
+  always_comb begin
+    early_index = '0;
+    for (int j = 0; j < EarlyBeats; j++) begin
+      if (early_hits[j]) begin
+        early_index = EarlyWidth'(j);
+      end
+    end
+  end
+
+  assign early_found = first_cycle && early_hits != '0;
+  assign early_extra = first_cycle && (early_hits & (early_hits - 1'b1)) != '0;
+
+  assign stream_first = decimated_run && !found && obs_valid_q2 &&
+      phase_q >= window_first && phase_q <= obs_first;
+
+  assign found = found_q || early_found;
+  assign no_first = decimated_run && !found && !obs_valid_q2 && phase_q == obs_first;
+  assign due = decimated_run && found_q && !complete_q && phase_q == due_phase_q;
+  assign due_take = due && obs_valid_q2;
+  assign due_miss = due && !obs_valid_q2;
+  assign extra = decimated_run && found && !complete_q && !due && obs_valid_q2;
+  assign decimated_miss = no_first || due_miss || extra || early_extra;
+
+  assign first_take = early_found || stream_first;
+  assign first_phase = early_found ? PhaseWidth'(EarlyLast) - PhaseWidth'(early_index) : phase_q;
+  assign decimated_write = first_take || due_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      found_q      <= 1'b0;
+      complete_q   <= 1'b0;
+      beat_index_q <= '0;
+      due_phase_q  <= '0;
+      obs_tail_q   <= '0;
+      lead_q       <= '0;
+    end else if (state_q == WAIT) begin
+      found_q      <= 1'b0;
+      complete_q   <= 1'b0;
+      beat_index_q <= '0;
+      obs_tail_q   <= obs_first + 1'b1;
+      lead_q       <= '0;
+    end else if (first_take) begin
+      found_q      <= 1'b1;
+      beat_index_q <= CapWordWidth'(1);
+      due_phase_q  <= first_phase + rate;
+      obs_tail_q   <= first_phase + 1'b1;
+      lead_q       <= LeadWidth'(obs_first - first_phase);
+    end else if (due_take) begin
+      beat_index_q <= beat_index_q + 1'b1;
+      due_phase_q  <= due_phase_q + rate;
+      if (PhaseWidth'(beat_index_q) == last_beat) begin
+        complete_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer write ports
+  // ---------------------------------------------------------------------------
+  assign obs_tail = decimated ? obs_tail_q : obs_first;
+  assign last_phase = ((obs_tail > PhaseWidth'(YStart)) ? obs_tail : PhaseWidth'(YStart)) + words;
+
+  assign write_enable[BUF_U] = u_write;
+  assign write_enable[BUF_Y] = y_write;
+  assign write_enable[BUF_OBS] = decimated ? decimated_write : obs_write;
+  assign write_word[BUF_U] = CapWordWidth'(u_offset);
+  assign write_word[BUF_Y] = CapWordWidth'(y_offset);
+  assign write_word[BUF_OBS] = decimated ? beat_index_q : CapWordWidth'(obs_offset);
+  assign write_data[BUF_U] = u_data;
+  assign write_data[BUF_Y] = y_data;
+  assign write_data[BUF_OBS] = !decimated ? obs_word : early_found ? early_beat_q : obs_q2;
 
   // ---------------------------------------------------------------------------
   // Abort conditions
@@ -141,7 +276,7 @@ module tdpd_cap_seq
   cap_reason_e abort_reason;
 
   assign gap      = (u_write && !u_valid) || (y_write && !y_valid);
-  assign obs_miss = obs_write && !obs_word_valid;
+  assign obs_miss = decimated ? decimated_miss : obs_write && !obs_word_valid;
 
   always_comb begin
     abort        = 1'b0;
@@ -183,9 +318,9 @@ module tdpd_cap_seq
       overrange_q <= '0;
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        overrange_q[lane] <= obs_write &&
-            ((magnitude(obs_word[lane].i) >= MagnitudeWidth'(overrange)) ||
-             (magnitude(obs_word[lane].q) >= MagnitudeWidth'(overrange)));
+        overrange_q[lane] <= write_enable[BUF_OBS] &&
+            ((magnitude(write_data[BUF_OBS][lane].i) >= MagnitudeWidth'(overrange)) ||
+             (magnitude(write_data[BUF_OBS][lane].q) >= MagnitudeWidth'(overrange)));
       end
     end
   end
@@ -206,19 +341,64 @@ module tdpd_cap_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Observation energy
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SquareWidth = 2 * SampleWidth;
+
+  logic                      energy_take_q;
+  logic [   SquareWidth-1:0] i_square_q    [Lanes];
+  logic [   SquareWidth-1:0] q_square_q    [Lanes];
+  logic [ObsEnergyWidth-1:0] energy_acc_q;
+  logic [ObsEnergyWidth-1:0] energy_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      energy_take_q <= 1'b0;
+    end else begin
+      energy_take_q <= write_enable[BUF_OBS];
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_square
+    always_ff @(posedge clk) begin
+      i_square_q[lane] <= SquareWidth'(write_data[BUF_OBS][lane].i * write_data[BUF_OBS][lane].i);
+      q_square_q[lane] <= SquareWidth'(write_data[BUF_OBS][lane].q * write_data[BUF_OBS][lane].q);
+    end
+  end
+
+  // one carry-save sum of the eight squares and the running total
+  always_comb begin
+    energy_sum = energy_acc_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      energy_sum = energy_sum + ObsEnergyWidth'(i_square_q[lane]) +
+          ObsEnergyWidth'(q_square_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      energy_acc_q <= '0;
+    end else if (energy_take_q) begin
+      energy_acc_q <= energy_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= IDLE;
-      phase_q         <= '0;
-      done            <= 1'b0;
-      reason          <= CAP_OK;
-      length          <= '0;
-      overrange_count <= '0;
-      triggered       <= 1'b0;
-      manual_capture  <= 1'b0;
-      start_cycle     <= '0;
+      state_q          <= IDLE;
+      phase_q          <= '0;
+      done             <= 1'b0;
+      reason           <= CAP_OK;
+      length           <= '0;
+      overrange_count  <= '0;
+      energy           <= '0;
+      obs_first_offset <= '0;
+      triggered        <= 1'b0;
+      manual_capture   <= 1'b0;
+      start_cycle      <= '0;
     end else begin
       done <= 1'b0;
 
@@ -230,12 +410,14 @@ module tdpd_cap_seq
         case (state_q)
           IDLE: begin
             if (start) begin
-              state_q         <= WAIT;
-              reason          <= CAP_OK;
-              length          <= '0;
-              overrange_count <= '0;
-              triggered       <= 1'b0;
-              manual_capture  <= manual;
+              state_q          <= WAIT;
+              reason           <= CAP_OK;
+              length           <= '0;
+              overrange_count  <= '0;
+              energy           <= '0;
+              obs_first_offset <= '0;
+              triggered        <= 1'b0;
+              manual_capture   <= manual;
             end
           end
           WAIT: begin
@@ -259,6 +441,10 @@ module tdpd_cap_seq
             done            <= 1'b1;
             length          <= (CapAddrWidth + 1)'(words) << LaneWidth;
             overrange_count <= overrange_acc_q;
+            energy          <= energy_acc_q;
+            if (decimated) begin
+              obs_first_offset <= -$signed(ObsFirstWidth'({lead_q, obs_lane}));
+            end
           end
           default: begin
             state_q <= IDLE;
