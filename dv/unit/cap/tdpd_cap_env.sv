@@ -72,18 +72,30 @@ module tdpd_cap_env;
   // ---------------------------------------------------------------------------
   // Stream generation and history
   // ---------------------------------------------------------------------------
-  int     u_amplitude = 1000;
-  int     obs_amplitude = 20000;
-  bit     u_gap                 [int];
-  bit     y_gap                 [int];
-  bit     obs_gap               [int];
-  group_t u_hist                [int];
-  bit     u_valid_hist          [int];
-  group_t y_hist                [int];
-  bit     y_valid_hist          [int];
-  group_t obs_hist              [int];
-  bit     obs_valid_hist        [int];
+  int      u_amplitude = 1000;
+  int      obs_amplitude = 20000;
+  bit      u_gap                 [int];
+  bit      y_gap                 [int];
+  bit      obs_gap               [int];
+  bit      obs_extra             [int];
+  int      obs_rate = 1;
+  int      obs_phase = 0;
+  bit      obs_mute = 1'b0;
+  bit      obs_fixed = 1'b0;
+  sample_t obs_fixed_sample;
+  group_t  u_hist                [int];
+  bit      u_valid_hist          [int];
+  group_t  y_hist                [int];
+  bit      y_valid_hist          [int];
+  group_t  obs_hist              [int];
+  bit      obs_valid_hist        [int];
 
+
+  // an ADC at 1474.56 / obs_rate Msps, whose beats fall on edges obs_phase mod obs_rate
+  function automatic bit obs_beat_due(input int k);
+    if (obs_mute) return 1'b0;
+    return obs_rate == 1 || ((k - obs_phase) % obs_rate + obs_rate) % obs_rate == 0;
+  endfunction
 
   always @(negedge clk) begin
     int next;
@@ -105,8 +117,8 @@ module tdpd_cap_env;
         y_if.valid <= 1'b0;
         y_if.data  <= '0;
       end
-      obs_if.valid <= !obs_gap.exists(next);
-      obs_if.data  <= random_group(obs_amplitude);
+      obs_if.valid <= obs_beat_due(next) && !obs_gap.exists(next) || obs_extra.exists(next);
+      obs_if.data  <= obs_fixed ? {Lanes{obs_fixed_sample}} : random_group(obs_amplitude);
     end
   end
 
@@ -131,6 +143,7 @@ module tdpd_cap_env;
     u_gap.delete();
     y_gap.delete();
     obs_gap.delete();
+    obs_extra.delete();
   endtask
 
   function automatic sample_t stream_sample(input int stream, input longint index);
@@ -175,6 +188,11 @@ module tdpd_cap_env;
     bit      all_valid;
     int      last;
     int      stop_done;
+    int      gap_edge;
+    int      obs_edge;
+    int      k0;
+    int      k1;
+    int      rate;
 
     p = (c.window_log2 < 2) ? 2 : c.window_log2;
     groups = 1 << (p - 2);
@@ -191,7 +209,12 @@ module tdpd_cap_env;
         length: 0,
         overrange_count: 0,
         window_power: -1,
-        evaluated: 0
+        evaluated: 0,
+        energy: 0,
+        obs_first: 0,
+        obs_lead: -1,
+        obs_words: 0,
+        obs_case: ObsNotReached
     };
 
     // trigger search
@@ -236,40 +259,72 @@ module tdpd_cap_env;
       return r;
     end
 
-    // aborts after the trigger, in edge order
-    abort_edge = 32'h7fffffff;
+    // u and y gaps after the trigger
+    gap_edge = 32'h7fffffff;
     for (int m = 0; m < words; m++) begin
       int edge_u;
       int edge_y;
-      int edge_obs;
-      edge_u   = r.trigger_edge + ULead + m;
-      edge_y   = r.trigger_edge + YLead + m;
-      edge_obs = r.trigger_edge + 9 + dq + m;
-      if (!valid_at(0, edge_u) && edge_u < abort_edge) begin
-        abort_edge = edge_u;
-        r.reason   = CAP_GAP;
-      end
-      if (!valid_at(1, edge_y) && edge_y < abort_edge) begin
-        abort_edge = edge_y;
-        r.reason   = CAP_GAP;
-      end
-      if ((!valid_at(
-              2, r.trigger_edge + ObsLead + dq + m
-          ) || (lane_offset != 0 && !valid_at(
-              2, r.trigger_edge + ObsLead + dq + m + 1
-          ))) && edge_obs < abort_edge) begin
-        abort_edge = edge_obs;
-        r.reason   = CAP_OBS_MISS;
-      end
+      edge_u = r.trigger_edge + ULead + m;
+      edge_y = r.trigger_edge + YLead + m;
+      if (!valid_at(0, edge_u) && edge_u < gap_edge) gap_edge = edge_u;
+      if (!valid_at(1, edge_y) && edge_y < gap_edge) gap_edge = edge_y;
     end
-    last = r.trigger_edge + ((YLead > 9 + dq) ? YLead : 9 + dq) + words + 2;
+
+    // observation beats, each miss with the edge that registers it
+    obs_edge = 32'h7fffffff;
+    k0 = r.trigger_edge + ObsLead + dq;
+    if (c.decimation == 0) begin
+      for (int m = 0; m < words; m++) begin
+        if ((!valid_at(
+                2, k0 + m
+            ) || (lane_offset != 0 && !valid_at(
+                2, k0 + m + 1
+            ))) && obs_edge == 32'h7fffffff) begin
+          obs_edge = k0 + m + 2;
+        end
+      end
+      last = r.trigger_edge + ((YLead > 9 + dq) ? YLead : 9 + dq) + words + 2;
+    end else begin
+      rate = 1 << c.decimation;
+      k1   = -1;
+      for (int k = k0 - rate + 1; k <= k0 && k1 < 0; k++) begin
+        if (valid_at(2, k)) k1 = k;
+      end
+      if (k1 < 0) begin
+        obs_edge   = k0 + 2;
+        r.obs_case = ObsNoFirst;
+      end else begin
+        r.obs_lead = k0 - k1;
+        for (int k = k1 + 1; k <= k1 + words && obs_edge == 32'h7fffffff; k++) begin
+          bit due;
+          due = (k - k1) % rate == 0;
+          if (due && !valid_at(2, k)) begin
+            obs_edge   = k + 2;
+            r.obs_case = ObsMissing;
+          end else if (!due && valid_at(2, k)) begin
+            // a beat before edge e + 7 is seen only once the trigger is known
+            obs_edge   = ((k > r.trigger_edge + ObsLead) ? k : r.trigger_edge + ObsLead) + 2;
+            r.obs_case = (k < r.trigger_edge + ObsLead) ? ObsExtraEarly : ObsExtra;
+          end
+        end
+      end
+      last = ((r.trigger_edge + YLead + 1 > k1 + 4) ? r.trigger_edge + YLead + 1 : k1 + 4) +
+          words + 1;
+    end
+
+    // a gap wins a tie, having the smaller code
+    abort_edge = (gap_edge <= obs_edge) ? gap_edge : obs_edge;
     if (abort_edge != 32'h7fffffff && abort_edge + 1 <= stop_done && abort_edge + 1 <= last) begin
+      r.reason    = (gap_edge <= obs_edge) ? CAP_GAP : CAP_OBS_MISS;
       r.done_edge = abort_edge + 1;
+      if (r.reason == CAP_GAP) r.obs_case = ObsNotReached;
       return r;
     end
+    r.obs_case = ObsComplete;
     if (stop_done <= last) begin
       r.reason    = CAP_STOPPED;
       r.done_edge = stop_done;
+      r.obs_case  = ObsNotReached;
       return r;
     end
 
@@ -277,11 +332,28 @@ module tdpd_cap_env;
     r.done_edge = last;
     r.length    = length;
     for (int n = 0; n < length; n++) begin
-      sample_t s;
       exp_buf[BUF_U][n] = stream_sample(0, 4 * longint'(r.trigger_edge + ULead) + n);
       exp_buf[BUF_Y][n] = stream_sample(1, 4 * longint'(r.trigger_edge + YLead) + n);
-      s = stream_sample(2, 4 * longint'(r.trigger_edge + ObsLead) + c.loop_delay + n);
-      exp_buf[BUF_OBS][n] = s;
+    end
+    if (c.decimation == 0) begin
+      r.obs_words = words;
+      for (int n = 0; n < length; n++) begin
+        exp_buf[BUF_OBS][n] =
+            stream_sample(2, 4 * longint'(r.trigger_edge + ObsLead) + c.loop_delay + n);
+      end
+    end else begin
+      r.obs_words = words / rate + 1;
+      r.obs_first = 4 * (k1 - k0) - lane_offset;
+      for (int t = 0; t < r.obs_words; t++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          exp_buf[BUF_OBS][4*t+lane] = obs_hist[k1+t*rate][lane];
+        end
+      end
+    end
+    for (int n = 0; n < 4 * r.obs_words; n++) begin
+      sample_t s;
+      s = exp_buf[BUF_OBS][n];
+      r.energy += longint'(s.i) * longint'(s.i) + longint'(s.q) * longint'(s.q);
       if ((s.i >= 0 ? int'(s.i) : -int'(s.i)) >= c.overrange ||
           (s.q >= 0 ? int'(s.q) : -int'(s.q)) >= c.overrange) begin
         r.overrange_count++;
@@ -299,14 +371,20 @@ module tdpd_cap_env;
   int                done_overrange;
   int                done_count = 0;
   logic        [7:0] events_seen;
+  longint            done_energy;
+  int                done_obs_first;
+  int                done_decimation;
 
   always @(posedge clk) begin
     if (rst_n && capctl.done) begin
-      done_edge      = edge_n;
-      done_reason    = capctl.reason;
-      done_length    = int'(capctl.length);
-      done_overrange = int'(capctl.overrange_count);
-      events_seen    = win.events;
+      done_edge       = edge_n;
+      done_reason     = capctl.reason;
+      done_length     = int'(capctl.length);
+      done_overrange  = int'(capctl.overrange_count);
+      events_seen     = win.events;
+      done_energy     = longint'(capctl.energy);
+      done_obs_first  = int'(capctl.obs_first);
+      done_decimation = int'(capctl.decimation);
       done_count++;
     end
   end
@@ -474,6 +552,7 @@ module tdpd_cap_env;
     cfg.cfg.cap.loop_delay        = 14'(c.loop_delay);
     cfg.cfg.cap.overrange         = 16'(c.overrange);
     cfg.cfg.cap.timeout           = 32'(c.timeout);
+    cfg.cfg.cap.obs_decimation    = DecimWidth'(c.decimation);
   endtask
 
   // arms by the supervisor port, or by the control register when manual
@@ -539,20 +618,37 @@ module tdpd_cap_env;
       reg_read(RegStartCycle, value);
       check(value == 32'(r.trigger_edge + ULead), $sformatf("%s: start cycle %0d", name, value));
     end
+
+    // observation energy, n_0 and r
+    check(done_energy == r.energy, $sformatf(
+          "%s: energy %0d, expected %0d", name, done_energy, r.energy));
+    check(done_obs_first == r.obs_first, $sformatf(
+          "%s: n_0 %0d, expected %0d", name, done_obs_first, r.obs_first));
+    check(done_decimation == c.decimation && int'(capctl.decimation) == c.decimation, $sformatf(
+          "%s: decimation %0d, expected %0d", name, done_decimation, c.decimation));
+    reg_read(RegStatus, value);
+    check(int'(value[11:10]) == c.decimation && value[31:12] == '0 && value[9] == 1'b0, $sformatf(
+          "%s: status decimation %h", name, value));
+    reg_read(RegEnergyLow, value);
+    check(value == r.energy[31:0], $sformatf("%s: energy low register %h", name, value));
+    reg_read(RegEnergyHigh, value);
+    check(value == 32'(r.energy[45:32]), $sformatf("%s: energy high register %h", name, value));
+    reg_read(RegObsFirst, value);
+    check(value == 32'(r.obs_first), $sformatf("%s: n_0 register %h", name, value));
   endtask
 
   // reads every word of the captured range through the engine port
-  task automatic check_engine_all(input int length);
+  task automatic check_engine_all(input int length, input int obs_words);
     int start;
     start = engine_responses;
     for (int b = 0; b < 3; b++) begin
-      for (int w = 0; w < length / 4; w++) begin
+      for (int w = 0; w < ((b == BUF_OBS) ? obs_words : length / 4); w++) begin
         engine_read(cap_buf_e'(b), w);
       end
     end
     engine_idle();
     repeat (5) @(negedge clk);
-    check(engine_responses - start == 3 * length / 4, "engine response count");
+    check(engine_responses - start == 2 * length / 4 + obs_words, "engine response count");
   endtask
 
   // every accepted request answered by the end of the test
@@ -563,14 +659,16 @@ module tdpd_cap_env;
           "engine requests without a response: %0d", engine_queue.size()));
   endtask
 
-  task automatic check_window_samples(input int length, input int count);
+  task automatic check_window_samples(input int length, input int obs_words, input int count);
     for (int b = 0; b < 3; b++) begin
+      int samples;
+      samples = (b == BUF_OBS) ? 4 * obs_words : length;
       for (int t = 0; t < count; t++) begin
         int          n;
         logic [31:0] rdata;
         logic        err;
         int          latency;
-        n = (t == 0) ? 0 : (t == 1) ? length - 1 : int'($urandom_range(length - 1));
+        n = (t == 0) ? 0 : (t == 1) ? samples - 1 : int'($urandom_range(samples - 1));
         window_access(b + 1, 1'b0, 16'(4 * n), '0, 4'h0, rdata, err, latency);
         check(!err && rdata == exp_buf[b][n], $sformatf(
               "window %0d sample %0d: %h expected %h err %0b", b, n, rdata, exp_buf[b][n], err));
@@ -579,22 +677,84 @@ module tdpd_cap_env;
     end
   endtask
 
+  // The first window triggers at the default bounds, so e = a + N / 4. The
+  // ADC phase is moved after the arm, well ahead of the first-beat window,
+  // and a dropped or extra beat is placed from the first beat k_1.
+  task automatic place_first_beat(input capture_t c);
+    int p;
+    int k1;
+    p         = (c.window_log2 < 2) ? 2 : c.window_log2;
+    k1        = c.arm_edge + (1 << (p - 2)) + ObsLead + c.loop_delay / 4 - c.obs_lead;
+    obs_rate  = 1 << c.decimation;
+    obs_phase = k1;
+    if (c.drop_beat >= 0) obs_gap[k1+c.drop_beat*obs_rate] = 1;
+    if (c.extra_offset != 0) obs_extra[k1+c.extra_offset] = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Decimation cover points
+  // ---------------------------------------------------------------------------
+  covergroup decimation_group with function sample (int rate_log2, int phase, int obs_case);
+    rate: coverpoint rate_log2 {
+      bins full_rate = {0}; bins rate_2 = {1}; bins rate_4 = {2}; bins rate_8 = {3};
+    }
+    first_beat_phase: coverpoint phase {
+      bins rate_2_lead_0 = {8};
+      bins rate_2_lead_1 = {9};
+      bins rate_4_lead_0 = {16};
+      bins rate_4_lead_1 = {17};
+      bins rate_4_lead_2 = {18};
+      bins rate_4_lead_3 = {19};
+      bins rate_8_lead_0 = {24};
+      bins rate_8_lead_1 = {25};
+      bins rate_8_lead_2 = {26};
+      bins rate_8_lead_3 = {27};
+      bins rate_8_lead_4 = {28};
+      bins rate_8_lead_5 = {29};
+      bins rate_8_lead_6 = {30};
+      bins rate_8_lead_7 = {31};
+    }
+    beat_outcome: coverpoint obs_case {
+      bins complete = {ObsComplete};
+      bins no_first_beat = {ObsNoFirst};
+      bins due_beat_missing = {ObsMissing};
+      bins extra_beat = {ObsExtra};
+      bins extra_before_start = {ObsExtraEarly};
+    }
+  endgroup
+
+  decimation_group decimation_cover = new();
+  int              obs_known = 0;
+
   task automatic run_capture(inout capture_t c, input bit manual, input string name,
                              input bit full_read);
     result_t r;
     int      limit;
     stop_edge = -1;
     arm(c, manual);
+    if (c.decimation != 0 && c.obs_lead >= 0) place_first_beat(c);
     limit = 64 + (c.timeout != 0 ? int'(c.timeout) : 200000) + 20000;
     wait_done(limit);
     r = model(c);
     check_result(c, r, name);
-    if (r.reason == CAP_OK) begin
-      if (full_read) check_engine_all(r.length);
-      check_window_samples(r.length, 6);
+    if (c.decimation != 0 && c.obs_lead >= 0 && r.obs_case != ObsNoFirst) begin
+      check(r.obs_lead == c.obs_lead, $sformatf(
+            "%s: first beat %0d edges ahead of k_0, placed %0d", name, r.obs_lead, c.obs_lead));
     end
-    $display("%s: reason %0d trigger %0d done %0d overrange %0d", name, r.reason, r.trigger_edge,
-             r.done_edge, r.overrange_count);
+    if (r.trigger_edge >= 0) begin
+      decimation_cover.sample(c.decimation, (c.decimation != 0) ? 8 * c.decimation + r.obs_lead : 0,
+                              (c.decimation != 0) ? int'(r.obs_case) : -1);
+    end
+    if (r.reason == CAP_OK) begin
+      obs_known = (r.obs_words > obs_known) ? r.obs_words : obs_known;
+      if (full_read) check_engine_all(r.length, obs_known);
+      check_window_samples(r.length, obs_known, 6);
+    end else if (r.trigger_edge >= 0) begin
+      obs_known = 0;
+    end
+    $display("%s: r %0d reason %0d trigger %0d done %0d overrange %0d energy %0d n_0 %0d", name,
+             c.decimation, r.reason, r.trigger_edge, r.done_edge, r.overrange_count, r.energy,
+             r.obs_first);
     $fflush();
   endtask
 

@@ -223,8 +223,11 @@ module tdpd_cap_tb;
     int              count_accepts;
     c = default_capture();
     c.length_k = 8;
+    c.decimation = 1;
+    env.obs_rate = 2;
     env.arm(c, 1'b0);
     repeat (300) @(negedge env.clk);
+    env.check(env.capctl.decimation == 2'd1, "r before reset");
     env.check(env.capctl.busy, "busy before reset");
     count = env.done_count;
     env.rst_n <= 1'b0;
@@ -236,6 +239,8 @@ module tdpd_cap_tb;
     count_accepts = env.engine_accepts;
     env.clear_history();
     env.engine_data_known = 1'b0;
+    env.obs_known = 0;
+    env.obs_rate = 1;
 
     // a window read and an engine request both sampled by edge 0
     env.rst_n       <= 1'b1;
@@ -265,7 +270,7 @@ module tdpd_cap_tb;
     env.check(!err && latency == 5, $sformatf(
               "first-cycle window read err %0b latency %0d", err, latency));
     env.window_access(0, 1'b0, RegStatus, '0, 4'h0, rdata, err, latency);
-    env.check(!err && rdata == '0, "status after reset");
+    env.check(!err && rdata == '0 && env.capctl.decimation == '0, "status after reset");
     env.check(env.done_count == count, "done pulse across reset");
     c = default_capture();
     env.run_capture(c, 1'b0, "after reset", 1'b1);
@@ -300,6 +305,211 @@ module tdpd_cap_tb;
     env.u_amplitude = 1000;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Decimated observation
+  // ---------------------------------------------------------------------------
+  // The first beat at each edge of the window, once with the window before
+  // the trigger is known (D below 4) and once long after it.
+  task automatic test_decimated_phases();
+    capture_t c;
+    for (int d = 1; d <= 3; d++) begin
+      for (int lead = 0; lead < (1 << d); lead++) begin
+        for (int pass = 0; pass < 2; pass++) begin
+          c            = default_capture();
+          c.decimation = d;
+          c.obs_lead   = lead;
+          c.loop_delay = (pass == 0) ? lead % 4 : 1000 + 4 * lead + (3 - lead % 4);
+          c.length_k   = pass + 1;
+          env.run_capture(c, 1'b0, $sformatf(
+                          "rate %0d lead %0d delay %0d", 1 << d, lead, c.loop_delay),
+                          pass == 1 || lead == 0);
+        end
+      end
+    end
+    env.obs_rate = 1;
+  endtask
+
+  task automatic test_decimated_aborts();
+    capture_t c;
+
+    // the beat of the window is missing and the next comes one edge after it
+    c            = default_capture();
+    c.decimation = 2;
+    c.loop_delay = 301;
+    c.obs_lead   = 3;
+    c.drop_beat  = 0;
+    env.run_capture(c, 1'b0, "no beat in the window", 1'b0);
+
+    // a link that delivers nothing
+    c            = default_capture();
+    c.decimation = 2;
+    env.obs_rate = 4;
+    env.obs_mute = 1'b1;
+    env.run_capture(c, 1'b0, "no beat at all", 1'b0);
+    env.obs_mute = 1'b0;
+
+    // a full-rate ADC with the capture at R = 4
+    c            = default_capture();
+    c.decimation = 2;
+    env.obs_rate = 1;
+    env.run_capture(c, 1'b0, "full-rate ADC at R = 4", 1'b0);
+
+    c            = default_capture();
+    c.decimation = 2;
+    c.loop_delay = 262;
+    c.obs_lead   = 1;
+    c.drop_beat  = 20;
+    env.run_capture(c, 1'b0, "missing beat", 1'b0);
+
+    c              = default_capture();
+    c.decimation   = 2;
+    c.loop_delay   = 262;
+    c.obs_lead     = 2;
+    c.extra_offset = 4 * 20 - 1;
+    env.run_capture(c, 1'b0, "early beat", 1'b0);
+
+    c              = default_capture();
+    c.decimation   = 2;
+    c.loop_delay   = 262;
+    c.obs_lead     = 0;
+    c.extra_offset = 4 * 20 + 1;
+    env.run_capture(c, 1'b0, "late beat", 1'b0);
+
+    // the last due beat missing, then a beat after the last one, which is not checked
+    c            = default_capture();
+    c.decimation = 2;
+    c.loop_delay = 40;
+    c.obs_lead   = 1;
+    c.drop_beat  = 64;
+    env.run_capture(c, 1'b0, "last beat missing", 1'b0);
+    c              = default_capture();
+    c.decimation   = 2;
+    c.loop_delay   = 40;
+    c.obs_lead     = 1;
+    c.extra_offset = 257;
+    env.run_capture(c, 1'b0, "beat after the last", 1'b1);
+
+    // faults among the beats that arrive before the trigger is known
+    c              = default_capture();
+    c.decimation   = 3;
+    c.loop_delay   = 0;
+    c.obs_lead     = 6;
+    c.extra_offset = 2;
+    env.run_capture(c, 1'b0, "second beat before the trigger", 1'b0);
+    c              = default_capture();
+    c.decimation   = 3;
+    c.loop_delay   = 2;
+    c.obs_lead     = 5;
+    c.extra_offset = 5;
+    env.run_capture(c, 1'b0, "extra beat at e + 7", 1'b0);
+    c            = default_capture();
+    c.decimation = 3;
+    c.loop_delay = 3;
+    c.obs_lead   = 7;
+    c.drop_beat  = 1;
+    env.run_capture(c, 1'b0, "first due beat missing", 1'b0);
+
+    // a stop and a u gap while the beats are written
+    c            = default_capture();
+    c.decimation = 2;
+    c.obs_lead   = 2;
+    fork
+      env.run_capture(c, 1'b0, "stop at R = 4", 1'b0);
+      begin
+        repeat (150) @(negedge env.clk);
+        env.capctl.stop <= 1'b1;
+        env.stop_edge = env.edge_n;
+        @(negedge env.clk);
+        env.capctl.stop <= 1'b0;
+      end
+    join
+    c                         = default_capture();
+    c.decimation              = 1;
+    c.obs_lead                = 1;
+    env.u_gap[env.edge_n+200] = 1;
+    env.run_capture(c, 1'b0, "u gap at R = 2", 1'b0);
+    env.obs_rate = 1;
+  endtask
+
+  task automatic test_decimated_overrange();
+    capture_t c;
+    c                 = default_capture();
+    c.decimation      = 2;
+    c.obs_lead        = 1;
+    c.overrange       = 19000;
+    c.length_k        = 3;
+    env.obs_amplitude = 21000;
+    env.run_capture(c, 1'b0, "overrange at R = 4", 1'b1);
+    env.obs_amplitude = 20000;
+    env.obs_rate = 1;
+  endtask
+
+  // -32768 in every component gives the largest sum, 2^45 at R = 1
+  task automatic test_energy_full_scale();
+    capture_t c;
+    env.obs_fixed          = 1'b1;
+    env.obs_fixed_sample.i = 16'sh8000;
+    env.obs_fixed_sample.q = 16'sh8000;
+    c                      = default_capture();
+    c.length_k             = 16;
+    c.loop_delay           = 1003;
+    c.overrange            = 32768;
+    env.run_capture(c, 1'b0, "energy full scale", 1'b0);
+    env.check(env.done_energy == 64'd1 << 45, "energy of a full-scale capture");
+    c.decimation = 1;
+    c.obs_lead   = 0;
+    env.run_capture(c, 1'b0, "energy full scale at R = 2", 1'b0);
+    env.obs_fixed = 1'b0;
+    env.obs_rate  = 1;
+  endtask
+
+  // r is taken at the arm and shown until the next arm
+  task automatic test_decimation_held();
+    capture_t        c;
+    logic     [31:0] value;
+    c            = default_capture();
+    c.decimation = 3;
+    c.obs_lead   = 4;
+    env.run_capture(c, 1'b0, "r held", 1'b0);
+    env.cfg.cfg.cap.obs_decimation = 2'd1;
+    repeat (20) @(negedge env.clk);
+    env.reg_read(RegStatus, value);
+    env.check(value[11:10] == 2'd3 && env.capctl.decimation == 2'd3, "r changed without an arm");
+    env.obs_rate = 1;
+    c = default_capture();
+    c.power_low = 64'hF000_0000;
+    env.arm(c, 1'b0);
+    repeat (3) @(negedge env.clk);
+    env.reg_read(RegStatus, value);
+    env.check(value[0] && value[11:10] == 2'd0 && env.capctl.decimation == 2'd0,
+              "r not taken at the arm");
+    env.capctl.stop <= 1'b1;
+    @(negedge env.clk);
+    env.capctl.stop <= 1'b0;
+    env.wait_done(100);
+    env.check(env.done_reason == CAP_STOPPED && env.done_energy == 0 && env.done_obs_first == 0,
+              "stopped capture result");
+  endtask
+
+  task automatic test_random_decimated(input int runs);
+    for (int t = 0; t < runs; t++) begin
+      capture_t c;
+      c             = default_capture();
+      c.decimation  = int'($urandom_range(3));
+      c.length_k    = int'($urandom_range(4, 0));
+      c.window_log2 = int'($urandom_range(9, 4));
+      c.loop_delay  = int'($urandom_range(3000));
+      c.overrange   = int'($urandom_range(32768, 15000));
+      c.obs_lead    = int'($urandom_range((1 << c.decimation) - 1));
+      if (c.decimation == 0) env.obs_rate = 1;
+      if ($urandom_range(3) == 0) c.drop_beat = int'($urandom_range(40));
+      if ($urandom_range(3) == 0) c.extra_offset = int'($urandom_range(200, 1));
+      if (c.decimation == 0 && c.drop_beat >= 0) env.obs_gap[env.edge_n+500+c.drop_beat] = 1;
+      env.run_capture(c, 1'b0, $sformatf("random decimated %0d", t), t % 2 == 0);
+    end
+    env.obs_rate = 1;
+  endtask
+
   initial begin
     repeat (5) @(negedge env.clk);
     env.rst_n <= 1'b1;
@@ -314,6 +524,12 @@ module tdpd_cap_tb;
     test_reset();
     test_idle_reset();
     test_random(6);
+    test_decimated_phases();
+    test_decimated_aborts();
+    test_decimated_overrange();
+    test_energy_full_scale();
+    test_decimation_held();
+    test_random_decimated(12);
     test_long();
     env.check_engine_drained();
 

@@ -8,17 +8,32 @@ package tdpd_cap_tb_pkg;
   // ---------------------------------------------------------------------------
   // Stream leads and register offsets
   // ---------------------------------------------------------------------------
-  localparam int unsigned ULead   = 72;
-  localparam int unsigned YLead   = 94;
+  localparam int unsigned ULead = 72;
+  localparam int unsigned YLead = 94;
   localparam int unsigned ObsLead = 7;
-  localparam int unsigned YDelay  = LatAct + LatOutput;
+  localparam int unsigned YDelay = LatAct + LatOutput;
 
-  localparam logic [15:0] RegControl     = 16'h0000;
-  localparam logic [15:0] RegStatus      = 16'h0004;
-  localparam logic [15:0] RegLength      = 16'h0008;
-  localparam logic [15:0] RegOverrange   = 16'h000C;
+  localparam logic [15:0] RegControl = 16'h0000;
+  localparam logic [15:0] RegStatus = 16'h0004;
+  localparam logic [15:0] RegLength = 16'h0008;
+  localparam logic [15:0] RegOverrange = 16'h000C;
   localparam logic [15:0] RegWindowPower = 16'h0010;
-  localparam logic [15:0] RegStartCycle  = 16'h0014;
+  localparam logic [15:0] RegStartCycle = 16'h0014;
+  localparam logic [15:0] RegEnergyLow = 16'h0018;
+  localparam logic [15:0] RegEnergyHigh = 16'h001C;
+  localparam logic [15:0] RegObsFirst = 16'h0020;
+
+  // ---------------------------------------------------------------------------
+  // Decimated observation outcomes
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ObsComplete,
+    ObsNoFirst,
+    ObsMissing,
+    ObsExtra,
+    ObsExtraEarly,
+    ObsNotReached
+  } obs_case_e;
 
   // ---------------------------------------------------------------------------
   // Capture settings and results
@@ -32,6 +47,10 @@ package tdpd_cap_tb_pkg;
     int     loop_delay;
     int     overrange;
     longint timeout;
+    int     decimation;
+    int     obs_lead;
+    int     drop_beat;
+    int     extra_offset;
   } capture_t;
 
   typedef struct {
@@ -42,6 +61,11 @@ package tdpd_cap_tb_pkg;
     int          overrange_count;
     longint      window_power;
     bit          evaluated;
+    longint      energy;
+    int          obs_first;
+    int          obs_lead;
+    int          obs_words;
+    obs_case_e   obs_case;
   } result_t;
 
   typedef struct {
@@ -52,14 +76,18 @@ package tdpd_cap_tb_pkg;
 
   function automatic capture_t default_capture();
     capture_t c;
-    c.arm_edge    = 0;
-    c.length_k    = 1;
-    c.window_log2 = 6;
-    c.power_low   = 0;
-    c.power_high  = 64'hFFFF_FFFF;
-    c.loop_delay  = 260;
-    c.overrange   = 32767;
-    c.timeout     = 0;
+    c.arm_edge     = 0;
+    c.length_k     = 1;
+    c.window_log2  = 6;
+    c.power_low    = 0;
+    c.power_high   = 64'hFFFF_FFFF;
+    c.loop_delay   = 260;
+    c.overrange    = 32767;
+    c.timeout      = 0;
+    c.decimation   = 0;
+    c.obs_lead     = -1;
+    c.drop_beat    = -1;
+    c.extra_offset = 0;
     return c;
   endfunction
 
