@@ -51,6 +51,7 @@ rtl/align/tdpd_align_accumulator.sv
 rtl/align/tdpd_align_square.sv
 rtl/align/tdpd_align_reader.sv
 rtl/align/tdpd_align_unpack.sv
+rtl/align/tdpd_align_expand.sv
 rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv

@@ -9,6 +9,7 @@ module tdpd_align
     input logic rst_n,
     tdpd_cfg_if.unit cfg,
     tdpd_alignctl_if.align alignctl,
+    tdpd_capctl_if.align capctl,
     tdpd_caprd_if.reader caprd,
     tdpd_aligned_if.src aligned,
     tdpd_win_if.dev win
@@ -32,9 +33,15 @@ module tdpd_align
   localparam int unsigned MaxWindow = 4096;
   localparam int unsigned FirstLagIndex = CapLeadIn - AlignMaxLag - 1;
   localparam int unsigned LastLagIndex = CapLeadIn + AlignMaxLag + 1;
+  localparam int unsigned StreamFirstIndex = CapLeadIn - 3;
+  localparam int unsigned DecimatedFirstIndex = CapLeadIn + 4;
+  localparam int unsigned StreamLastIndex = CapLeadIn + 3;
+  localparam int unsigned ResidueWidth = (1 << DecimWidth) - 1;
+  localparam int unsigned Residues = 1 << ResidueWidth;
 
   typedef logic [LengthWidth-1:0] length_t;
   typedef logic signed [DelayWidth-1:0] delay_t;
+  typedef logic [ResidueWidth-1:0] residue_t;
 
   typedef enum logic [3:0] {
     ALIGN_IDLE,
@@ -50,51 +57,56 @@ module tdpd_align
     ALIGN_FINISH
   } align_state_e;
 
-  align_state_e                           state;
-  pass_e                                  pass;
-  logic                                   manual;
-  length_t                                length;
-  length_t                                block;
-  length_t                                window;
-  logic          [ 4:0]                   pass_index;
-  logic                                   hold;
-  logic                                   delay_hold;
-  logic                                   apply_seen;
-  logic                                   keep_holds;
-  delay_t                                 applied;
-  logic                                   block_valid;
-  align_reason_e                          block_reason;
-  logic                                   finish_fail;
-  align_reason_e                          finish_reason;
-  logic                                   start_sup;
-  logic                                   start_manual;
-  logic                                   stop_request;
-  logic                                   window_start;
-  logic                                   window_stop;
-  length_t                                manual_length;
-  logic          [31:0]                   cycles;
-  logic                                   counting;
-  coef_t                                  factor;
-  logic                                   factor_ready;
+  align_state_e                      state;
+  pass_e                             pass;
+  logic                              manual;
+  length_t                           length;
+  length_t                           block;
+  length_t                           window;
+  logic          [              4:0] pass_index;
+  logic                              hold;
+  logic                              delay_hold;
+  logic                              apply_seen;
+  logic                              keep_holds;
+  delay_t                            applied;
+  logic                              block_valid;
+  align_reason_e                     block_reason;
+  logic                              finish_fail;
+  align_reason_e                     finish_reason;
+  logic                              start_sup;
+  logic                              start_manual;
+  logic                              stop_request;
+  logic                              window_start;
+  logic                              window_stop;
+  length_t                           manual_length;
+  logic          [             31:0] cycles;
+  logic                              counting;
+  coef_t                             factor;
+  logic                              factor_ready;
+  logic          [   DecimWidth-1:0] decimation;
+  logic signed   [ObsFirstWidth-1:0] obs_first;
+  logic                              decimated;
+
+  assign decimated = (decimation != '0);
 
   // ---------------------------------------------------------------------------
   // Capture reads
   // ---------------------------------------------------------------------------
-  logic                                   reader_flush;
-  logic                                   reader_load;
-  logic          [ 2:0]                   reader_enable;
-  logic          [ 2:0][CapWordWidth-1:0] reader_first;
-  logic          [ 2:0][CapWordWidth-1:0] reader_last;
-  logic          [ 2:0]                   word_valid;
-  group_t        [ 2:0]                   word_data;
-  logic          [ 2:0]                   word_pop;
-  logic                                   reader_idle;
-  logic          [ 2:0]                   unpack_load;
-  logic          [ 2:0][             1:0] unpack_lane;
-  logic          [ 2:0][ LengthWidth-1:0] unpack_count;
-  logic          [ 2:0]                   sample_valid;
-  sample_t       [ 2:0]                   sample;
-  logic          [ 2:0]                   sample_take;
+  logic                            reader_flush;
+  logic                            reader_load;
+  logic    [2:0]                   reader_enable;
+  logic    [2:0][CapWordWidth-1:0] reader_first;
+  logic    [2:0][CapWordWidth-1:0] reader_last;
+  logic    [2:0]                   word_valid;
+  group_t  [2:0]                   word_data;
+  logic    [2:0]                   word_pop;
+  logic                            reader_idle;
+  logic    [2:0]                   unpack_load;
+  logic    [2:0][             1:0] unpack_lane;
+  logic    [2:0][ LengthWidth-1:0] unpack_count;
+  logic    [2:0]                   sample_valid;
+  sample_t [2:0]                   sample;
+  logic    [2:0]                   sample_take;
 
   tdpd_align_reader u_reader (
       .clk        (clk),
@@ -128,20 +140,46 @@ module tdpd_align
     );
   end
 
+  // observation at full rate, zero between observed positions
+  logic     expand_load;
+  residue_t expand_phase;
+  logic     obs_valid;
+  sample_t  obs_sample;
+  logic     obs_observed;
+  logic     obs_take;
+
+  tdpd_align_expand u_expand (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (reader_flush),
+      .load           (expand_load),
+      .load_decimation(decimation),
+      .load_phase     (expand_phase),
+      .in_valid       (sample_valid[BUF_OBS]),
+      .in_sample      (sample[BUF_OBS]),
+      .in_take        (sample_take[BUF_OBS]),
+      .out_valid      (obs_valid),
+      .out_sample     (obs_sample),
+      .out_observed   (obs_observed),
+      .out_take       (obs_take)
+  );
+
   // ---------------------------------------------------------------------------
   // Correlation and peak search
   // ---------------------------------------------------------------------------
-  logic                                                corr_start;
-  logic                                                corr_done;
-  logic                                                corr_u_take;
-  logic                                                corr_obs_take;
-  logic signed [AlignLagLanes-1:0][1:0][CorrWidth-1:0] corr;
-  logic        [  EnergyWidth-1:0]                     energy_u;
-  logic        [  EnergyWidth-1:0]                     energy_obs;
-  logic        [    StepWidth-1:0]                     pass_obs_count;
-  length_t                                             pass_obs_first;
-  length_t                                             pass_obs_last;
-  logic                                                abort_corr;
+  logic                                                            corr_start;
+  logic                                                            corr_done;
+  logic                                                            corr_u_take;
+  logic                                                            corr_obs_take;
+  logic signed [AlignLagLanes-1:0][            1:0][CorrWidth-1:0] corr;
+  logic        [     Residues-1:0][EnergyWidth-1:0]                energy_parts;
+  logic        [  EnergyWidth-1:0]                                 energy_u;
+  residue_t                                                        peak_residue;
+  logic        [  EnergyWidth-1:0]                                 energy_obs;
+  logic        [    StepWidth-1:0]                                 pass_obs_count;
+  length_t                                                         pass_obs_first;
+  length_t                                                         pass_obs_last;
+  logic                                                            abort_corr;
 
   tdpd_align_corr u_corr (
       .clk            (clk),
@@ -151,15 +189,16 @@ module tdpd_align
       .start_energy_u (pass_index == '0),
       .start_window   (StepWidth'(window)),
       .start_obs_count(pass_obs_count),
+      .decimation     (decimation),
       .u_valid        (sample_valid[BUF_U]),
       .u_sample       (sample[BUF_U]),
       .u_take         (corr_u_take),
-      .obs_valid      (sample_valid[BUF_OBS]),
-      .obs_sample     (sample[BUF_OBS]),
+      .obs_valid      (obs_valid),
+      .obs_sample     (obs_sample),
       .obs_take       (corr_obs_take),
       .done           (corr_done),
       .corr           (corr),
-      .energy_u       (energy_u),
+      .energy_u       (energy_parts),
       .energy_obs     (energy_obs)
   );
 
@@ -196,6 +235,18 @@ module tdpd_align
       .peak_energy(peak_energy),
       .neighbours (neighbours)
   );
+
+  // E_u over the u samples that meet observed positions at the peak lag
+  assign peak_residue = (residue_t'(obs_first) - residue_t'(CapLeadIn) - residue_t'(peak_lag))
+      & residue_t'((1 << decimation) - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      energy_u <= '0;
+    end else if (peak_done) begin
+      energy_u <= energy_parts[peak_residue];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Checks, fraction, taps, phase and gain
@@ -251,6 +302,7 @@ module tdpd_align
       .delay_hold     (delay_hold),
       .applied        (applied),
       .delay_shift    (cfg.cfg.align.delay_shift),
+      .decimated      (decimated),
       .gain_start     (gain_start),
       .cross_re       (cross_re),
       .cross_im       (cross_im),
@@ -292,14 +344,16 @@ module tdpd_align
       .start_length(block),
       .taps        (taps),
       .factor      (factor),
+      .decimated   (decimated),
       .u_valid     (sample_valid[BUF_U]),
       .u_sample    (sample[BUF_U]),
       .u_take      (stream_u_take),
       .y_valid     (sample_valid[BUF_Y]),
       .y_sample    (sample[BUF_Y]),
       .y_take      (stream_y_take),
-      .obs_valid   (sample_valid[BUF_OBS]),
-      .obs_sample  (sample[BUF_OBS]),
+      .obs_valid   (obs_valid),
+      .obs_sample  (obs_sample),
+      .obs_observed(obs_observed),
       .obs_take    (stream_obs_take),
       .done        (stream_done),
       .err_energy  (err_energy),
@@ -310,16 +364,25 @@ module tdpd_align
       .aligned     (aligned)
   );
 
-  assign sample_take[BUF_U]   = corr_u_take || stream_u_take;
-  assign sample_take[BUF_Y]   = stream_y_take;
-  assign sample_take[BUF_OBS] = corr_obs_take || stream_obs_take;
+  assign sample_take[BUF_U] = corr_u_take || stream_u_take;
+  assign sample_take[BUF_Y] = stream_y_take;
+  assign obs_take           = corr_obs_take || stream_obs_take;
 
   // ---------------------------------------------------------------------------
   // Read plans
   // ---------------------------------------------------------------------------
-  length_t pass_obs_cap;
-  length_t stream_obs_first;
-  length_t stream_obs_last;
+  length_t                    pass_obs_cap;
+  length_t                    stream_obs_first;
+  length_t                    stream_obs_last;
+  length_t                    span_first;
+  length_t                    span_last;
+  length_t                    span_first_sample;
+  length_t                    span_last_sample;
+  length_t                    span_count;
+  length_t                    obs_lead;
+  logic    [             1:0] ref_lane;
+  length_t                    ref_count;
+  logic    [CapWordWidth-1:0] ref_last_word;
 
   assign pass_obs_first = length_t'(FirstLagIndex + 32 * int'(pass_index));
   assign pass_obs_cap = window + length_t'(LastLagIndex - 1);
@@ -327,8 +390,28 @@ module tdpd_align
       ? (pass_obs_first + length_t'(AlignLagLanes - 1) + window - 1'b1) : pass_obs_cap;
   assign pass_obs_count = StepWidth'(pass_obs_last - pass_obs_first + 1'b1);
 
-  assign stream_obs_first = length_t'(signed'(LengthWidth'(CapLeadIn - 3)) + LengthWidth'(tap_lag));
-  assign stream_obs_last = stream_obs_first + block + length_t'(Taps - 2);
+  // R = 1 starts the stream observation at the first Farrow tap, R > 1 at the
+  // observation instant of the first tuple
+  assign stream_obs_first = length_t'(signed'(LengthWidth'(decimated ? DecimatedFirstIndex
+      : StreamFirstIndex)) + LengthWidth'(tap_lag));
+  assign stream_obs_last = block + length_t'(signed'(LengthWidth'(StreamLastIndex))
+      + LengthWidth'(tap_lag));
+
+  // ADC samples j_a to j_b of a full-rate span, with n_0 at most 0
+  assign span_first = (state == ALIGN_STREAM_LOAD) ? stream_obs_first : pass_obs_first;
+  assign span_last = (state == ALIGN_STREAM_LOAD) ? stream_obs_last : pass_obs_last;
+  assign obs_lead = length_t'(unsigned'(-obs_first));
+  assign span_first_sample = (span_first + obs_lead + length_t'((1 << decimation) - 1)) >> decimation;
+  assign span_last_sample = (span_last + obs_lead) >> decimation;
+  assign span_count = span_last_sample - span_first_sample + 1'b1;
+  assign expand_phase = residue_t'(span_first + obs_lead);
+  assign expand_load = (state == ALIGN_CORR_LOAD) || (state == ALIGN_STREAM_LOAD);
+
+  // at R > 1 u and y start three taps ahead of index 4 + l_r
+  assign ref_lane = (solve_delay[FracBits-1:0] == '0) ? 2'd1 : 2'd0;
+  assign ref_count = decimated ? block + length_t'(Taps - 1) : block;
+  assign ref_last_word = decimated ? CapWordWidth'((block >> 2) + 1'b1)
+      : CapWordWidth'((block >> 2) - 1'b1);
 
   always_comb begin
     reader_load   = 1'b0;
@@ -344,25 +427,27 @@ module tdpd_align
       reader_enable[BUF_OBS] = 1'b1;
       reader_first[BUF_U]    = '0;
       reader_last[BUF_U]     = CapWordWidth'((window >> 2) - 1'b1);
-      reader_first[BUF_OBS]  = CapWordWidth'(pass_obs_first >> 2);
-      reader_last[BUF_OBS]   = CapWordWidth'(pass_obs_last >> 2);
+      reader_first[BUF_OBS]  = CapWordWidth'(span_first_sample >> 2);
+      reader_last[BUF_OBS]   = CapWordWidth'(span_last_sample >> 2);
       unpack_load[BUF_U]     = 1'b1;
       unpack_load[BUF_OBS]   = 1'b1;
       unpack_count[BUF_U]    = window;
-      unpack_lane[BUF_OBS]   = pass_obs_first[1:0];
-      unpack_count[BUF_OBS]  = length_t'(pass_obs_count);
+      unpack_lane[BUF_OBS]   = span_first_sample[1:0];
+      unpack_count[BUF_OBS]  = span_count;
     end else if (state == ALIGN_STREAM_LOAD) begin
       reader_load           = 1'b1;
       reader_enable         = '1;
-      reader_last[BUF_U]    = CapWordWidth'((block >> 2) - 1'b1);
-      reader_last[BUF_Y]    = CapWordWidth'((block >> 2) - 1'b1);
-      reader_first[BUF_OBS] = CapWordWidth'(stream_obs_first >> 2);
-      reader_last[BUF_OBS]  = CapWordWidth'(stream_obs_last >> 2);
+      reader_last[BUF_U]    = ref_last_word;
+      reader_last[BUF_Y]    = ref_last_word;
+      reader_first[BUF_OBS] = CapWordWidth'(span_first_sample >> 2);
+      reader_last[BUF_OBS]  = CapWordWidth'(span_last_sample >> 2);
       unpack_load           = '1;
-      unpack_count[BUF_U]   = block;
-      unpack_count[BUF_Y]   = block;
-      unpack_lane[BUF_OBS]  = stream_obs_first[1:0];
-      unpack_count[BUF_OBS] = block + length_t'(Taps - 1);
+      unpack_lane[BUF_U]    = decimated ? ref_lane : 2'd0;
+      unpack_lane[BUF_Y]    = decimated ? ref_lane : 2'd0;
+      unpack_count[BUF_U]   = ref_count;
+      unpack_count[BUF_Y]   = ref_count;
+      unpack_lane[BUF_OBS]  = span_first_sample[1:0];
+      unpack_count[BUF_OBS] = span_count;
     end
   end
 
@@ -425,6 +510,8 @@ module tdpd_align
       finish_reason <= ALIGN_OK;
       factor        <= '0;
       factor_ready  <= 1'b0;
+      decimation    <= '0;
+      obs_first     <= '0;
       solve_start   <= 1'b0;
       gain_start    <= 1'b0;
       cycles        <= '0;
@@ -475,6 +562,8 @@ module tdpd_align
               end else begin
                 block        <= start_block;
                 window       <= window_rounded;
+                decimation   <= capctl.decimation;
+                obs_first    <= capctl.obs_first;
                 block_valid  <= 1'b0;
                 factor_ready <= 1'b0;
                 counting     <= 1'b1;
@@ -611,6 +700,7 @@ module tdpd_align
       .block_valid  (block_valid),
       .factor       (factor),
       .cycles       (cycles),
+      .decimation   (decimation),
       .window       (window),
       .block        (block),
       .peak_lag     (peak_lag),

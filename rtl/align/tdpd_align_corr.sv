@@ -12,15 +12,18 @@ module tdpd_align_corr
     localparam int unsigned CorrWidth    = AlignCorrWidth,
     localparam int unsigned CorrShift    = 18,
     localparam int unsigned EnergyWidth  = AlignEnergyWidth,
-    localparam int unsigned StepWidth    = 13
+    localparam int unsigned StepWidth    = 13,
+    localparam int unsigned ResidueWidth = (1 << DecimWidth) - 1,
+    localparam int unsigned Residues     = 1 << ResidueWidth
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 abort,
-    input logic                 start,
-    input logic                 start_energy_u,
-    input logic [StepWidth-1:0] start_window,
-    input logic [StepWidth-1:0] start_obs_count,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  abort,
+    input logic                  start,
+    input logic                  start_energy_u,
+    input logic [ StepWidth-1:0] start_window,
+    input logic [ StepWidth-1:0] start_obs_count,
+    input logic [DecimWidth-1:0] decimation,
 
     input  logic    u_valid,
     input  sample_t u_sample,
@@ -29,10 +32,10 @@ module tdpd_align_corr
     input  sample_t obs_sample,
     output logic    obs_take,
 
-    output logic                                              done,
-    output logic signed [    Lanes32-1:0][1:0][CorrWidth-1:0] corr,
-    output logic        [EnergyWidth-1:0]                     energy_u,
-    output logic        [EnergyWidth-1:0]                     energy_obs
+    output logic                                                          done,
+    output logic signed [    Lanes32-1:0][            1:0][CorrWidth-1:0] corr,
+    output logic        [   Residues-1:0][EnergyWidth-1:0]                energy_u,
+    output logic        [EnergyWidth-1:0]                                 energy_obs
 );
 
   localparam int unsigned Preload = Lanes32 - 1;
@@ -213,30 +216,52 @@ module tdpd_align_corr
   logic signed [ProductWidth-1:0] o_sq_q;
   logic signed [  ProductWidth:0] u_mag;
   logic signed [  ProductWidth:0] o_mag;
+  logic        [ResidueWidth-1:0] u_index;
+  logic        [ResidueWidth-1:0] u_residue_0;
+  logic        [ResidueWidth-1:0] u_residue_1;
+  logic        [ResidueWidth-1:0] u_residue_2;
 
   always_ff @(posedge clk) begin
-    if (mac_0) begin
-      u_sq_i <= u_reg.i * u_reg.i;
-      u_sq_q <= u_reg.q * u_reg.q;
-      o_sq_i <= window[0].i * window[0].i;
-      o_sq_q <= window[0].q * window[0].q;
-    end
-    if (mac_1) begin
-      u_mag <= u_sq_i + u_sq_q;
-      o_mag <= o_sq_i + o_sq_q;
+    if (!rst_n || start) begin
+      u_index <= '0;
+    end else if (mac) begin
+      u_index <= u_index + 1'b1;
     end
   end
 
-  tdpd_align_accumulator #(
-      .Width(EnergyWidth)
-  ) u_energy_u (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clear (start && start_energy_u),
-      .enable(mac_2 && with_energy_u && !start),
-      .addend(EnergyWidth'(unsigned'(u_mag))),
-      .sum   (energy_u)
-  );
+  always_ff @(posedge clk) begin
+    if (mac) begin
+      u_residue_0 <= u_index & ResidueWidth'((1 << decimation) - 1);
+    end
+    if (mac_0) begin
+      u_sq_i      <= u_reg.i * u_reg.i;
+      u_sq_q      <= u_reg.q * u_reg.q;
+      o_sq_i      <= window[0].i * window[0].i;
+      o_sq_q      <= window[0].q * window[0].q;
+      u_residue_1 <= u_residue_0;
+    end
+    if (mac_1) begin
+      u_mag       <= u_sq_i + u_sq_q;
+      o_mag       <= o_sq_i + o_sq_q;
+      u_residue_2 <= u_residue_1;
+    end
+  end
+
+  // At R > 1 the u energy is kept per residue of n mod R, and the peak lag
+  // picks the residue whose samples meet observed positions. At R = 1 every
+  // sample goes to residue 0.
+  for (genvar k = 0; k < Residues; k++) begin : g_energy_u
+    tdpd_align_accumulator #(
+        .Width(EnergyWidth)
+    ) u_energy_u (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (start && start_energy_u),
+        .enable(mac_2 && with_energy_u && !start && (u_residue_2 == ResidueWidth'(k))),
+        .addend(EnergyWidth'(unsigned'(u_mag))),
+        .sum   (energy_u[k])
+    );
+  end
 
   tdpd_align_accumulator #(
       .Width(EnergyWidth)

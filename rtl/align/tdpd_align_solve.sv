@@ -39,6 +39,7 @@ module tdpd_align_solve
     input logic                                              delay_hold,
     input logic signed [ DelayWidth-1:0]                     applied,
     input logic        [            3:0]                     delay_shift,
+    input logic                                              decimated,
 
     // residual gain after the evaluate stream
     input logic                       gain_start,
@@ -144,6 +145,10 @@ module tdpd_align_solve
   logic signed [CorrWidth-1:0]               refine_im;
 
   logic                                      taps_start;
+  logic        [ FracBits-1:0]               taps_fraction;
+
+  // At R > 1 the taps move u and y by -m / 64, at the fraction 64 - m
+  assign taps_fraction = decimated ? -delay[FracBits-1:0] : delay[FracBits-1:0];
 
   tdpd_align_refine u_refine (
       .clk           (clk),
@@ -154,7 +159,7 @@ module tdpd_align_solve
       .start_hold    ((peak_lag < -RefineLag) || (peak_lag > RefineLag)),
       .neighbours    (neighbours),
       .taps_start    (taps_start),
-      .taps_fraction (delay[FracBits-1:0]),
+      .taps_fraction (taps_fraction),
       .done          (refine_done),
       .fraction      (refine_fraction),
       .taps          (refine_taps),

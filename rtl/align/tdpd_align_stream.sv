@@ -18,6 +18,7 @@ module tdpd_align_stream
     input logic        [CapAddrWidth:0]               start_length,
     input logic signed [      Taps-1:0][TapWidth-1:0] taps,
     input coef_t                                      factor,
+    input logic                                       decimated,
 
     input  logic    u_valid,
     input  sample_t u_sample,
@@ -27,6 +28,7 @@ module tdpd_align_stream
     output logic    y_take,
     input  logic    obs_valid,
     input  sample_t obs_sample,
+    input  logic    obs_observed,
     output logic    obs_take,
 
     output logic                       done,
@@ -42,9 +44,14 @@ module tdpd_align_stream
   localparam int unsigned Preload = Taps - 1;
   localparam int unsigned InFlightWidth = $clog2(QueueDepth + 1) + 1;
 
+  localparam int unsigned FarrowWidth = 18;
+
+  // At R = 1 the side carries u and y past the observation filter. At R > 1
+  // it carries the observation sample in u, and u and y are filtered.
   typedef struct packed {
     logic    first;
     logic    last;
+    logic    observed;
     sample_t u;
     sample_t y;
   } side_t;
@@ -68,8 +75,20 @@ module tdpd_align_stream
   side_t                                  issue_side;
   logic                                   farrow_valid;
   side_t                                  farrow_side;
-  logic signed [                    17:0] farrow_re;
-  logic signed [                    17:0] farrow_im;
+  logic signed [         FarrowWidth-1:0] farrow_re;
+  logic signed [         FarrowWidth-1:0] farrow_im;
+  logic                                   ref_shift;
+  logic                                   ref_issue;
+  logic                                   obs_shift;
+  logic                                   obs_issue;
+  sample_t                                farrow_in;
+  logic                                   y_valid_unused;
+  logic                                   y_side_unused;
+  logic signed [         FarrowWidth-1:0] y_re;
+  logic signed [         FarrowWidth-1:0] y_im;
+  side_t                                  norm_in_side;
+  logic signed [         FarrowWidth-1:0] norm_in_re;
+  logic signed [         FarrowWidth-1:0] norm_in_im;
   logic                                   norm_valid;
   side_t                                  norm_side;
   sample_t                                norm_z;
@@ -80,18 +99,29 @@ module tdpd_align_stream
 
   // issue only when the queue has room for everything in flight
   assign room = (32'(in_flight) + 32'(queue_count)) < QueueDepth;
-  assign shift = running && obs_valid
-      && ((preload != 3'(Preload)) || (u_valid && y_valid && room && (issued != length)));
-  assign issue = shift && (preload == 3'(Preload));
 
-  assign obs_take = shift;
-  assign u_take = issue;
-  assign y_take = issue;
+  // R = 1 preloads the observation filter. R > 1 preloads the u and y
+  // filters and takes one full-rate observation position per tuple.
+  assign obs_shift = running && obs_valid
+      && ((preload != 3'(Preload)) || (u_valid && y_valid && room && (issued != length)));
+  assign obs_issue = obs_shift && (preload == 3'(Preload));
+  assign ref_shift = running && u_valid && y_valid
+      && ((preload != 3'(Preload)) || (obs_valid && room && (issued != length)));
+  assign ref_issue = ref_shift && (preload == 3'(Preload));
+
+  assign shift = decimated ? ref_shift : obs_shift;
+  assign issue = decimated ? ref_issue : obs_issue;
+
+  assign obs_take = decimated ? issue : shift;
+  assign u_take = decimated ? shift : issue;
+  assign y_take = decimated ? shift : issue;
 
   assign issue_side.first = (issued == '0);
   assign issue_side.last = (issued == length - 1'b1);
-  assign issue_side.u = u_sample;
-  assign issue_side.y = y_sample;
+  assign issue_side.observed = decimated ? obs_observed : 1'b1;
+  assign issue_side.u = decimated ? obs_sample : u_sample;
+  assign issue_side.y = decimated ? '0 : y_sample;
+  assign farrow_in = decimated ? u_sample : obs_sample;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -136,7 +166,7 @@ module tdpd_align_stream
     end
   end
 
-  // interpolation and normalization
+  // interpolation
   tdpd_align_farrow #(
       .SideWidth($bits(side_t))
   ) u_farrow (
@@ -144,7 +174,7 @@ module tdpd_align_stream
       .rst_n     (rst_n),
       .clear     (abort || start),
       .shift     (shift),
-      .obs       (obs_sample),
+      .obs       (farrow_in),
       .issue     (issue),
       .issue_side(issue_side),
       .taps      (taps),
@@ -154,6 +184,45 @@ module tdpd_align_stream
       .out_im    (farrow_im)
   );
 
+  tdpd_align_farrow #(
+      .SideWidth(1)
+  ) u_farrow_y (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (abort || start || !decimated),
+      .shift     (shift && decimated),
+      .obs       (y_sample),
+      .issue     (1'b0),
+      .issue_side(1'b0),
+      .taps      (taps),
+      .out_valid (y_valid_unused),
+      .out_side  (y_side_unused),
+      .out_re    (y_re),
+      .out_im    (y_im)
+  );
+
+  always_comb begin
+    norm_in_side = farrow_side;
+    norm_in_re   = farrow_re;
+    norm_in_im   = farrow_im;
+    if (decimated) begin
+      norm_in_side.u = {saturate(farrow_im), saturate(farrow_re)};
+      norm_in_side.y = {saturate(y_im), saturate(y_re)};
+      norm_in_re     = FarrowWidth'(signed'(farrow_side.u.i));
+      norm_in_im     = FarrowWidth'(signed'(farrow_side.u.q));
+    end
+  end
+
+  function automatic logic signed [SampleWidth-1:0] saturate(
+      input logic signed [FarrowWidth-1:0] value);
+    localparam logic signed [FarrowWidth-1:0] Max = (1 <<< (SampleWidth - 1)) - 1;
+    localparam logic signed [FarrowWidth-1:0] Min = -(1 <<< (SampleWidth - 1));
+    if (value > Max) return Max[SampleWidth-1:0];
+    if (value < Min) return Min[SampleWidth-1:0];
+    return value[SampleWidth-1:0];
+  endfunction
+
+  // normalization
   tdpd_align_normalize #(
       .SideWidth($bits(side_t))
   ) u_normalize (
@@ -161,9 +230,9 @@ module tdpd_align_stream
       .rst_n    (rst_n),
       .clear    (abort || start),
       .in_valid (farrow_valid),
-      .in_side  (farrow_side),
-      .in_re    (farrow_re),
-      .in_im    (farrow_im),
+      .in_side  (norm_in_side),
+      .in_re    (norm_in_re),
+      .in_im    (norm_in_im),
       .factor   (factor),
       .out_valid(norm_valid),
       .out_side (norm_side),
@@ -176,6 +245,7 @@ module tdpd_align_stream
       .rst_n     (rst_n),
       .clear     (abort || start),
       .in_valid  (norm_valid),
+      .observed  (norm_side.observed),
       .u         (norm_side.u),
       .z         (norm_z),
       .busy      (sums_busy),
@@ -207,7 +277,7 @@ module tdpd_align_stream
   assign aligned.u = head.side.u;
   assign aligned.yc = head.side.y;
   assign aligned.z = head.z;
-  assign aligned.observed = 1'b1;
+  assign aligned.observed = head.side.observed;
   assign aligned.first = head.side.first && !queue_empty;
   assign aligned.last = head.side.last && !queue_empty;
 

@@ -11,6 +11,7 @@ module tdpd_align_sums
     input  logic                       rst_n,
     input  logic                       clear,
     input  logic                       in_valid,
+    input  logic                       observed,
     input  sample_t                    u,
     input  sample_t                    z,
     output logic                       busy,
@@ -27,6 +28,7 @@ module tdpd_align_sums
   localparam int unsigned TermWidth = SquareWidth + 1;
 
   logic        [             3:0] valid;
+  logic        [             2:0] counted;
   logic signed [   DiffWidth-1:0] diff_re;
   logic signed [   DiffWidth-1:0] diff_im;
   sample_t                        u_reg;
@@ -49,11 +51,14 @@ module tdpd_align_sums
 
   assign busy = (valid != '0);
 
+  // tuples with observed low pass through without adding to any sum
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      valid <= '0;
+      valid   <= '0;
+      counted <= '0;
     end else begin
-      valid <= {valid[2:0], in_valid};
+      valid   <= {valid[2:0], in_valid};
+      counted <= {counted[1:0], in_valid && observed};
     end
   end
 
@@ -97,7 +102,7 @@ module tdpd_align_sums
       .clk   (clk),
       .rst_n (rst_n),
       .clear (clear),
-      .enable(valid[2]),
+      .enable(counted[2]),
       .addend(SumWidth'(unsigned'(term_err))),
       .sum   (err_energy)
   );
@@ -108,7 +113,7 @@ module tdpd_align_sums
       .clk   (clk),
       .rst_n (rst_n),
       .clear (clear),
-      .enable(valid[2]),
+      .enable(counted[2]),
       .addend(SumWidth'(unsigned'(term_u))),
       .sum   (ref_energy)
   );
@@ -119,7 +124,7 @@ module tdpd_align_sums
       .clk   (clk),
       .rst_n (rst_n),
       .clear (clear),
-      .enable(valid[2]),
+      .enable(counted[2]),
       .addend(SumWidth'(unsigned'(term_z))),
       .sum   (obs_energy)
   );
@@ -130,7 +135,7 @@ module tdpd_align_sums
       .clk   (clk),
       .rst_n (rst_n),
       .clear (clear),
-      .enable(valid[2]),
+      .enable(counted[2]),
       .addend((SumWidth + 1)'(term_re)),
       .sum   (cross_re_sum)
   );
@@ -141,7 +146,7 @@ module tdpd_align_sums
       .clk   (clk),
       .rst_n (rst_n),
       .clear (clear),
-      .enable(valid[2]),
+      .enable(counted[2]),
       .addend((SumWidth + 1)'(term_im)),
       .sum   (cross_im_sum)
   );

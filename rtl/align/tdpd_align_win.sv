@@ -31,6 +31,7 @@ module tdpd_align_win
     input  logic                                    block_valid,
     input  coef_t                                   factor,
     input  logic                  [           31:0] cycles,
+    input  logic                  [ DecimWidth-1:0] decimation,
     input  logic                  [LengthWidth-1:0] window,
     input  logic                  [LengthWidth-1:0] block,
     // pass results
@@ -104,46 +105,49 @@ module tdpd_align_win
   logic        [  SumWidth-1:0] result_obs;
   length_t                      result_block;
   length_t                      result_window;
+  logic        [DecimWidth-1:0] result_decimation;
   logic                         done_since_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_lag       <= '0;
-      result_fraction  <= '0;
-      result_parabola  <= '0;
-      result_peak      <= '0;
-      result_side      <= '0;
-      result_quality   <= '0;
-      result_curvature <= '0;
-      result_phase     <= '0;
-      result_gain_re   <= '0;
-      result_gain_im   <= '0;
-      result_cycles    <= '0;
-      result_err       <= '0;
-      result_ref       <= '0;
-      result_obs       <= '0;
-      result_block     <= '0;
-      result_window    <= '0;
-      done_since_start <= 1'b0;
-      alignctl.done    <= 1'b0;
-      alignctl.fail    <= 1'b0;
-      alignctl.reason  <= ALIGN_OK;
+      result_lag        <= '0;
+      result_fraction   <= '0;
+      result_parabola   <= '0;
+      result_peak       <= '0;
+      result_side       <= '0;
+      result_quality    <= '0;
+      result_curvature  <= '0;
+      result_phase      <= '0;
+      result_gain_re    <= '0;
+      result_gain_im    <= '0;
+      result_cycles     <= '0;
+      result_err        <= '0;
+      result_ref        <= '0;
+      result_obs        <= '0;
+      result_block      <= '0;
+      result_window     <= '0;
+      result_decimation <= '0;
+      done_since_start  <= 1'b0;
+      alignctl.done     <= 1'b0;
+      alignctl.fail     <= 1'b0;
+      alignctl.reason   <= ALIGN_OK;
     end else begin
       alignctl.done <= 1'b0;
       if (start) begin
         done_since_start <= 1'b0;
       end
       if (solve_finish) begin
-        result_lag       <= peak_lag;
-        result_fraction  <= fraction;
-        result_parabola  <= parabola;
-        result_peak      <= peak_power;
-        result_side      <= side_power;
-        result_quality   <= quality;
-        result_curvature <= curvature;
-        result_phase     <= phase;
-        result_cycles    <= cycles;
-        result_window    <= window;
+        result_lag        <= peak_lag;
+        result_fraction   <= fraction;
+        result_parabola   <= parabola;
+        result_peak       <= peak_power;
+        result_side       <= side_power;
+        result_quality    <= quality;
+        result_curvature  <= curvature;
+        result_phase      <= phase;
+        result_cycles     <= cycles;
+        result_window     <= window;
+        result_decimation <= decimation;
       end
       if (stream_finish) begin
         result_err   <= err_energy;
@@ -197,6 +201,7 @@ module tdpd_align_win
         read_value[9]     = block_valid;
         read_value[10]    = delay_hold;
         read_value[13:12] = pass;
+        read_value[15:14] = result_decimation;
         read_value[16]    = manual;
       end
       REG_LAG:       read_value = 32'(result_lag);
