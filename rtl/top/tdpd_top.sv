@@ -166,6 +166,7 @@ module tdpd_top
       .rst_n   (rst_n),
       .cfg     (cfg_link.unit),
       .alignctl(alignctl.align),
+      .capctl  (capctl.align),
       .caprd   (caprd.reader),
       .aligned (aligned.src),
       .win     (win_align.dev)
