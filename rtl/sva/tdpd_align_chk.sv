@@ -26,6 +26,10 @@ module tdpd_align_chk
     input sample_t                         stream_z,
     input logic                            stream_first,
     input logic                            stream_last,
+    input logic                            stream_observed,
+    input logic        [   DecimWidth-1:0] cap_decimation,
+    input logic signed [ObsFirstWidth-1:0] cap_obs_first,
+    input pass_e                           pass,
     input logic                            start,
     input logic                            busy,
     input logic                            done,
@@ -144,13 +148,13 @@ module tdpd_align_chk
   // aligned stream
   logic                         stream_taken;
   logic                         held;
-  logic [3*$bits(sample_t)+1:0] tuple;
+  logic [3*$bits(sample_t)+2:0] tuple;
 
   // A tuple held at a stop stays for the cycle after the stop and is
   // withdrawn in the cycle after that, so only that one cycle is exempt.
   assign stream_taken = (!take_pachar || ready_pachar) && (!take_learn || ready_learn);
   assign held = stream_valid && !stream_taken && !stop_q;
-  assign tuple = {stream_u, stream_yc, stream_z, stream_first, stream_last};
+  assign tuple = {stream_u, stream_yc, stream_z, stream_first, stream_last, stream_observed};
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n) held |=> stream_valid && $stable(tuple));
@@ -177,6 +181,71 @@ module tdpd_align_chk
       end
     end
   end
+
+  // Observed positions. R and n_0 are taken from the capture at the start of
+  // every evaluate pass, and tuple t of a block stands at the observation
+  // index t + 264 + l_i at R > 1.
+  localparam int unsigned PhaseWidth = (1 << DecimWidth) - 1;
+  localparam int StreamOffset = CapLeadIn + 4;
+
+  typedef logic [PhaseWidth-1:0] phase_t;
+
+  logic                            start_q;
+  pass_e                           pass_q;
+  logic                            busy_q;
+  logic        [   DecimWidth-1:0] cap_decimation_q;
+  logic signed [ObsFirstWidth-1:0] cap_obs_first_q;
+  logic        [   DecimWidth-1:0] block_decimation;
+  logic signed [ObsFirstWidth-1:0] block_obs_first;
+  logic                            evaluate_start;
+  logic        [ CapAddrWidth-1:0] tuple_count;
+  logic        [ CapAddrWidth-1:0] tuple_index;
+  phase_t                          rate_mask;
+  phase_t                          tuple_phase;
+
+  assign evaluate_start = busy && !busy_q && (!start_q || (pass_q == PASS_EVALUATE));
+  assign tuple_index = stream_first ? '0 : tuple_count;
+  assign rate_mask = phase_t'((1 << block_decimation) - 1);
+  assign tuple_phase = phase_t'(int'(tuple_index) + StreamOffset + (int'(applied) >>> FracBits)
+      - int'(block_obs_first)) & rate_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q          <= 1'b0;
+      pass_q           <= PASS_EVALUATE;
+      busy_q           <= 1'b0;
+      cap_decimation_q <= '0;
+      cap_obs_first_q  <= '0;
+      block_decimation <= '0;
+      block_obs_first  <= '0;
+      tuple_count      <= '0;
+    end else begin
+      start_q          <= start && !busy;
+      pass_q           <= pass;
+      busy_q           <= busy;
+      cap_decimation_q <= cap_decimation;
+      cap_obs_first_q  <= cap_obs_first;
+      if (evaluate_start) begin
+        block_decimation <= cap_decimation_q;
+        block_obs_first  <= cap_obs_first_q;
+      end
+      if (stream_valid && stream_taken) begin
+        tuple_count <= tuple_index + 1'b1;
+      end
+    end
+  end
+
+  a_observed_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid && (block_decimation != '0) |-> stream_observed == (tuple_phase == '0));
+
+  a_unobserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid && !stream_observed |-> stream_z == '0);
+
+  a_full_rate_observed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid && (block_decimation == '0) |-> stream_observed);
 
   a_first_marks_block :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,6 +342,10 @@ bind tdpd_align tdpd_align_chk u_align_chk (
     .stream_z         (aligned.z),
     .stream_first     (aligned.first),
     .stream_last      (aligned.last),
+    .stream_observed  (aligned.observed),
+    .cap_decimation   (capctl.decimation),
+    .cap_obs_first    (capctl.obs_first),
+    .pass             (alignctl.pass),
     .start            (alignctl.start),
     .busy             (alignctl.busy),
     .done             (alignctl.done),
