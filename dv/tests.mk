@@ -88,6 +88,13 @@ unit_align_hold_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/
 unit_align_hold_ARGS  := +CASES=$(TEST_DIR)/unit_align_hold/cases
 UNIT_TESTS += unit_align_hold
 
+# correlations and streams at R = 2, 4 and 8
+unit_align_decim_FILES := dv/unit/align/files.f
+unit_align_decim_TOP   := tdpd_align_tb
+unit_align_decim_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_decim/cases --decimated
+unit_align_decim_ARGS  := +CASES=$(TEST_DIR)/unit_align_decim/cases
+UNIT_TESTS += unit_align_decim
+
 # random neighbour sets through the refinement alone, step limit and saturation included
 unit_align_balance_FILES := dv/unit/align/refine_files.f
 unit_align_balance_TOP   := tdpd_align_refine_tb

@@ -4,12 +4,14 @@ rtl/if/tdpd_win_if.sv
 rtl/if/tdpd_cfg_if.sv
 rtl/if/tdpd_caprd_if.sv
 rtl/if/tdpd_alignctl_if.sv
+rtl/if/tdpd_capctl_if.sv
 rtl/if/tdpd_aligned_if.sv
 rtl/align/tdpd_align_fifo.sv
 rtl/align/tdpd_align_accumulator.sv
 rtl/align/tdpd_align_square.sv
 rtl/align/tdpd_align_reader.sv
 rtl/align/tdpd_align_unpack.sv
+rtl/align/tdpd_align_expand.sv
 rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv

@@ -65,7 +65,7 @@ def quantize(sig):
     return re + 1j * im
 
 
-def make_case(rng, kind, length, delay, gain, noise=1e-3):
+def make_case(rng, kind, length, delay, gain, noise=1e-3, decimation=0, obs_first=0):
     n = 4 * length
     if kind == 'noise':
         spec = band_noise(rng, n, 0.2)
@@ -85,7 +85,16 @@ def make_case(rng, kind, length, delay, gain, noise=1e-3):
     o_full = o_full + noise * (rng.normal(size=n) + 1j * rng.normal(size=n))
     u = quantize(u_full[:length])
     y = quantize(u_full[:length] * (1.0 - 0.5 * np.abs(u_full[:length]) ** 2) * 0.9)
-    o = quantize(o_full[:length])
+    if decimation == 0:
+        return u, y, quantize(o_full[:length])
+
+    # ADC sample j of the full-rate index n_0 + jR, the signal being periodic
+    # in n. The words past the written samples hold a loud earlier capture.
+    rate = 1 << decimation
+    written = length // rate + 4
+    position = (obs_first + rate * np.arange(written)) % n
+    stale = 0.5 * (rng.normal(size=length - written) + 1j * rng.normal(size=length - written))
+    o = np.concatenate([quantize(o_full[position]), quantize(stale)])
     return u, y, o
 
 
@@ -105,6 +114,8 @@ def main():
                         help='wideband cases whose delay must come out within 1/64 sample')
     parser.add_argument('--hold', action='store_true',
                         help='a sequence of correlations through the delay hold')
+    parser.add_argument('--decimated', action='store_true',
+                        help='correlations and streams at R = 2, 4 and 8')
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(7)
@@ -117,6 +128,9 @@ def main():
         return
     if args.hold:
         run(args.out, np.random.default_rng(13), hold_plan(g1, g2, norm1, norm2), False)
+        return
+    if args.decimated:
+        run(args.out, np.random.default_rng(17), decimated_plan(g1, g2, norm1, norm2), False)
         return
     plan = [
         # name, kind, length, delay, gain, norm, apply
@@ -205,6 +219,58 @@ def hold_plan(g1, g2, norm1, norm2):
     return plan
 
 
+def decimated_plan(g1, g2, norm1, norm2):
+    """Lags at the limits, fractions, n_0 values, a dead observation and both block bounds."""
+    plan = []
+    for r in (1, 2, 3):
+        rate = 1 << r
+        deepest = 1 - 4 * rate
+        plan += [
+            # name, kind, length, delay, gain, norm, apply, shift, event, r, n_0
+            (f'r{r}_whole', 'noise', 2048, 12.0, g1, norm1, 1, 0, 0, r, 0),
+            (f'r{r}_deep', 'noise', 2048, -37.3, g2, norm2, 0, 0, 0, r, deepest),
+            (f'r{r}_ofdm', 'ofdm', 2048, 100.55, g1, norm1, 0, 0, 0, r, -1),
+            (f'r{r}_low_edge', 'noise', 2048, -255.8, g1, norm1, 0, 0, 0, r, -2),
+            (f'r{r}_high_edge', 'noise', 2048, 255.7, g2, norm2, 0, 0, 0, r, 1 - 2 * rate),
+            (f'r{r}_over_high', 'noise', 2048, 257.0, g1, norm1, 0, 0, 0, r, -3),
+            (f'r{r}_over_low', 'noise', 2048, -257.0, g1, norm1, 0, 0, 0, r, 0),
+            (f'r{r}_dead', 'dead', 2048, 0.0, g1, norm1, 0, 0, 0, r, -1),
+            (f'r{r}_short', 'noise', 1024, 5.6, g2, norm2, 0, 0, 0, r, -3),
+            (f'r{r}_plus', 'noise', 2048, 3.25, g2, norm2, 0, 0, 0, r, -(rate - 1)),
+            (f'r{r}_minus', 'noise', 2048, -3.4, g1, norm2, 0, 0, 0, r, -rate),
+            (f'r{r}_held', 'noise', 2048, 10.62, g1, norm1, 1, 4, 0, r, -2),
+            (f'r{r}_held_up', 'noise', 2048, 10.95, g2, norm1, 0, 4, 0, r, -5 % rate - rate),
+        ]
+    # the longest capture at the largest window, and full rate after decimation
+    plan += [
+        ('r1_long', 'noise', 16384, -200.6, g2, norm2, 1, 0, 0, 1, -7),
+        ('r3_long', 'noise', 16384, 200.6, g2, norm2, 1, 0, 0, 3, -31),
+        ('r0_after', 'noise', 2048, 37.3, g1, norm1, 1, 0, 0, 0, 0),
+        ('r0_dead', 'dead', 2048, 0.0, g1, norm1, 0, 0, 0, 0, 0),
+    ]
+    return plan
+
+
+def whole_delay(start, kind, length, gain, decimation, obs_first):
+    """A capture near start whose refined delay is a whole sample, so m = 0.
+
+    At R > 1 the reference interpolators then work at l_r = 0. The capture is
+    taken with the holds released, so the applied delay is the refined one.
+    """
+    settings = align.AlignConfig(window=CFG['window'], quality=CFG['quality'],
+                                 unique_ratio=CFG['unique_ratio'],
+                                 min_curvature=CFG['min_curvature'], norm_re=0, norm_im=0,
+                                 delay_shift=0)
+    for trial in range(256):
+        delay = start + trial / 256
+        u, y, o = make_case(np.random.default_rng(100 + trial), kind, length, delay, gain,
+                            decimation=decimation, obs_first=obs_first)
+        corr = align.correlate(u, o, length, settings, decimation, obs_first)
+        if corr.ok and corr.refined % align.FRAC_ONE == 0:
+            return delay, u, y, o
+    raise RuntimeError(f'no whole-sample delay found near {start}')
+
+
 def run(out, rng, plan, accuracy):
     model = align.AlignUnit()
     lines = []
@@ -213,7 +279,12 @@ def run(out, rng, plan, accuracy):
     for index, entry in enumerate(plan):
         name, kind, length, delay, gain, norm, apply = entry[:7]
         shift, stop = entry[7:9] if len(entry) > 7 else (0, 0)
-        u, y, o = make_case(rng, kind, length, delay, gain)
+        decimation, obs_first = entry[9:11] if len(entry) > 9 else (0, 0)
+        if name.endswith('_whole'):
+            delay, u, y, o = whole_delay(delay, kind, length, gain, decimation, obs_first)
+        else:
+            u, y, o = make_case(rng, kind, length, delay, gain, decimation=decimation,
+                                obs_first=obs_first)
         cfg = dict(CFG, norm=norm, delay_shift=shift)
         if length == 16384:
             cfg['window'] = 4096
@@ -227,7 +298,7 @@ def run(out, rng, plan, accuracy):
             res = dict(last, fail=1, reason=align.ALIGN_STOPPED)
         else:
             apply_at = {3: 'late', 4: 'early', 5: 'middle', 6: 'late'}.get(stop)
-            res = evaluate(model, u, o, length, cfg, apply_at)
+            res = evaluate(model, u, o, length, cfg, apply_at, decimation, obs_first)
             last = {key: res[key] for key in last}
         base = os.path.join(out, f'case{index}')
         write_hex(base + '_u.hex', u)
@@ -237,6 +308,12 @@ def run(out, rng, plan, accuracy):
                   cfg['min_curvature'], norm[0], norm[1], apply, res['fail'], res['reason']]
         if not res['fail']:
             write_hex(base + '_z.hex', res['z_re'] + 1j * res['z_im'])
+            if decimation:
+                tuples = model.stream(u, y, o)
+                write_hex(base + '_su.hex', tuples.u)
+                write_hex(base + '_sy.hex', tuples.y)
+                with open(base + '_ob.hex', 'w') as handle:
+                    handle.write(''.join(f'{int(flag)}\n' for flag in tuples.observed))
             fields += [res['lag'], res['fraction'], res['quality'], res['curvature'],
                        res['phase'], res['factor'][0], res['factor'][1], res['block'],
                        res['err'], res['ref'], res['obs'], res['gain'][0], res['gain'][1],
@@ -260,19 +337,21 @@ def run(out, rng, plan, accuracy):
         fields += [int(round(4096 * delay)), int(accuracy)]
         # delay hold: shift and stop, then the applied delay and both holds afterwards
         fields += [shift, stop, model.delay, int(model.delay_hold), int(model.hold)]
+        fields += [decimation, obs_first]
         lines.append(' '.join(str(int(v)) for v in fields))
     with open(os.path.join(out, 'cases.txt'), 'w') as handle:
         handle.write(f'{len(lines)}\n')
         handle.write('\n'.join(lines) + '\n')
 
 
-def evaluate(model, u, o, length, cfg, apply_at):
+def evaluate(model, u, o, length, cfg, apply_at, decimation=0, obs_first=0):
     """One pass of the model as the fields of a case line."""
     settings = align.AlignConfig(window=cfg['window'], quality=cfg['quality'],
                                  unique_ratio=cfg['unique_ratio'],
                                  min_curvature=cfg['min_curvature'], norm_re=cfg['norm'][0],
                                  norm_im=cfg['norm'][1], delay_shift=cfg['delay_shift'])
-    result = model.evaluate(u, o, length, settings, apply_at=apply_at)
+    result = model.evaluate(u, o, length, settings, apply_at=apply_at, decimation=decimation,
+                            obs_first=obs_first)
     res = dict(align.register_figures(result), fail=int(result.fail), reason=result.reason)
     if result.fail:
         return res

@@ -6,7 +6,7 @@ module tdpd_align_tb;
   import tdpd_pkg::*;
 
   localparam int unsigned MaxLength = CapDepth;
-  localparam int unsigned Fields = 32;
+  localparam int unsigned Fields = 34;
 
   // window offsets
   localparam logic [15:0] AddrControl   = 16'h0000;
@@ -30,6 +30,7 @@ module tdpd_align_tb;
   localparam int unsigned StDone      = 1;
   localparam int unsigned StPhaseHold = 8;
   localparam int unsigned StDelayHold = 10;
+  localparam int unsigned StDecimation = 14;
 
   // fields of a case line, settings first, then the model results
   localparam int unsigned CaseLength       = 1;
@@ -63,6 +64,8 @@ module tdpd_align_tb;
   localparam int unsigned ExpDelay         = 29;
   localparam int unsigned ExpDelayHold     = 30;
   localparam int unsigned ExpPhaseHold     = 31;
+  localparam int unsigned CaseDecimation   = 32;
+  localparam int unsigned CaseObsFirst     = 33;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -74,6 +77,14 @@ module tdpd_align_tb;
   tdpd_caprd_if caprd ();
   tdpd_aligned_if aligned ();
   tdpd_win_if win ();
+  tdpd_capctl_if capctl ();
+
+  // r and n_0 of the capture, as the capture unit reports them
+  logic        [   DecimWidth-1:0] decimation;
+  logic signed [ObsFirstWidth-1:0] obs_first;
+
+  assign capctl.decimation = decimation;
+  assign capctl.obs_first  = obs_first;
 
   // A stop can be placed exactly in the cycle in which the checks of a
   // correlation end, the cycle of the delay update. An apply can be placed there,
@@ -108,6 +119,7 @@ module tdpd_align_tb;
       .rst_n   (rst_n),
       .cfg     (cfg.unit),
       .alignctl(alignctl.align),
+      .capctl  (capctl.align),
       .caprd   (caprd.reader),
       .aligned (aligned.src),
       .win     (win.dev)
@@ -120,6 +132,9 @@ module tdpd_align_tb;
   logic        [31:0] mem_y          [MaxLength];
   logic        [31:0] mem_o          [MaxLength];
   logic        [31:0] mem_z          [MaxLength];
+  logic        [31:0] exp_u          [MaxLength];
+  logic        [31:0] exp_y          [MaxLength];
+  logic        [ 3:0] exp_observed   [MaxLength];
   int unsigned        capture_length;
   int unsigned        ready_percent;
   group_t             rsp_queue      [        $];
@@ -139,6 +154,12 @@ module tdpd_align_tb;
         group_t word;
         if ((caprd.req_word + 1) * 4 > capture_length) begin
           $error("read of word %0d beyond the capture", caprd.req_word);
+          errors++;
+        end
+        if ((caprd.req_buf == BUF_OBS) && (decimation != 0)
+            && (caprd.req_word >= (capture_length >> (decimation + 2)) + 1)) begin
+          $error("observation read of word %0d beyond the %0d words written at r = %0d",
+                 caprd.req_word, (capture_length >> (decimation + 2)) + 1, decimation);
           errors++;
         end
         for (int lane = 0; lane < Lanes; lane++) begin
@@ -170,9 +191,16 @@ module tdpd_align_tb;
   // Stream checker
   // ---------------------------------------------------------------------------
   int unsigned received;
+  int unsigned received_observed;
   int unsigned expect_block;
   logic        check_stream;
   int unsigned engine_ready_percent;
+  logic        observed_pattern   [MaxLength];
+
+  // evaluate sums formed again from the tuples as taken
+  longint unsigned tuple_err;
+  longint unsigned tuple_ref;
+  longint unsigned tuple_obs;
 
   always @(posedge clk) begin
     aligned.ready_pachar <= ($urandom_range(0, 99) < engine_ready_percent);
@@ -187,22 +215,75 @@ module tdpd_align_tb;
         if (received >= expect_block) begin
           $error("tuple %0d beyond the block of %0d", received, expect_block);
           errors++;
-        end else if ((aligned.z !== sample_t'(mem_z[received]))
-                     || (aligned.u !== sample_t'(mem_u[received]))
-                     || (aligned.yc !== sample_t'(mem_y[received]))
-                     || (aligned.first !== (received == 0))
-                     || (aligned.last !== (received == expect_block - 1))) begin
-          if (errors < 20) begin
-            $error("tuple %0d: z %h expected %h, u %h expected %h, first %b last %b", received,
-                   aligned.z, mem_z[received], aligned.u, mem_u[received], aligned.first,
-                   aligned.last);
+        end else begin
+          if ((aligned.z !== sample_t'(mem_z[received]))
+              || (aligned.u !== sample_t'(exp_u[received]))
+              || (aligned.yc !== sample_t'(exp_y[received]))
+              || (aligned.observed !== exp_observed[received][0])
+              || (aligned.first !== (received == 0))
+              || (aligned.last !== (received == expect_block - 1))) begin
+            if (errors < 20) begin
+              $error("tuple %0d: z %h expected %h, u %h expected %h, y %h expected %h, observed %b expected %b, first %b last %b",
+                     received, aligned.z, mem_z[received], aligned.u, exp_u[received], aligned.yc,
+                     exp_y[received], aligned.observed, exp_observed[received][0], aligned.first,
+                     aligned.last);
+            end
+            errors++;
           end
-          errors++;
+          observed_pattern[received] = aligned.observed;
+          if (aligned.observed === 1'b1) begin
+            longint signed u_i;
+            longint signed u_q;
+            longint signed z_i;
+            longint signed z_q;
+            u_i = aligned.u.i;
+            u_q = aligned.u.q;
+            z_i = aligned.z.i;
+            z_q = aligned.z.q;
+            tuple_err += longint'((u_i - z_i) * (u_i - z_i) + (u_q - z_q) * (u_q - z_q));
+            tuple_ref += longint'(u_i * u_i + u_q * u_q);
+            tuple_obs += longint'(z_i * z_i + z_q * z_q);
+            received_observed++;
+          end
         end
       end
       received++;
     end
   end
+
+  // observed positions from r, n_0 and the applied delay, which the expected
+  // tuples of the model must also meet
+  task automatic check_pattern(input int c, input int unsigned block, input int r,
+                               input int n0, input longint signed delay);
+    int rate;
+    int lag;
+    int wrong;
+    rate  = 1 << r;
+    lag   = int'(delay >>> FracBits);
+    wrong = 0;
+    for (int t = 0; t < block; t++) begin
+      int position;
+      logic want;
+      position = (r == 0) ? t + int'(CapLeadIn) + lag : t + 4 + int'(CapLeadIn) + lag;
+      want = (((position - n0) & (rate - 1)) == 0);
+      if (observed_pattern[t] !== want) wrong++;
+    end
+    check($sformatf("case %0d tuples off their observed positions", c), wrong, 0);
+    check($sformatf("case %0d observed tuples", c), received_observed, block >> r);
+  endtask
+
+  covergroup decimation_group with function sample (int r, int n0_low, int fail);
+    decimation_rate: coverpoint r {bins r[] = {[0 : 3]};}
+    first_position: coverpoint n0_low {
+      bins aligned = {0};
+      bins off[] = {[1 : 3]};
+      bins deep = {[4 : 31]};
+    }
+    outcome: coverpoint fail {bins ok = {0}; bins failed = {1};}
+    rate_outcome: cross decimation_rate, outcome;
+  endgroup
+
+  decimation_group decimation_cover = new();
 
   // ---------------------------------------------------------------------------
   // Register window access
@@ -284,6 +365,8 @@ module tdpd_align_tb;
     engine_ready_percent = 100;
     check_stream         = 1'b0;
     capture_length       = 0;
+    decimation           = '0;
+    obs_first            = '0;
     cfg.cfg              = '0;
     apply_request        = 1'b0;
     inject_apply         = '0;
@@ -321,6 +404,21 @@ module tdpd_align_tb;
       $readmemh($sformatf("%s/case%0d_y.hex", dir, c), mem_y);
       $readmemh($sformatf("%s/case%0d_o.hex", dir, c), mem_o);
       if (field[ExpFail] == 0) $readmemh($sformatf("%s/case%0d_z.hex", dir, c), mem_z);
+      decimation = DecimWidth'(field[CaseDecimation]);
+      obs_first  = ObsFirstWidth'(field[CaseObsFirst]);
+
+      // tuples of u and y as captured at R = 1, as moved by the model at R > 1
+      if ((field[ExpFail] == 0) && (decimation != 0)) begin
+        $readmemh($sformatf("%s/case%0d_su.hex", dir, c), exp_u);
+        $readmemh($sformatf("%s/case%0d_sy.hex", dir, c), exp_y);
+        $readmemh($sformatf("%s/case%0d_ob.hex", dir, c), exp_observed);
+      end else begin
+        for (int n = 0; n < MaxLength; n++) begin
+          exp_u[n]        = mem_u[n];
+          exp_y[n]        = mem_y[n];
+          exp_observed[n] = 4'd1;
+        end
+      end
       capture_length              = int'(field[CaseLength]);
       cfg.cfg.align.window        = 13'(field[CaseWindow]);
       cfg.cfg.align.quality       = 16'(field[CaseQuality]);
@@ -338,7 +436,11 @@ module tdpd_align_tb;
 
       // evaluate pass: 1 stops it in its correlation, 2 stops it in the cycle in
       // which its checks end, 3 to 6 apply inside the correlation
-      received     = 0;
+      received          = 0;
+      received_observed = 0;
+      tuple_err         = 0;
+      tuple_ref         = 0;
+      tuple_obs         = 0;
       expect_block = (field[ExpFail] == 0) ? int'(field[ExpBlock]) : 0;
       check_stream = 1'b1;
       inject_stop  = (field[CaseInject] == 2);
@@ -362,6 +464,11 @@ module tdpd_align_tb;
         check($sformatf("case %0d err", c), alignctl.err_energy, field[ExpErr]);
         check($sformatf("case %0d ref", c), alignctl.ref_energy, field[ExpRef]);
         check($sformatf("case %0d obs", c), alignctl.obs_energy, field[ExpObs]);
+        check($sformatf("case %0d err of the tuples", c), alignctl.err_energy, tuple_err);
+        check($sformatf("case %0d ref of the tuples", c), alignctl.ref_energy, tuple_ref);
+        check($sformatf("case %0d obs of the tuples", c), alignctl.obs_energy, tuple_obs);
+        check_pattern(c, expect_block, int'(field[CaseDecimation]), int'(field[CaseObsFirst]),
+                      field[ExpDelay]);
         window_access(1'b0, AddrLag, '0, value);
         check($sformatf("case %0d lag", c), sign_extend(value, 32), field[ExpLag]);
         window_access(1'b0, AddrFraction, '0, value);
@@ -438,6 +545,12 @@ module tdpd_align_tb;
       window_access(1'b0, AddrStatus, '0, value);
       check($sformatf("case %0d delay hold", c), value[StDelayHold], field[ExpDelayHold]);
       check($sformatf("case %0d phase hold", c), value[StPhaseHold], field[ExpPhaseHold]);
+      if (field[CaseInject] != 1 && field[CaseInject] != 2) begin
+        check($sformatf("case %0d r in the status", c), value[StDecimation+:2],
+              field[CaseDecimation]);
+      end
+      decimation_cover.sample(int'(field[CaseDecimation]), -int'(field[CaseObsFirst]),
+                              int'(field[ExpFail]));
       check_stream = 1'b0;
     end
 
@@ -456,6 +569,7 @@ module tdpd_align_tb;
     check("unmapped error", win.err, 1);
 
     $fclose(plan);
+    $display("decimation cover points: %0.1f %%", decimation_cover.get_coverage());
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS: %0d cases", count);
     $finish;
