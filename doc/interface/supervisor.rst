@@ -45,7 +45,9 @@ section.
    capture's ``decimation`` r is 0 and L / 2^r + 4 otherwise, with L the
    result length (Capture section, "Decimated observation"). The check is
    made at every decimation, so a silent observation freezes with the
-   low-power reason and never reaches the alignment.
+   low-power reason and never reaches the alignment. The supervisor holds
+   the power check state for five cycles after ``done`` while it forms the
+   product, and starts the alignment only after it.
 3. An evaluate pass is started with the capture length. A pass that ends
    with ``fail`` makes the capture unusable.
 4. The system NMSE is formed from ``err_energy`` and ``ref_energy`` of the
@@ -454,7 +456,7 @@ Code   State             Code   State             Code   State
 3      Capture           10     Copy              17     Bank wait
 4      Start evaluate    11     Copy wait         18     Halt
 5      Evaluate pass     12     Start learn pass  19     Halt wait
-6      NMSE              13     Learn pass
+6      NMSE              13     Learn pass        20     Power check
 =====  ================  =====  ================  =====  ================
 
 Events
