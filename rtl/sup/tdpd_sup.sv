@@ -23,63 +23,64 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Sequencer state
   // ---------------------------------------------------------------------------
-  state_e                       state_q;
-  state_e                       state_d;
-  logic        [          31:0] pass_timeout;
-  finish_e                      finish_q;
-  timer_t                       timer_q;
-  logic                         expired;
+  state_e                           state_q;
+  state_e                           state_d;
+  logic        [              31:0] pass_timeout;
+  finish_e                          finish_q;
+  timer_t                           timer_q;
+  logic                             expired;
 
   // ---------------------------------------------------------------------------
   // Adaptation state registers
   // ---------------------------------------------------------------------------
-  logic                         frozen_q;
-  freeze_e                      reason_q;
-  timeout_e                     timeout_q;
-  logic                         tripped_q;
-  logic                         trip_seen_q;
-  logic                         trip_req_q;
-  logic                         stop_req_q;
-  logic                         pa_ready_q;
-  logic                         baseline_q;
-  logic                         baseline_kept_q;
-  logic                         best_known_q;
-  logic signed [          15:0] best_q;
-  logic signed [          15:0] level_q;
-  logic signed [          15:0] system_nmse_q;
-  logic signed [          15:0] pa_nmse_q;
-  logic        [           7:0] consecutive_q;
-  logic                         recheck_q;
-  logic                         recheck;
-  logic                         swap_pending_q;
-  adapt_mode_e                  mode_q;
+  logic                             frozen_q;
+  freeze_e                          reason_q;
+  timeout_e                         timeout_q;
+  logic                             tripped_q;
+  logic                             trip_seen_q;
+  logic                             trip_req_q;
+  logic                             stop_req_q;
+  logic                             pa_ready_q;
+  logic                             baseline_q;
+  logic                             baseline_kept_q;
+  logic                             best_known_q;
+  logic signed [              15:0] best_q;
+  logic signed [              15:0] level_q;
+  logic signed [              15:0] system_nmse_q;
+  logic signed [              15:0] pa_nmse_q;
+  logic        [               7:0] consecutive_q;
+  logic                             recheck_q;
+  logic                             recheck;
+  logic                             swap_pending_q;
+  adapt_mode_e                      mode_q;
 
   // pass results
-  logic        [CapAddrWidth:0] cap_length_q;
-  logic        [          47:0] obs_energy_q;
-  logic        [CapAddrWidth:0] block_q;
-  logic        [          31:0] floor_q;
-  logic        [          47:0] power_floor_q;
-  logic                         align_done_q;
-  logic                         align_fail_q;
-  logic                         pachar_done_q;
-  logic                         pachar_sat_q;
-  logic        [          47:0] pachar_err_q;
-  logic        [          47:0] pachar_ref_q;
-  logic                         learn_done_q;
-  logic                         learn_sat_q;
-  logic                         commit_next_q;
-  pass_e                        pass_q;
+  logic        [    CapAddrWidth:0] cap_length_q;
+  logic        [ObsEnergyWidth-1:0] obs_energy_q;
+  logic        [    CapAddrWidth:0] written_q;
+  logic        [              31:0] floor_q;
+  logic        [              47:0] power_floor_q;
+  logic                             power_low_q;
+  logic                             align_done_q;
+  logic                             align_fail_q;
+  logic                             pachar_done_q;
+  logic                             pachar_sat_q;
+  logic        [              47:0] pachar_err_q;
+  logic        [              47:0] pachar_ref_q;
+  logic                             learn_done_q;
+  logic                             learn_sat_q;
+  logic                             commit_next_q;
+  pass_e                            pass_q;
 
   // ---------------------------------------------------------------------------
   // NMSE unit
   // ---------------------------------------------------------------------------
-  logic                         nmse_start;
-  logic                         nmse_from_pa;
-  logic        [          47:0] nmse_err;
-  logic        [          47:0] nmse_ref;
-  logic                         nmse_valid;
-  logic signed [          15:0] nmse;
+  logic                             nmse_start;
+  logic                             nmse_from_pa;
+  logic        [              47:0] nmse_err;
+  logic        [              47:0] nmse_ref;
+  logic                             nmse_valid;
+  logic signed [              15:0] nmse;
 
   assign nmse_from_pa = (state_q == ST_CHAR) || (state_q == ST_LEARN);
   assign nmse_err     = nmse_from_pa ? pachar_err_q : alignctl.err_energy;
@@ -115,7 +116,6 @@ module tdpd_sup
   logic       recheckable;
   logic       beyond_margin;
   logic       pa_below_limit;
-  logic       power_low;
 
   assign margin        = reference_t'({1'b0, cfg.cfg.sup.divergence_margin});
   assign best_bound    = reference_t'(best_q) + margin;
@@ -136,8 +136,9 @@ module tdpd_sup
     end
   end
 
-  assign acceptable = !best_known_q || (nmse <= $signed(cfg.cfg.sup.accept_level)) ||
-      (reference_t'(nmse) <= reference_q);
+  assign acceptable = !best_known_q || (nmse <= $signed(
+      cfg.cfg.sup.accept_level
+  )) || (reference_t'(nmse) <= reference_q);
 
   // A set is held for a second capture at most once. The flag reads low as
   // soon as the last good bank is active, one cycle before the register clears.
@@ -145,9 +146,8 @@ module tdpd_sup
   assign recheckable = (cfg.cfg.sup.recheck_margin != '0) &&
       (reference_t'(nmse) <= recheck_bound_q) && !recheck && !ctl.apply_pending;
 
-  assign beyond_margin  = best_known_q && (reference_t'(nmse) > best_bound_q);
+  assign beyond_margin = best_known_q && (reference_t'(nmse) > best_bound_q);
   assign pa_below_limit = (nmse < $signed(cfg.cfg.sup.pa_nmse_limit));
-  assign power_low      = (obs_energy_q < power_floor_q);
 
   // ---------------------------------------------------------------------------
   // Commands
@@ -238,7 +238,7 @@ module tdpd_sup
       .pachar_busy       (pachar_ctl.busy),
       .learn_busy        (learn_ctl.busy),
       .nmse_valid        (nmse_valid),
-      .power_low         (power_low),
+      .power_low         (power_low_q),
       .acceptable        (acceptable),
       .recheckable       (recheckable),
       .align_done_q      (align_done_q),
@@ -373,45 +373,52 @@ module tdpd_sup
   end
 
   // ---------------------------------------------------------------------------
-  // Pass results and unit commands
+  // Observation power
   // ---------------------------------------------------------------------------
   // The floor product is formed over three cycles from four partial products
-  // on the halves of the floor and of B, to keep every carry chain short. It
-  // is read only when the NMSE is ready, eight cycles after B is loaded.
+  // on the halves of the floor and of J, to keep every carry chain short. The
+  // power state waits PowerLatency cycles for it and for the compare.
   localparam int unsigned FloorHalf = 16;
-  localparam int unsigned BlockHalf = 8;
-  localparam int unsigned PartWidth = FloorHalf + BlockHalf;
-  localparam int unsigned PairWidth = PartWidth + BlockHalf;
+  localparam int unsigned CountHalf = 8;
+  localparam int unsigned PartWidth = FloorHalf + CountHalf;
+  localparam int unsigned PairWidth = PartWidth + CountHalf;
 
-  logic [1:0][FloorHalf-1:0]                floor_half;
-  logic [1:0][BlockHalf-1:0]                block_half;
-  logic [1:0][          1:0][PartWidth-1:0] part_q;
-  logic [1:0][PairWidth-1:0]                pair_q;
+  logic [CapAddrWidth:0]                               written;
+  logic [           1:0][FloorHalf-1:0]                floor_half;
+  logic [           1:0][CountHalf-1:0]                count_half;
+  logic [           1:0][          1:0][PartWidth-1:0] part_q;
+  logic [           1:0][PairWidth-1:0]                pair_q;
+
+  // J, the observation samples written
+  assign written = (capctl.decimation == '0) ? capctl.length :
+      (capctl.length >> capctl.decimation) + (CapAddrWidth + 1)'(4);
 
   assign floor_half = floor_q;
-  assign block_half = (2 * BlockHalf)'(block_q);
+  assign count_half = (2 * CountHalf)'(written_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       obs_energy_q  <= '0;
-      block_q       <= '0;
+      written_q     <= '0;
       floor_q       <= '0;
       part_q        <= '0;
       pair_q        <= '0;
       power_floor_q <= '0;
+      power_low_q   <= 1'b0;
     end else begin
-      if (state_q == ST_ALIGN && alignctl.done) begin
-        obs_energy_q <= alignctl.obs_energy;
-        block_q      <= alignctl.block_length;
+      if (state_q == ST_CAPTURE && capctl.done) begin
+        obs_energy_q <= capctl.energy;
+        written_q    <= written;
       end
       floor_q <= cfg.cfg.sup.obs_power_floor;
       for (int f = 0; f < 2; f++) begin
-        for (int b = 0; b < 2; b++) begin
-          part_q[f][b] <= PartWidth'(floor_half[f]) * PartWidth'(block_half[b]);
+        for (int c = 0; c < 2; c++) begin
+          part_q[f][c] <= PartWidth'(floor_half[f]) * PartWidth'(count_half[c]);
         end
-        pair_q[f] <= PairWidth'(part_q[f][0]) + (PairWidth'(part_q[f][1]) << BlockHalf);
+        pair_q[f] <= PairWidth'(part_q[f][0]) + (PairWidth'(part_q[f][1]) << CountHalf);
       end
       power_floor_q <= 48'(pair_q[0]) + (48'(pair_q[1]) << FloorHalf);
+      power_low_q   <= (48'(obs_energy_q) < power_floor_q);
     end
   end
 
@@ -511,6 +518,9 @@ module tdpd_sup
     gain.at_floor,
     capctl.reason,
     alignctl.reason,
+    alignctl.obs_energy,
+    alignctl.block_length,
+    capctl.obs_first,
     learn_ctl.err_energy,
     learn_ctl.ref_energy
   };

@@ -14,6 +14,9 @@ package tdpd_sup_pkg;
   localparam int unsigned BankBound = 1024;
   localparam int unsigned HaltBound = 256;
 
+  // capture result to the power verdict: J, floor product, compare
+  localparam int unsigned PowerLatency = 4;
+
   typedef logic [TimerWidth-1:0] timer_t;
 
   // ---------------------------------------------------------------------------
@@ -39,7 +42,8 @@ package tdpd_sup_pkg;
     ST_ROLLBACK    = 5'd16,
     ST_BANK_WAIT   = 5'd17,
     ST_HALT        = 5'd18,
-    ST_HALT_WAIT   = 5'd19
+    ST_HALT_WAIT   = 5'd19,
+    ST_POWER       = 5'd20
   } state_e;
 
   typedef enum logic [2:0] {

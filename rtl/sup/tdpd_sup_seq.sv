@@ -110,16 +110,16 @@ module tdpd_sup_seq
           unusable_reason = FREEZE_OVERRANGE;
         end
       end
+      ST_POWER: begin
+        if (expired && power_low) begin
+          unusable        = 1'b1;
+          unusable_reason = FREEZE_LOW_POWER;
+        end
+      end
       ST_ALIGN: begin
         if (align_done && align_fail) begin
           unusable        = 1'b1;
           unusable_reason = FREEZE_ALIGN;
-        end
-      end
-      ST_EVALUATE: begin
-        if (nmse_valid && power_low) begin
-          unusable        = 1'b1;
-          unusable_reason = FREEZE_LOW_POWER;
         end
       end
       ST_CHAR, ST_LEARN: begin
@@ -244,6 +244,13 @@ module tdpd_sup_seq
 
         ST_CAPTURE: begin
           if (cap_done) begin
+            state_d = ST_POWER;
+            timer_d = timer_t'(PowerLatency);
+          end
+        end
+
+        ST_POWER: begin
+          if (expired) begin
             state_d = ST_ALIGN_START;
             timer_d = timer_t'(AlignBound);
           end

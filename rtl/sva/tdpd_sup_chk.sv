@@ -5,55 +5,59 @@
 module tdpd_sup_chk
   import tdpd_sup_pkg::*;
 (
-    input logic   clk,
-    input logic   rst_n,
-    input state_e state,
-    input state_e state_next,
-    input timer_t timer,
-    input logic   expired,
-    input logic   units_idle,
-    input logic   stop_req,
-    input logic   trip_req,
-    input logic   finish_stopped,
-    input logic   copy,
-    input logic   swap,
-    input logic   commit,
-    input logic   rollback,
-    input logic   confirm,
-    input logic   baseline,
-    input logic   busy,
-    input logic   verified,
-    input logic   safe,
-    input logic   apply_pending,
-    input logic   arm,
-    input logic   align_start,
-    input logic   pachar_start,
-    input logic   learn_start,
-    input logic   timeout_bank,
-    input logic   accept,
-    input logic   hold,
-    input logic   recheck,
-    input logic   running,
-    input logic   cmd_stop,
-    input logic   cmd_swap,
-    input logic   trip,
-    input logic   apply,
-    input logic   structure_change,
-    input logic   cap_busy,
-    input logic   cap_done,
-    input logic   cap_usable,
-    input logic   align_busy,
-    input logic   align_done,
-    input logic   align_fail,
-    input logic   align_evaluate,
-    input logic   pachar_busy,
-    input logic   pachar_done,
-    input logic   learn_busy,
-    input logic   learn_done,
-    input logic   accepted_event,
-    input logic   rollback_event,
-    input logic   timeout_event,
-    input logic   unit_stop
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input state_e                                state,
+    input state_e                                state_next,
+    input timer_t                                timer,
+    input logic                                  expired,
+    input logic                                  units_idle,
+    input logic                                  stop_req,
+    input logic                                  trip_req,
+    input logic                                  finish_stopped,
+    input logic                                  copy,
+    input logic                                  swap,
+    input logic                                  commit,
+    input logic                                  rollback,
+    input logic                                  confirm,
+    input logic                                  baseline,
+    input logic                                  busy,
+    input logic                                  verified,
+    input logic                                  safe,
+    input logic                                  apply_pending,
+    input logic                                  arm,
+    input logic                                  align_start,
+    input logic                                  pachar_start,
+    input logic                                  learn_start,
+    input logic                                  timeout_bank,
+    input logic                                  accept,
+    input logic                                  hold,
+    input logic                                  recheck,
+    input logic                                  running,
+    input logic                                  cmd_stop,
+    input logic                                  cmd_swap,
+    input logic                                  trip,
+    input logic                                  apply,
+    input logic                                  structure_change,
+    input logic                                  cap_busy,
+    input logic                                  cap_done,
+    input logic                                  cap_usable,
+    input logic   [tdpd_pkg::ObsEnergyWidth-1:0] cap_energy,
+    input logic   [    tdpd_pkg::CapAddrWidth:0] cap_length,
+    input logic   [    tdpd_pkg::DecimWidth-1:0] cap_decimation,
+    input logic   [                        31:0] power_floor,
+    input logic                                  align_busy,
+    input logic                                  align_done,
+    input logic                                  align_fail,
+    input logic                                  align_evaluate,
+    input logic                                  pachar_busy,
+    input logic                                  pachar_done,
+    input logic                                  learn_busy,
+    input logic                                  learn_done,
+    input logic                                  accepted_event,
+    input logic                                  rollback_event,
+    input logic                                  timeout_event,
+    input logic                                  unit_stop
 );
 
   // halt, its wait, a rollback and a bank wait, plus the entry cycles
@@ -77,6 +81,16 @@ module tdpd_sup_chk
 
   assign any_bank = copy | swap | commit | rollback | confirm | baseline;
 
+  // observation power of the capture result, against the floor times J
+  longint unsigned written;
+  logic            power_low;
+  logic            result_usable;
+
+  assign written = (cap_decimation == '0) ? longint'(cap_length) :
+      longint'(cap_length >> cap_decimation) + 4;
+  assign power_low = longint'(cap_energy) < longint'(power_floor) * written;
+  assign result_usable = cap_usable && !power_low;
+
   // bank commands
   a_one_bank_command :
   assert property ($onehot0({copy, swap, commit, rollback, confirm, baseline}));
@@ -97,6 +111,7 @@ module tdpd_sup_chk
   logic       swap_wait_q;
   logic       started_q;
   logic       capture_owed_q;
+  logic       low_power_q;
   logic [3:0] settle_q;
   logic       trip_q;
   logic       halting_q;
@@ -125,6 +140,7 @@ module tdpd_sup_chk
       started_q      <= 1'b0;
       owned_q        <= '0;
       capture_owed_q <= 1'b0;
+      low_power_q    <= 1'b0;
       settle_q       <= '0;
       trip_q         <= 1'b0;
       halting_q      <= 1'b0;
@@ -158,8 +174,14 @@ module tdpd_sup_chk
 
       if (align_start || halt_now) begin
         capture_owed_q <= 1'b0;
-      end else if (cap_done && cap_usable && owned_q[UnitCapture]) begin
+      end else if (cap_done && result_usable && owned_q[UnitCapture]) begin
         capture_owed_q <= 1'b1;
+      end
+
+      if (arm) begin
+        low_power_q <= 1'b0;
+      end else if (cap_done && power_low && owned_q[UnitCapture]) begin
+        low_power_q <= 1'b1;
       end
 
       if (halt_now) begin
@@ -171,6 +193,10 @@ module tdpd_sup_chk
       end
     end
   end
+
+  // a capture below the power floor never reaches the alignment
+  a_no_align_after_low_power :
+  assert property (align_start |-> !low_power_q);
 
   // ---------------------------------------------------------------------------
   // Safe point
@@ -385,6 +411,10 @@ bind tdpd_sup tdpd_sup_chk u_sup_chk (
     .cap_busy        (capctl.busy),
     .cap_done        (capctl.done),
     .cap_usable      (capctl.reason == tdpd_pkg::CAP_OK && capctl.overrange_count == '0),
+    .cap_energy      (capctl.energy),
+    .cap_length      (capctl.length),
+    .cap_decimation  (capctl.decimation),
+    .power_floor     (cfg.cfg.sup.obs_power_floor),
     .align_busy      (alignctl.busy),
     .align_done      (alignctl.done),
     .align_fail      (alignctl.fail),

@@ -55,14 +55,17 @@ module tdpd_sup_env;
   logic        [15:0] cap_overrange = '0;
   logic               align_fail = 1'b0;
   real                obs_power = 1.0e7;
+  longint             obs_energy = -1;
+  logic        [ 1:0] cap_decimation = '0;
+  logic               align_obs_zero = 1'b0;
   real                pa_db = -30.0;
   real                pa_offset_db = 0.0;
   logic               pachar_sat = 1'b0;
   logic               learn_sat = 1'b0;
-  real                set_quality          [int];
-  real                plan                 [$];
+  real                set_quality           [int];
+  real                plan                  [$];
   real                plan_default = -20.0;
-  real                scatter              [$];
+  real                scatter               [$];
   int                 next_set = 1;
 
   // ---------------------------------------------------------------------------
@@ -238,22 +241,41 @@ module tdpd_sup_env;
     end
   end
 
+  // J, the observation samples that a complete capture writes
+  function automatic longint written_samples();
+    return (cap_decimation == '0) ? 16384 : (16384 >> cap_decimation) + 4;
+  endfunction
+
+  // the floor times J, the least energy of a usable capture
+  function automatic longint energy_floor();
+    return longint'(cfg.cfg.sup.obs_power_floor) * written_samples();
+  endfunction
+
   always_comb begin
     capctl.reason          = cap_stopped ? CAP_STOPPED : cap_reason;
-    capctl.length          = 15'd16384;
+    capctl.decimation      = cap_decimation;
+    capctl.obs_first       = '0;
     capctl.overrange_count = cap_overrange;
-    alignctl.fail          = align_stopped || align_fail;
-    alignctl.reason        = align_stopped ? ALIGN_STOPPED : align_fail ? ALIGN_QUALITY : ALIGN_OK;
-    alignctl.err_energy    = energy_for(captured_db);
-    alignctl.ref_energy    = energy_for(0.0);
-    alignctl.obs_energy    = 48'(longint'(obs_power * 15856.0));
-    alignctl.block_length  = 15'd15856;
-    pachar_ctl.saturated   = pachar_sat;
-    pachar_ctl.err_energy  = energy_for(pa_db);
-    pachar_ctl.ref_energy  = energy_for(0.0);
-    learn_ctl.saturated    = learn_sat;
-    learn_ctl.err_energy   = '0;
-    learn_ctl.ref_energy   = '0;
+    if (capctl.reason != CAP_OK) begin
+      capctl.length = '0;
+      capctl.energy = '0;
+    end else begin
+      capctl.length = 15'd16384;
+      capctl.energy = (obs_energy >= 0) ? ObsEnergyWidth'(obs_energy) :
+          ObsEnergyWidth'(longint'(obs_power * real'(written_samples())));
+    end
+    alignctl.fail         = align_stopped || align_fail;
+    alignctl.reason       = align_stopped ? ALIGN_STOPPED : align_fail ? ALIGN_QUALITY : ALIGN_OK;
+    alignctl.err_energy   = energy_for(captured_db);
+    alignctl.ref_energy   = energy_for(0.0);
+    alignctl.obs_energy   = align_obs_zero ? '0 : 48'(longint'(obs_power * 15856.0));
+    alignctl.block_length = 15'd15856;
+    pachar_ctl.saturated  = pachar_sat;
+    pachar_ctl.err_energy = energy_for(pa_db);
+    pachar_ctl.ref_energy = energy_for(0.0);
+    learn_ctl.saturated   = learn_sat;
+    learn_ctl.err_energy  = '0;
+    learn_ctl.ref_energy  = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -306,6 +328,8 @@ module tdpd_sup_env;
   int last_rollback_cycle;
   int last_freeze_cycle;
   int mon_char_passes;
+  int cap_done_cycle;
+  int align_start_cycle;
   int rejected[int];
 
   task automatic fail(input string msg);
@@ -329,6 +353,8 @@ module tdpd_sup_env;
       last_arm_cycle    <= 0;
       last_freeze_cycle <= -1;
       mon_char_passes   <= 0;
+      cap_done_cycle    <= -1;
+      align_start_cycle <= -1;
     end else begin
       for (int e = 0; e < WinEvents; e++) if (win.events[e]) ev_count[e] <= ev_count[e] + 1;
       if (bankctl.commit) mon_commits <= mon_commits + 1;
@@ -353,6 +379,8 @@ module tdpd_sup_env;
       if (capctl.arm) last_arm_cycle <= cycle;
       if (win.events[EvFrozen]) last_freeze_cycle <= cycle;
       if (alignctl.start && alignctl.pass == PASS_CHAR) mon_char_passes <= mon_char_passes + 1;
+      if (capctl.done) cap_done_cycle <= cycle;
+      if (alignctl.start) align_start_cycle <= cycle;
 
       // a half-written shadow is never put on air
       if (set_of[bankctl.active] < 0) fail("half-written set is active");
@@ -543,19 +571,22 @@ module tdpd_sup_env;
     cfg.cfg.sup.recheck_margin    <= 16'h0600;
     cfg.cfg.sup.accept_level      <= 16'h8000;
     cfg.cfg.cap.timeout           <= 32'd0;
-    cap_hang      = 1'b0;
-    align_hang    = 1'b0;
-    pachar_hang   = 1'b0;
-    learn_hang    = 1'b0;
-    cap_reason    = CAP_OK;
-    cap_overrange = '0;
-    align_fail    = 1'b0;
-    obs_power     = 1.0e7;
-    pa_db         = -30.0;
-    pa_offset_db  = 0.0;
-    pachar_sat    = 1'b0;
-    learn_sat     = 1'b0;
-    wb_hold       = 0;
+    cap_hang       = 1'b0;
+    align_hang     = 1'b0;
+    pachar_hang    = 1'b0;
+    learn_hang     = 1'b0;
+    cap_reason     = CAP_OK;
+    cap_overrange  = '0;
+    align_fail     = 1'b0;
+    obs_power      = 1.0e7;
+    obs_energy     = -1;
+    cap_decimation = '0;
+    align_obs_zero = 1'b0;
+    pa_db          = -30.0;
+    pa_offset_db   = 0.0;
+    pachar_sat     = 1'b0;
+    learn_sat      = 1'b0;
+    wb_hold        = 0;
     set_quality.delete();
     rejected.delete();
     plan.delete();

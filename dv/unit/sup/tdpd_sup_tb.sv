@@ -564,6 +564,92 @@ module tdpd_sup_tb;
     env.expect_safe_state("stop with a held set");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Observation power of the capture
+  // ---------------------------------------------------------------------------
+  // Expects a freeze with the given reason from the first capture after the
+  // start, and no alignment start in any cycle of the run.
+  task automatic expect_unusable_start(input logic [2:0] reason, input string what);
+    logic [31:0] data;
+    env.pulse(CMD_COLD_START);
+    env.wait_cycles(3 * RetryInterval);
+    env.read(AddrStatus, data);
+    if (!data[StFrozen] || data[StFreezeReason+:3] != reason)
+      env.fail($sformatf(
+               "%s: frozen %0d with reason %0d, expected reason %0d",
+               what,
+               data[StFrozen],
+               data[StFreezeReason+:3],
+               reason
+               ));
+    if (env.cap_starts < 2) env.fail($sformatf("%s: no retry of the capture", what));
+    if (env.align_starts != 0)
+      env.fail($sformatf("%s: %0d alignment starts", what, env.align_starts));
+    if (env.ev_count[EvFrozen] == 0) env.fail($sformatf("%s: no freeze event", what));
+  endtask
+
+  task automatic test_low_power_first(input logic [1:0] decimation);
+    int arms;
+    $display("test: low observation power at r = %0d freezes before the alignment", decimation);
+    env.reset_all(MODE_LEARN);
+    env.cap_decimation = decimation;
+    env.obs_power = 1.0e5;
+    expect_unusable_start(FREEZE_LOW_POWER, "low power");
+    // the freeze ends once the power returns
+    env.obs_power = 1.0e7;
+    arms = env.cap_starts;
+    env.wait_cycles(RetryInterval + 600);
+    if (env.cap_starts == arms || env.align_starts == 0)
+      env.fail("no alignment after the power returned");
+    if (env.align_start_cycle - env.cap_done_cycle < 6)
+      env.fail("alignment started before the power verdict");
+  endtask
+
+  task automatic test_power_at_floor();
+    logic [31:0] data;
+    $display("test: observation energy at the floor times J");
+    for (int r = 0; r < 4; r += 2) begin
+      // exactly the floor times J is usable
+      env.reset_all(MODE_LEARN);
+      env.cap_decimation = 2'(r);
+      env.obs_energy = env.energy_floor();
+      env.pulse(CMD_COLD_START);
+      env.wait_cycles(RetryInterval);
+      env.read(AddrStatus, data);
+      if (data[StFrozen]) env.fail($sformatf("r = %0d: frozen at the floor", r));
+      if (env.align_starts == 0) env.fail($sformatf("r = %0d: no alignment at the floor", r));
+      // one below is not
+      env.reset_all(MODE_LEARN);
+      env.cap_decimation = 2'(r);
+      env.obs_energy = env.energy_floor() - 1;
+      expect_unusable_start(FREEZE_LOW_POWER, $sformatf("r = %0d, one below the floor", r));
+    end
+    // the energy of the evaluate pass no longer decides
+    env.reset_all(MODE_LEARN);
+    env.cap_decimation = 2'd3;
+    env.align_obs_zero = 1'b1;
+    env.pulse(CMD_COLD_START);
+    env.wait_cycles(RetryInterval);
+    env.read(AddrStatus, data);
+    if (data[StFrozen]) env.fail("frozen on the observation energy of the evaluate pass");
+  endtask
+
+  task automatic test_power_order();
+    $display("test: abort and overrange come before low observation power");
+    env.reset_all(MODE_LEARN);
+    env.cap_decimation = 2'd2;
+    env.obs_power = 1.0e5;
+    env.cap_overrange = 16'd7;
+    expect_unusable_start(FREEZE_OVERRANGE, "overrange with low power");
+    env.reset_all(MODE_LEARN);
+    env.cap_decimation = 2'd2;
+    env.obs_power = 1.0e5;
+    env.cap_overrange = 16'd7;
+    env.cap_reason = CAP_OBS_MISS;
+    expect_unusable_start(FREEZE_ABORT, "abort with low power");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -587,6 +673,10 @@ module tdpd_sup_tb;
     test_timeouts();
     test_held_commit_trip();
     test_reset_mid_cycle();
+    test_low_power_first(2'd0);
+    test_low_power_first(2'd2);
+    test_power_at_floor();
+    test_power_order();
     if (env.trace_fd != 0) $fclose(env.trace_fd);
     if (env.errors == 0) begin
       $display("PASS tdpd_sup_tb");
