@@ -200,7 +200,8 @@ unit_cap_macros_ARGS  := +define+TDPD_ASAP7_MACROS
 
 UNIT_TESTS += unit_cap unit_cap_macros
 
-PACHAR_CASES := sweep throughput stream stop saturate corners
+PACHAR_CASES := sweep throughput stream stop saturate corners observed4 observed8 \
+                observed_random
 define pachar_case
 unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f
 unit_pachar_$(1)_TOP   := tdpd_pachar_tb

@@ -79,6 +79,8 @@ module tdpd_pachar
   basis_row_t row;
   sample_t    row_z;
   sample_t    z_current;
+  logic       row_observed;
+  logic       observed_current;
 
   assign start = engctl.start && !busy;
   assign stop = engctl.stop && busy;
@@ -239,7 +241,8 @@ module tdpd_pachar
 
   always_ff @(posedge clk) begin
     if (consume) begin
-      z_current <= row_z;
+      z_current        <= row_z;
+      observed_current <= row_observed;
     end
   end
 
@@ -247,16 +250,18 @@ module tdpd_pachar
   // Input buffer and basis row
   // ---------------------------------------------------------------------------
   tdpd_pachar_input u_input (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (start),
-      .take     (take),
-      .take_y   (aligned.yc),
-      .take_z   (aligned.z),
-      .consume  (consume),
-      .row_valid(row_valid),
-      .row      (row),
-      .row_z    (row_z)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (start),
+      .take         (take),
+      .take_y       (aligned.yc),
+      .take_z       (aligned.z),
+      .take_observed(aligned.observed),
+      .consume      (consume),
+      .row_valid    (row_valid),
+      .row          (row),
+      .row_z        (row_z),
+      .row_observed (row_observed)
   );
 
   // ---------------------------------------------------------------------------
@@ -358,6 +363,7 @@ module tdpd_pachar
       .coef       (forward_coef),
       .basis      (forward_basis),
       .z          (z_current),
+      .observed   (observed_current),
       .error_valid(error_valid),
       .error      (error),
       .error_z    (error_z)

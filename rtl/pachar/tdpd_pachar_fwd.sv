@@ -16,6 +16,7 @@ module tdpd_pachar_fwd
     input  coef_group_t                   coef,
     input  basis_group_t                  basis,
     input  sample_t                       z,
+    input  logic                          observed,
     output logic                          error_valid,
     output error_t                        error,
     output sample_t                       error_z
@@ -266,17 +267,24 @@ module tdpd_pachar_fwd
 
   // e and its z hold until the next sample, because the update lanes read them
   sample_t diff_z;
+  logic    diff_observed;
 
   always_ff @(posedge clk) begin
     if (acc_done) begin
-      diff_re <= scale_sample(z.i) - diff_t'(acc_re);
-      diff_im <= scale_sample(z.q) - diff_t'(acc_im);
-      diff_z  <= z;
+      diff_re       <= scale_sample(z.i) - diff_t'(acc_re);
+      diff_im       <= scale_sample(z.q) - diff_t'(acc_im);
+      diff_z        <= z;
+      diff_observed <= observed;
     end
     if (diff_valid) begin
-      error.re <= saturate_error(diff_re);
-      error.im <= saturate_error(diff_im);
-      error_z  <= diff_z;
+      if (diff_observed) begin
+        error.re <= saturate_error(diff_re);
+        error.im <= saturate_error(diff_im);
+        error_z  <= diff_z;
+      end else begin
+        error   <= '0;
+        error_z <= '0;
+      end
     end
   end
 

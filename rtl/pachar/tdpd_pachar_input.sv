@@ -12,10 +12,12 @@ module tdpd_pachar_input
     input  logic       take,
     input  sample_t    take_y,
     input  sample_t    take_z,
+    input  logic       take_observed,
     input  logic       consume,
     output logic       row_valid,
     output basis_row_t row,
-    output sample_t    row_z
+    output sample_t    row_z,
+    output logic       row_observed
 );
 
   // take to row: hold register, eight table stages, product, rounding
@@ -31,12 +33,14 @@ module tdpd_pachar_input
   // ---------------------------------------------------------------------------
   sample_t                  hold_y;
   sample_t                  hold_z;
+  logic                     hold_observed;
   logic    [CountWidth-1:0] count;
 
   always_ff @(posedge clk) begin
     if (take) begin
-      hold_y <= take_y;
-      hold_z <= take_z;
+      hold_y        <= take_y;
+      hold_z        <= take_z;
+      hold_observed <= take_observed;
     end
   end
 
@@ -96,7 +100,8 @@ module tdpd_pachar_input
       row[p].re <= round_basis(product_re[p]);
       row[p].im <= round_basis(product_im[p]);
     end
-    row_z <= hold_z;
+    row_z        <= hold_z;
+    row_observed <= hold_observed;
   end
 
   // the rounded value stays inside 18 bits because T_p is at most 2^17

@@ -15,6 +15,7 @@ module tdpd_pachar_chk
     input logic                       ready_learn,
     input sample_t                    yc,
     input logic                       last,
+    input logic                       observed,
     input logic                       start,
     input logic                       stop,
     input logic                       busy,
@@ -22,6 +23,8 @@ module tdpd_pachar_chk
     input logic                       consume,
     input logic                       work_write,
     input logic                       round_write,
+    input logic    [  GroupWidth-1:0] round_group,
+    input pa_set_t                    model,
     input logic                       window_write,
     input logic                       saturated,
     input logic    [  GroupWidth-1:0] forward_group,
@@ -151,6 +154,61 @@ module tdpd_pachar_chk
   assert property (!win_ack |-> !win_err && win_rdata == '0);
 
   // ---------------------------------------------------------------------------
+  // Unobserved samples
+  // ---------------------------------------------------------------------------
+  // The flags of the taken tuples wait in order for the writes of their
+  // update. The groups of one update are written from the top down, so a
+  // write to a group not below the last one starts the next sample.
+  localparam int unsigned FlagDepth = 8;
+  localparam int unsigned FlagWidth = $clog2(FlagDepth);
+
+  logic [ FlagDepth-1:0] flags_q;
+  logic [ FlagWidth-1:0] flag_head_q;
+  logic [   FlagWidth:0] flag_count_q;
+  logic [GroupWidth-1:0] written_group_q;
+  logic                  written_any_q;
+  logic                  sample_observed_q;
+  logic                  sample_start;
+  logic                  sample_observed;
+
+  assign sample_start = round_write && (!written_any_q || round_group >= written_group_q);
+  assign sample_observed = sample_start ? flags_q[flag_head_q] : sample_observed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (start && !busy)) begin
+      flag_head_q   <= '0;
+      flag_count_q  <= '0;
+      written_any_q <= 1'b0;
+    end else begin
+      if (take) begin
+        flags_q[FlagWidth'(flag_head_q+flag_count_q)] <= observed;
+      end
+      if (sample_start) begin
+        flag_head_q <= flag_head_q + 1'b1;
+      end
+      flag_count_q <= flag_count_q + (take ? 1'b1 : 1'b0) - (sample_start ? 1'b1 : 1'b0);
+      if (round_write) begin
+        written_any_q     <= 1'b1;
+        written_group_q   <= round_group;
+        sample_observed_q <= sample_observed;
+      end
+    end
+  end
+
+  a_flags_bounded :
+  assert property (flag_count_q < (FlagWidth + 1)'(FlagDepth));
+
+  a_update_of_taken_sample :
+  assert property (sample_start |-> flag_count_q != '0);
+
+  a_every_sample_updated :
+  assert property (done |-> flag_count_q == '0);
+
+  // the write of an unobserved sample leaves every coefficient as it was
+  a_unobserved_no_change :
+  assert property (round_write && !sample_observed |=> $stable(model));
+
+  // ---------------------------------------------------------------------------
   // Window events and status
   // ---------------------------------------------------------------------------
   localparam int unsigned EventDone = 0;
@@ -213,9 +271,12 @@ bind tdpd_pachar tdpd_pachar_chk u_pachar_chk (
     .busy         (busy),
     .done         (engctl.done),
     .last         (aligned.last),
+    .observed     (aligned.observed),
     .consume      (consume),
     .work_write   (work_write),
     .round_write  (round_write),
+    .round_group  (round_group),
+    .model        (hmodel.h),
     .window_write (window_write_re || window_write_im || window_write_step),
     .saturated    (saturated),
     .forward_group(forward_group),

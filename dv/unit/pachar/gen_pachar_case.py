@@ -9,13 +9,14 @@ Commands, one a line:
   S slot k                        write the step exponent of a slot
   W slot re im                    write a rounded coefficient
   R                               reset_model pulse
-  B n gaps toggle stop cycles     block of n tuples, then n lines "yr yi zr zi"
+  B n gaps toggle stop cycles     block of n tuples, then n lines "yr yi zr zi [o]"
   H                               then 104 lines "re im", the expected model
   E err ref saturated             expected block sums and saturation flag
   X                               end of case
 gaps and toggle are percentages of idle cycles and of foreign tuples, stop is
 the number of tuples taken before a stop pulse (-1 for none), and cycles is
-the bound on cycles per sample to check (0 for none).
+the bound on cycles per sample to check (0 for none). The optional field o is
+the observed flag of the tuple, 1 when it is left out.
 """
 
 import argparse
@@ -27,7 +28,8 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from tdpd_model import pachar as model  # noqa: E402
 
-CASES = ("sweep", "throughput", "stream", "stop", "saturate", "corners")
+CASES = ("sweep", "throughput", "stream", "stop", "saturate", "corners", "observed4",
+         "observed8", "observed_random")
 
 
 class Writer:
@@ -54,12 +56,14 @@ class Writer:
         self.engine.reset_model()
         self.lines.append("R")
 
-    def block(self, tuples, gaps=0, toggle=0, stop=-1, cycles=0):
+    def block(self, tuples, gaps=0, toggle=0, stop=-1, cycles=0, observed=None):
         self.lines.append(f"B {len(tuples)} {gaps} {toggle} {stop} {cycles}")
-        for y, z in tuples:
-            self.lines.append(f"{y[0]} {y[1]} {z[0]} {z[1]}")
+        for index, (y, z) in enumerate(tuples):
+            flag = "" if observed is None or observed[index] else " 0"
+            self.lines.append(f"{y[0]} {y[1]} {z[0]} {z[1]}{flag}")
         taken = tuples if stop < 0 else tuples[:stop]
-        self.engine.run_block(taken, complete=stop < 0)
+        flags = None if observed is None else list(observed[:len(taken)])
+        self.engine.run_block(taken, complete=stop < 0, observed=flags)
         self.lines.append("H")
         for re, im in self.engine.exported():
             self.lines.append(f"{re} {im}")
@@ -196,6 +200,54 @@ def case_corners(writer, rng):
     writer.config(13, 7)
     writer.block([((-20000, 31000), (-19000, 29000))])
     writer.block(pa_block(rng, 9, 13, 7, level=0.8))
+
+
+def decimated(tuples, ratio, first):
+    """Flags of one tuple in ratio from index first, with z zero elsewhere as
+    the aligned stream gives it."""
+    flags = [(index - first) % ratio == 0 for index in range(len(tuples))]
+    zeroed = [(y, z if flag else (0, 0)) for (y, z), flag in zip(tuples, flags)]
+    return zeroed, flags
+
+
+def observed_case(writer, rng, ratio):
+    writer.config(13, 3)
+    writer.reset()
+    random_steps(writer, rng, 7, 10)
+    for first in range(3):
+        tuples, flags = decimated(pa_block(rng, 160, 13, 3), ratio, first)
+        writer.block(tuples, cycles=24, observed=flags)
+    tuples, flags = decimated(pa_block(rng, 120, 13, 3), ratio, ratio - 1)
+    writer.block(tuples, gaps=30, toggle=30, observed=flags)
+    tuples, flags = decimated(pa_block(rng, 80, 13, 3), ratio, 1)
+    writer.block(tuples, gaps=20, toggle=20, stop=41, observed=flags)
+    writer.config(7, 7)
+    tuples, flags = decimated(pa_block(rng, 90, 7, 7), ratio, 2)
+    writer.block(tuples, gaps=10, toggle=10, observed=flags)
+    # no tuple observed: the model stays as it is
+    tuples = pa_block(rng, 30, 7, 7)
+    writer.block([(y, (0, 0)) for y, _ in tuples], observed=[False] * len(tuples))
+
+
+def case_observed4(writer, rng):
+    observed_case(writer, rng, 4)
+
+
+def case_observed8(writer, rng):
+    observed_case(writer, rng, 8)
+
+
+def case_observed_random(writer, rng):
+    # z is kept on the unobserved tuples, so that the engine must ignore it
+    for order, memory in ((13, 3), (5, 2), (1, 0), (13, 7)):
+        writer.config(order, memory)
+        writer.reset()
+        random_steps(writer, rng, 7, 11)
+        for _ in range(2):
+            tuples = pa_block(rng, 100, order, memory)
+            flags = list(rng.random(len(tuples)) < rng.uniform(0.1, 0.9))
+            writer.block(tuples, gaps=int(rng.integers(0, 40)), toggle=int(rng.integers(0, 40)),
+                         observed=flags)
 
 
 def main():

@@ -192,10 +192,13 @@ module tdpd_pachar_tb;
     logic [15:0] yi          [$];
     logic [15:0] zr          [$];
     logic [15:0] zi          [$];
+    logic        seen        [$];
+    string       line;
     int          a;
     int          b;
     int          c;
     int          d;
+    int          flag;
     int          code;
     int          index;
     int          done_before;
@@ -208,12 +211,16 @@ module tdpd_pachar_tb;
     real         per_sample;
 
     for (int n = 0; n < count; n++) begin
-      code = $fscanf(file, "%d %d %d %d\n", a, b, c, d);
-      if (code != 4) $fatal(1, "case file: tuple line");
+      // a fifth field is the observed flag, 1 when it is left out
+      if ($fgets(line, file) == 0) $fatal(1, "case file: tuple line missing");
+      flag = 1;
+      code = $sscanf(line, "%d %d %d %d %d", a, b, c, d, flag);
+      if (code != 4 && code != 5) $fatal(1, "case file: tuple line");
       yr.push_back(16'(a));
       yi.push_back(16'(b));
       zr.push_back(16'(c));
       zi.push_back(16'(d));
+      seen.push_back(flag != 0);
     end
 
     done_before = done_count;
@@ -246,6 +253,7 @@ module tdpd_pachar_tb;
           aligned.take_pachar = 1'b0;
           aligned.yc          = sample_t'($urandom);
           aligned.z           = sample_t'($urandom);
+          aligned.observed    = 1'($urandom);
           aligned.first       = 1'($urandom);
           aligned.last        = 1'($urandom);
         end else begin
@@ -255,6 +263,7 @@ module tdpd_pachar_tb;
           aligned.yc.q        = yi[index];
           aligned.z.i         = zr[index];
           aligned.z.q         = zi[index];
+          aligned.observed    = seen[index];
           aligned.first       = (index == 0);
           aligned.last        = (index == count - 1);
         end
@@ -422,6 +431,7 @@ module tdpd_pachar_tb;
     aligned.u             = '0;
     aligned.yc            = '0;
     aligned.z             = '0;
+    aligned.observed      = 1'b1;
     win.req               = 1'b0;
     win.write             = 1'b0;
     win.addr              = '0;
