@@ -212,7 +212,7 @@ $(foreach c,$(PACHAR_CASES),$(eval $(call pachar_case,$(c))))
 UNIT_TESTS += $(PACHAR_CASES:%=unit_pachar_%)
 
 LEARN_CASES := small basic cross order13 full saturate keep reset_model steps refuse stop \
-               stop_writeback random clamps
+               stop_writeback random clamps observed4 observed8 observed_random
 define learn_case
 unit_learn_$(1)_FILES := dv/unit/learn/tdpd_learn_tb.f
 unit_learn_$(1)_TOP   := tdpd_learn_tb

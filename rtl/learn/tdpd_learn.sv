@@ -212,9 +212,11 @@ module tdpd_learn
   entry_t [ChainDepth-1:0] u_chain;
   entry_t [YcDepth-1:0] yc_chain;
   sample_t [YcDepth-1:0] z_chain;
+  logic [YcDepth-1:0] observed_chain;
   entry_t head_u;
   entry_t head_yc;
   sample_t head_z;
+  logic head_observed;
   entry_t [WindowDepth-1:0] update_window;
   entry_t zero_entry;
   terms_t update_terms;
@@ -231,10 +233,12 @@ module tdpd_learn
         yc_chain[i] <= zero_entry;
         z_chain[i]  <= '0;
       end
+      observed_chain <= '0;
     end else if (pop) begin
-      u_chain  <= {u_chain[ChainDepth-2:0], in_available ? head_u : zero_entry};
+      u_chain <= {u_chain[ChainDepth-2:0], in_available ? head_u : zero_entry};
       yc_chain <= {yc_chain[YcDepth-2:0], in_available ? head_yc : zero_entry};
-      z_chain  <= {z_chain[YcDepth-2:0], in_available ? head_z : sample_t'('0)};
+      z_chain <= {z_chain[YcDepth-2:0], in_available ? head_z : sample_t'('0)};
+      observed_chain <= {observed_chain[YcDepth-2:0], in_available && head_observed};
     end
   end
 
@@ -503,20 +507,22 @@ module tdpd_learn
   // Units
   // ---------------------------------------------------------------------------
   tdpd_learn_input u_input (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .take     (take),
-      .take_u   (aligned.u),
-      .take_yc  (aligned.yc),
-      .take_z   (aligned.z),
-      .pop      (pop),
-      .room     (in_room),
-      .available(in_available),
-      .empty    (in_empty),
-      .head_u   (head_u),
-      .head_yc  (head_yc),
-      .head_z   (head_z)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .take         (take),
+      .take_u       (aligned.u),
+      .take_yc      (aligned.yc),
+      .take_z       (aligned.z),
+      .take_observed(aligned.observed),
+      .pop          (pop),
+      .room         (in_room),
+      .available    (in_available),
+      .empty        (in_empty),
+      .head_u       (head_u),
+      .head_yc      (head_yc),
+      .head_z       (head_z),
+      .head_observed(head_observed)
   );
 
   bins_t bins0;
@@ -582,32 +588,33 @@ module tdpd_learn
   end
 
   tdpd_learn_grad u_grad (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (flush),
-      .clear_sums      (start_accept),
-      .memory          (memory),
-      .diff_latch      (diff_latch),
-      .diff_output     (bins0),
-      .diff_captured   (bins1),
-      .output_samples  (output_samples),
-      .captured_samples(captured_samples),
-      .reference       (u_chain[Lookahead+DiffLag].value),
-      .observed        (z_chain[Lookahead+DiffLag]),
-      .grad_latch      (grad_latch),
-      .grad_s          (bins0),
-      .grad_b          (bins1),
-      .squares         (squares),
-      .products        (products),
-      .linear          (linear),
-      .sample_index    (window_sample),
-      .beta_done       (beta_done),
-      .term_start      (state == ST_PREP0),
-      .term_index      (EpsIndexWidth'(update_sample)),
-      .term_samples    (term_samples),
-      .terms           (update_terms),
-      .err_sum         (err_sum),
-      .ref_sum         (ref_sum)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .clear_sums       (start_accept),
+      .memory           (memory),
+      .diff_latch       (diff_latch),
+      .diff_output      (bins0),
+      .diff_captured    (bins1),
+      .output_samples   (output_samples),
+      .captured_samples (captured_samples),
+      .reference        (u_chain[Lookahead+DiffLag].value),
+      .observed         (z_chain[Lookahead+DiffLag]),
+      .observation_valid(observed_chain[Lookahead+DiffLag]),
+      .grad_latch       (grad_latch),
+      .grad_s           (bins0),
+      .grad_b           (bins1),
+      .squares          (squares),
+      .products         (products),
+      .linear           (linear),
+      .sample_index     (window_sample),
+      .beta_done        (beta_done),
+      .term_start       (state == ST_PREP0),
+      .term_index       (EpsIndexWidth'(update_sample)),
+      .term_samples     (term_samples),
+      .terms            (update_terms),
+      .err_sum          (err_sum),
+      .ref_sum          (ref_sum)
   );
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,7 @@ module tdpd_learn_grad
     input  sample_t [         Taps-1:0] captured_samples,
     input  sample_t                     reference,
     input  sample_t                     observed,
+    input  logic                        observation_valid,
     // gradient
     input  logic                        grad_latch,
     input  bins_t                       grad_s,
@@ -142,6 +143,7 @@ module tdpd_learn_grad
   logic beta_start;
   logic beta_product;
   logic [EnergyWidth-1:0] reference_energy;
+  logic sample_observed;
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Taps; m++) begin
@@ -172,11 +174,13 @@ module tdpd_learn_grad
     end
     model_re <= wide_t'(quad_re[0]) + wide_t'(quad_re[1]);
     model_im <= wide_t'(quad_im[0]) + wide_t'(quad_im[1]);
+    // an unobserved sample adds no reference energy
     if (diff_latch) begin
-      reference_re <= reference.i;
-      reference_im <= reference.q;
-      residual_re  <= (wide_t'(reference.i) - wide_t'(observed.i)) <<< 20;
-      residual_im  <= (wide_t'(reference.q) - wide_t'(observed.q)) <<< 20;
+      reference_re    <= observation_valid ? reference.i : '0;
+      reference_im    <= observation_valid ? reference.q : '0;
+      residual_re     <= (wide_t'(reference.i) - wide_t'(observed.i)) <<< 20;
+      residual_im     <= (wide_t'(reference.q) - wide_t'(observed.q)) <<< 20;
+      sample_observed <= observation_valid;
     end
   end
 
@@ -196,8 +200,12 @@ module tdpd_learn_grad
 
   always_ff @(posedge clk) begin
     if (diff_pipe[5]) begin
-      error.re <= ErrorWidth'(saturate(round_wide(residual_re - model_re, 20), ErrorWidth));
-      error.im <= ErrorWidth'(saturate(round_wide(residual_im - model_im, 20), ErrorWidth));
+      if (sample_observed) begin
+        error.re <= ErrorWidth'(saturate(round_wide(residual_re - model_re, 20), ErrorWidth));
+        error.im <= ErrorWidth'(saturate(round_wide(residual_im - model_im, 20), ErrorWidth));
+      end else begin
+        error <= '0;
+      end
     end
   end
 

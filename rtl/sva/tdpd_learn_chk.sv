@@ -17,6 +17,9 @@ module tdpd_learn_chk
     input sample_t                      u,
     input sample_t                      yc,
     input sample_t                      z,
+    input logic                         observed,
+    input coef_set_t                    load_set,
+    input coef_t                        value,
     input logic                         start,
     input logic                         stop,
     input logic                         reset_model,
@@ -47,7 +50,7 @@ module tdpd_learn_chk
   default disable iff (!rst_n);
 
   logic                             take;
-  logic        [    3*SampleBits:0] tuple;
+  logic        [  3*SampleBits+1:0] tuple;
   logic                             started;
   logic                             stop_seen;
   logic                             block_q;
@@ -62,7 +65,7 @@ module tdpd_learn_chk
   endfunction
 
   assign take  = valid && take_learn && ready && (!take_pachar || ready_pachar);
-  assign tuple = {u, yc, z, last};
+  assign tuple = {u, yc, z, observed, last};
 
   // window position and row order that each lane of a group reads, before
   // the array's clamps
@@ -299,6 +302,29 @@ module tdpd_learn_chk
   assert property (reset_model && !busy |=> !kept)
   else fail("a_kept_cleared_by_reset_model");
 
+  // ---------------------------------------------------------------------------
+  // Unobserved tuples
+  // ---------------------------------------------------------------------------
+  // The weights are seen only at the write-back, so a block in which no
+  // taken tuple was observed must write back the set it started from.
+  coef_set_t start_set_q;
+  logic      observed_any_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      observed_any_q <= 1'b0;
+    end else if (start && !busy) begin
+      start_set_q    <= load_set;
+      observed_any_q <= 1'b0;
+    end else if (take && observed) begin
+      observed_any_q <= 1'b1;
+    end
+  end
+
+  a_unobserved_block_unchanged :
+  assert property (beat && !observed_any_q |-> value == start_set_q[slot])
+  else fail("a_unobserved_block_unchanged");
+
 endmodule
 
 bind tdpd_learn tdpd_learn_chk u_learn_chk (
@@ -313,6 +339,9 @@ bind tdpd_learn tdpd_learn_chk u_learn_chk (
     .u           (aligned.u),
     .yc          (aligned.yc),
     .z           (aligned.z),
+    .observed    (aligned.observed),
+    .load_set    (coef.coef),
+    .value       (bankwr.value),
     .start       (engctl.start),
     .stop        (engctl.stop),
     .reset_model (engctl.reset_model),

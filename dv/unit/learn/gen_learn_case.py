@@ -17,7 +17,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from tdpd_model import learn as model  # noqa: E402
 
 CASES = ("small", "basic", "cross", "order13", "full", "saturate", "keep", "reset_model",
-         "steps", "refuse", "stop", "stop_writeback", "random", "clamps")
+         "steps", "refuse", "stop", "stop_writeback", "random", "clamps", "observed4",
+         "observed8", "observed_random")
 
 # stop modes of the header
 STOP_NONE, STOP_TUPLES, STOP_BEAT = 0, 1, 2
@@ -92,14 +93,21 @@ class Case:
         self.blocks = []
 
     def add_block(self, rng, coef, count, level=5000, learned=0, reset=RESET_NONE,
-                  refuse_slot=-1, start_weights=None, stopped=False):
-        """start_weights are the working weights the engine must start from."""
+                  refuse_slot=-1, start_weights=None, stopped=False, observed=None,
+                  keep_z=False):
+        """start_weights are the working weights the engine must start from.
+        observed holds the flag of each tuple. The z of an unobserved tuple is
+        zero as the aligned stream gives it, unless keep_z is set."""
         u, yc, z = tuples(rng, self.cfg, self.h, coef, count, level)
+        if observed is not None and not keep_z:
+            z = [value if flag else (0, 0) for value, flag in zip(z, observed)]
         if start_weights is None:
             start_weights = [(c[0] << 20, c[1] << 20) for c in coef]
-        result = model.run_block(self.cfg, self.h, self.steps, start_weights, u, yc, z)
+        result = model.run_block(self.cfg, self.h, self.steps, start_weights, u, yc, z,
+                                 observed=observed)
         block = {"coef": coef, "learned": learned, "reset": reset, "refuse": refuse_slot,
-                 "u": u, "yc": yc, "z": z, "result": result, "stopped": stopped}
+                 "u": u, "yc": yc, "z": z, "result": result, "stopped": stopped,
+                 "observed": observed}
         # a set is kept after a close with no saturation and no refused beat
         block["kept"] = int(not stopped and not result["saturated"] and refuse_slot < 0)
         self.blocks.append(block)
@@ -120,7 +128,7 @@ class Case:
         """The result the block would give after a fresh load of its set."""
         weights = [(c[0] << 20, c[1] << 20) for c in block["coef"]]
         return model.run_block(self.cfg, self.h, self.steps, weights, block["u"], block["yc"],
-                               block["z"])
+                               block["z"], observed=block.get("observed"))
 
     def write(self, path):
         cfg = self.cfg
@@ -141,8 +149,10 @@ class Case:
                     block["kept"])) + "\n")
                 for c in block["coef"]:
                     out.write(f"{c[0]} {c[1]}\n")
-                for a, b, c in zip(block["u"], block["yc"], block["z"]):
-                    out.write(f"{a[0]} {a[1]} {b[0]} {b[1]} {c[0]} {c[1]}\n")
+                flags = block.get("observed") or [True] * len(block["u"])
+                for a, b, c, flag in zip(block["u"], block["yc"], block["z"], flags):
+                    tail = "" if flag else " 0"
+                    out.write(f"{a[0]} {a[1]} {b[0]} {b[1]} {c[0]} {c[1]}{tail}\n")
                 for c in result["rounded"]:
                     out.write(f"{c[0]} {c[1]}\n")
 
@@ -305,6 +315,34 @@ def make_random(rng):
     return case
 
 
+def make_observed(rng, ratio):
+    # One tuple in ratio observed, from three offsets, then a block with no
+    # tuple observed, whose set must come back unchanged.
+    cfg = config(13, 3, 0, 0, 1, 13, 3)
+    case = Case(cfg, pa_model(rng, 300.0), [4] * model.SLOTS)
+    coef = initial_coef(rng, cfg, 300.0)
+    for first in range(3):
+        flags = [(n - first) % ratio == 0 for n in range(48)]
+        block = case.add_block(rng, coef, 48, observed=flags)
+        require(block["result"]["rounded"] != coef, "observed tuples moved no weight")
+    block = case.add_block(rng, coef, 24, observed=[False] * 24)
+    require(block["result"]["rounded"] == coef, "a block with no observed tuple moved a weight")
+    return case
+
+
+def make_observed_random(rng):
+    # z is kept on the unobserved tuples, so that the engine must ignore it
+    cfg = config(7, 2, 1, 1, 3, 5, 2)
+    case = Case(cfg, pa_model(rng, 300.0), [4] * model.SLOTS)
+    first = case.add_block(rng, initial_coef(rng, cfg, 300.0), 40,
+                           observed=[rng.random() < 0.5 for _ in range(40)], keep_z=True)
+    case.add_block(rng, first["result"]["rounded"], 32, learned=1,
+                   start_weights=first["result"]["weights"],
+                   observed=[rng.random() < 0.3 for _ in range(32)], keep_z=True)
+    case.gaps = 1
+    return case
+
+
 def make_case(name, seed):
     rng = random.Random(seed)
     if name == "small":
@@ -335,6 +373,12 @@ def make_case(name, seed):
         return make_stop(rng, STOP_TUPLES)
     if name == "stop_writeback":
         return make_stop(rng, STOP_BEAT)
+    if name == "observed4":
+        return make_observed(rng, 4)
+    if name == "observed8":
+        return make_observed(rng, 8)
+    if name == "observed_random":
+        return make_observed_random(rng)
     return make_random(rng)
 
 

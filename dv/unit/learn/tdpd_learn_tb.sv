@@ -59,11 +59,19 @@ module tdpd_learn_tb;
   int expect_re[MaxBlocks][Slots], expect_im[MaxBlocks][Slots];
   int u_i[MaxTuples], u_q[MaxTuples], yc_i[MaxTuples], yc_q[MaxTuples];
   int z_i[MaxTuples], z_q[MaxTuples];
+  int seen[MaxTuples];
   int errors;
 
   task automatic fail(input string message);
     errors++;
     if (errors < 30) $error("learn tb: %s", message);
+  endtask
+
+  // the next line of the case file that is not blank
+  task automatic next_line(input int fd, output string line);
+    do begin
+      if ($fgets(line, fd) == 0) $fatal(1, "learn tb: case file ends early");
+    end while (line.len() <= 1);
   endtask
 
   task automatic scan(input int got, input int wanted);
@@ -123,9 +131,14 @@ module tdpd_learn_tb;
         n = $fscanf(fd, "%d %d", coef_re[b][s], coef_im[b][s]);
         scan(n, 2);
       end
+      // a seventh field is the observed flag, 1 when it is left out
       for (int i = total; i < total + count[b]; i++) begin
-        n = $fscanf(fd, "%d %d %d %d %d %d", u_i[i], u_q[i], yc_i[i], yc_q[i], z_i[i], z_q[i]);
-        scan(n, 6);
+        string line;
+        next_line(fd, line);
+        seen[i] = 1;
+        n = $sscanf(line, "%d %d %d %d %d %d %d", u_i[i], u_q[i], yc_i[i], yc_q[i], z_i[i],
+                    z_q[i], seen[i]);
+        if (n != 7) scan(n, 6);
       end
       for (int s = 0; s < Slots; s++) begin
         n = $fscanf(fd, "%d %d", expect_re[b][s], expect_im[b][s]);
@@ -202,6 +215,7 @@ module tdpd_learn_tb;
     aligned.yc.q  = 16'(yc_q[at]);
     aligned.z.i   = 16'(z_i[at]);
     aligned.z.q   = 16'(z_q[at]);
+    aligned.observed = (seen[at] != 0);
     aligned.first = (index == stream_first);
     aligned.last  = (index == stream_end - 1);
   end
