@@ -186,7 +186,7 @@ module tdpd_pachar_chk
       if (sample_start) begin
         flag_head_q <= flag_head_q + 1'b1;
       end
-      flag_count_q <= flag_count_q + (take ? 1'b1 : 1'b0) - (sample_start ? 1'b1 : 1'b0);
+      flag_count_q <= flag_count_q + (FlagWidth + 1)'(take) - (FlagWidth + 1)'(sample_start);
       if (round_write) begin
         written_any_q     <= 1'b1;
         written_group_q   <= round_group;

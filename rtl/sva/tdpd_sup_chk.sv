@@ -87,7 +87,7 @@ module tdpd_sup_chk
   logic            result_usable;
 
   assign written = (cap_decimation == '0) ? longint'(cap_length) :
-      longint'(cap_length >> cap_decimation) + 4;
+      (longint'(cap_length) >> cap_decimation) + 4;
   assign power_low = longint'(cap_energy) < longint'(power_floor) * written;
   assign result_usable = cap_usable && !power_low;
 
