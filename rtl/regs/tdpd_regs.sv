@@ -48,7 +48,7 @@ module tdpd_regs
   // Global register map
   // ---------------------------------------------------------------------------
   localparam logic [31:0] IdValue = 32'h5444_5044;
-  localparam logic [31:0] VersionValue = 32'h0001_0001;
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
 
   localparam logic [WinAddrWidth-1:0] RegId = 16'h0000;
   localparam logic [WinAddrWidth-1:0] RegVersion = 16'h0004;

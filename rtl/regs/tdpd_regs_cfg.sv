@@ -57,6 +57,7 @@ module tdpd_regs_cfg
     REG_CAP_LOOP_DELAY         = 16'h0150,
     REG_CAP_OVERRANGE          = 16'h0154,
     REG_CAP_TIMEOUT            = 16'h0158,
+    REG_OBS_DECIMATION         = 16'h015C,
     REG_ALIGN_WINDOW           = 16'h0160,
     REG_ALIGN_QUALITY          = 16'h0164,
     REG_ALIGN_UNIQUE_RATIO     = 16'h0168,
@@ -108,6 +109,9 @@ module tdpd_regs_cfg
   localparam logic signed [EnvDelayWidth-1:0] EnvDelayHigh = EnvDelayWidth'(EnvDelayMax);
   localparam int unsigned SettleWidth = $clog2(EnvSettleEdges);
 
+  // OBS_DECIMATION holds log2 R of R = 1 to 8 in a 3-bit field
+  localparam int unsigned MaxDecimationLog2 = (1 << DecimWidth) - 1;
+
   // the widest field with a range
   localparam int unsigned RangeWidth = EnvDelayWidth;
 
@@ -141,6 +145,7 @@ module tdpd_regs_cfg
     c.cap.loop_delay         = 14'd260;
     c.cap.overrange          = 16'h7FFF;
     c.cap.timeout            = 32'h0010_0000;
+    c.cap.obs_decimation     = '0;
     c.align.window           = 13'd4096;
     c.align.quality          = 16'h2000;
     c.align.unique_ratio     = 8'h40;
@@ -213,6 +218,7 @@ module tdpd_regs_cfg
       REG_CAP_LOOP_DELAY:         r.data = 32'(c.cap.loop_delay);
       REG_CAP_OVERRANGE:          r.data = 32'(c.cap.overrange);
       REG_CAP_TIMEOUT:            r.data = c.cap.timeout;
+      REG_OBS_DECIMATION:         r.data = 32'(c.cap.obs_decimation);
       REG_ALIGN_WINDOW:           r.data = 32'(c.align.window);
       REG_ALIGN_QUALITY:          r.data = 32'(c.align.quality);
       REG_ALIGN_UNIQUE_RATIO:     r.data = 32'(c.align.unique_ratio);
@@ -277,6 +283,7 @@ module tdpd_regs_cfg
       REG_CFR_A_GENERATORS: return w[3:0] >= 4'd1 && w[3:0] <= 4'd8;
       REG_CFR_B_GENERATORS: return w[3:0] >= 4'd1 && w[3:0] <= 4'd8;
       REG_CAP_LENGTH_K:     return w[4:0] >= 5'd1 && w[4:0] <= 5'(CapMaxLengthK);
+      REG_OBS_DECIMATION:   return w[2:0] <= 3'(MaxDecimationLog2);
       REG_ENG_PA_ORDER:     return w[3:0] >= 4'd1 && w[3:0] <= 4'(MaxOrder);
       REG_SUP_MODE:         return w[1:0] <= 2'(MODE_LEARN);
       REG_STAT_CARRIERS:    return w[2:0] <= 3'd4;
@@ -313,6 +320,7 @@ module tdpd_regs_cfg
       REG_CAP_LOOP_DELAY:         n.cap.loop_delay = w[13:0];
       REG_CAP_OVERRANGE:          n.cap.overrange = w[15:0];
       REG_CAP_TIMEOUT:            n.cap.timeout = w;
+      REG_OBS_DECIMATION:         n.cap.obs_decimation = w[DecimWidth-1:0];
       REG_ALIGN_WINDOW:           n.align.window = w[12:0];
       REG_ALIGN_QUALITY:          n.align.quality = w[15:0];
       REG_ALIGN_UNIQUE_RATIO:     n.align.unique_ratio = w[7:0];

@@ -25,7 +25,8 @@ module tdpd_regs_chk
     input win_e                    target,
     input logic                    apply,
     input logic                    drain_req,
-    input logic                    drained
+    input logic                    drained,
+    input logic [  DecimWidth-1:0] obs_decimation
 );
 
   default clocking cb @(posedge clk);
@@ -114,6 +115,30 @@ module tdpd_regs_chk
   assert property (apply |=> !apply [* EnvSettleEdges - 1]);
 
   // ---------------------------------------------------------------------------
+  // Observation decimation
+  // ---------------------------------------------------------------------------
+  localparam logic [ApbAddrWidth-1:0] DecimationShadow = 20'h0015C;
+  localparam logic [ApbAddrWidth-1:0] DecimationActive = 20'h0035C;
+  localparam logic [31:0] MaxDecimation = 32'd3;
+
+  logic decimation_done;
+  logic decimation_low_byte;
+
+  assign decimation_done = psel && penable && pready &&
+      (paddr == DecimationShadow || paddr == DecimationActive);
+  assign decimation_low_byte = pwrite && pstrb[0] && paddr == DecimationShadow;
+
+  a_decimation_at_apply :
+  assert property (!$stable(obs_decimation) |-> apply);
+
+  a_decimation_read_range :
+  assert property (decimation_done && !pwrite && !pslverr |-> prdata <= MaxDecimation);
+
+  a_decimation_refused :
+  assert property (decimation_done && decimation_low_byte && pwdata[2:0] > 3'(MaxDecimation)
+                   |-> pslverr);
+
+  // ---------------------------------------------------------------------------
   // Reset values
   // ---------------------------------------------------------------------------
   a_reset_outputs_low :
@@ -124,23 +149,24 @@ endmodule
 bind tdpd_regs tdpd_regs_chk #(
     .Windows(Windows)
 ) u_regs_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .paddr      (paddr),
-    .pwdata     (pwdata),
-    .pstrb      (pstrb),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .prdata     (prdata),
-    .irq        (irq),
-    .win_req    (req_q),
-    .win_ack    (win_ack[Windows-1:0]),
-    .wait_window(wait_q),
-    .target     (target_q),
-    .apply      (cfg.apply),
-    .drain_req  (cfg.drain_req),
-    .drained    (cfg.drained)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .prdata        (prdata),
+    .irq           (irq),
+    .win_req       (req_q),
+    .win_ack       (win_ack[Windows-1:0]),
+    .wait_window   (wait_q),
+    .target        (target_q),
+    .apply         (cfg.apply),
+    .drain_req     (cfg.drain_req),
+    .drained       (cfg.drained),
+    .obs_decimation(cfg.cfg.cap.obs_decimation)
 );

@@ -134,6 +134,7 @@ module tdpd_regs_tb;
     add(16'h150, 14, 260);
     add(16'h154, 16, 32'h7FFF);
     add(16'h158, 32, 32'h0010_0000);
+    add(16'h15C, 3, 0, 0, 3);
     add(16'h160, 13, 4096);
     add(16'h164, 16, 32'h2000);
     add(16'h168, 8, 32'h40);
@@ -303,7 +304,7 @@ module tdpd_regs_tb;
     penable = 1'b0;
 
     apb(1'b0, 20'h00004, 0, 0, rdata, err, waits);
-    if (waits != 0 || rdata !== 32'h0001_0001 || err) fail("VERSION or its timing");
+    if (waits != 0 || rdata !== 32'h0001_0002 || err) fail("VERSION or its timing");
     rd(20'h00008, 94);
     rd(20'h0000C, 0);
     wr(20'h00000, 32'h1, 1'b1);
@@ -351,6 +352,20 @@ module tdpd_regs_tb;
     wr(20'h00148, 32'hAABB_CCDD, 1'b0, 4'b0101);
     rd(20'h00148, 32'h11BB_33DD);
     note(16'h0148, 32'h11BB_33DD);
+
+    // decimation above 3 is refused and the shadow keeps its value
+    wr(20'h0015C, 32'h1);
+    for (int r = 4; r < 8; r++) begin
+      wr(20'h0015C, 32'(r), 1'b1);
+      rd(20'h0015C, 32'h1);
+    end
+    wr(20'h0015C, 32'h0000_0007, 1'b1, 4'b0001);
+    wr(20'h0015C, 32'h0000_0007, 1'b0, 4'b1110);
+    rd(20'h0015C, 32'h1);
+    rd(20'h0035C, 32'h0);
+    wr(20'h0015C, 32'h3);
+    rd(20'h0015C, 32'h3);
+    note(16'h015C, 32'h3);
   endtask
 
   task automatic test_apply();
@@ -370,6 +385,7 @@ module tdpd_regs_tb;
     repeat (3) @(negedge clk);
     if (!cfg.drain_req) fail("no drain request at the safe point");
     rd(20'h00010, 32'h0000_0407);
+    if (cfg.cfg.cap.obs_decimation !== '0) fail("decimation active before the apply");
     // leaving the safe point as the drain completes withdraws the request
     ctl.safe = 1'b0;
     cfg.drained = 1'b1;
@@ -385,6 +401,8 @@ module tdpd_regs_tb;
     if (!last_structure) fail("order change not flagged as a structure change");
     if (last_cfg.act.order != 4'd7) fail("applied order wrong");
     if (last_cfg.cap.power_low != 32'h11BB_33DD) fail("applied power_low wrong");
+    if (last_cfg.cap.obs_decimation != 2'd3) fail("applied decimation wrong");
+    rd(20'h0035C, 32'h3);
     rd(20'h00010, 32'h0000_0404);
     rd(20'h00300, 7);
     foreach (fields[i]) begin
