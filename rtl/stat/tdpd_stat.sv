@@ -20,9 +20,11 @@ module tdpd_stat
     tdpd_win_if.dev win
 );
 
-  stat_cfg_t config_now;
+  stat_cfg_t                  config_now;
+  logic      [DecimWidth-1:0] decimation_now;
 
-  assign config_now = cfg.cfg.stat;
+  assign config_now     = cfg.cfg.stat;
+  assign decimation_now = cfg.cfg.cap.obs_decimation;
 
   // ---------------------------------------------------------------------------
   // Cycle count and window close
@@ -48,30 +50,39 @@ module tdpd_stat
   // ---------------------------------------------------------------------------
   // Taps, a group that is not valid taken as zeros
   // ---------------------------------------------------------------------------
-  logic   [Taps-1:0] tap_valid;
-  group_t            tap_q         [Taps];
-  logic   [     1:0] hist_select_q;
-  logic   [     1:0] fft_select_q;
-  logic   [     1:0] close_q;
-  logic   [     3:0] window_log2_q [   2];
+  logic   [      Taps-1:0] tap_valid;
+  logic   [      Taps-1:0] tap_valid_q;
+  group_t                  tap_q         [Taps];
+  logic   [           1:0] hist_select_q;
+  logic   [           1:0] fft_select_q;
+  logic   [           1:0] close_q;
+  logic   [           3:0] window_log2_q [   2];
+  logic   [DecimWidth-1:0] hist_scale;
+  logic   [DecimWidth-1:0] hist_scale_q  [   2];
 
   assign tap_valid[TAP_INPUT]  = tx_tap.valid && tx_ready;
   assign tap_valid[TAP_CFR]    = act_tap.valid;
   assign tap_valid[TAP_OUTPUT] = out_tap.valid;
   assign tap_valid[TAP_OBS]    = obs_tap.valid && obs_ready;
 
+  // the histogram tap meter scales a decimated observation to the ADC rate
+  assign hist_scale = (config_now.hist_tap == TAP_OBS) ? decimation_now : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tap_q         <= '{default: '0};
+      tap_valid_q   <= '0;
       hist_select_q <= '0;
       fft_select_q  <= '0;
       close_q       <= '0;
       window_log2_q <= '{default: 4'(MinWindowLog2)};
+      hist_scale_q  <= '{default: '0};
     end else begin
       tap_q[TAP_INPUT]  <= tap_valid[TAP_INPUT] ? tx_tap.data : '0;
       tap_q[TAP_CFR]    <= tap_valid[TAP_CFR] ? act_tap.data : '0;
       tap_q[TAP_OUTPUT] <= tap_valid[TAP_OUTPUT] ? out_tap.data : '0;
       tap_q[TAP_OBS]    <= tap_valid[TAP_OBS] ? obs_tap.data : '0;
+      tap_valid_q       <= tap_valid;
       hist_select_q     <= config_now.hist_tap;
       if (cycle_q[SnapPeriodLog2-1:0] == '0) begin
         fft_select_q <= config_now.fft_tap;
@@ -79,6 +90,8 @@ module tdpd_stat
       close_q          <= {close_q[0], close};
       window_log2_q[0] <= window_log2;
       window_log2_q[1] <= window_log2_q[0];
+      hist_scale_q[0]  <= hist_scale;
+      hist_scale_q[1]  <= hist_scale_q[0];
     end
   end
 
@@ -125,6 +138,7 @@ module tdpd_stat
       .squares    (out_square_q),
       .close      (close_q[1]),
       .window_log2(window_log2_q[1]),
+      .scale_log2 ('0),
       .mean_next  (out_mean_next),
       .mean_load  (out_mean_load),
       .mean       (out_mean)
@@ -136,6 +150,7 @@ module tdpd_stat
       .squares    (hist_square_q),
       .close      (close_q[1]),
       .window_log2(window_log2_q[1]),
+      .scale_log2 (hist_scale_q[1]),
       .mean_next  (hist_mean_next),
       .mean_load  (hist_mean_load),
       .mean       (hist_mean)
@@ -199,8 +214,12 @@ module tdpd_stat
   logic   [HistBinBits-1:0]               read_bin;
 
   group_t                                 fft_group;
+  logic                                   fft_group_valid;
+  logic   [ DecimWidth-1:0]               fft_decimation;
 
-  assign fft_group = tap_q[fft_select_q];
+  assign fft_group       = tap_q[fft_select_q];
+  assign fft_group_valid = tap_valid_q[fft_select_q];
+  assign fft_decimation  = (config_now.fft_tap == TAP_OBS) ? decimation_now : '0;
 
   // a stop and a start in one write start a new run
   always_ff @(posedge clk) begin
@@ -224,6 +243,8 @@ module tdpd_stat
       .running     (running_q),
       .stop        (spec_stop),
       .group       (fft_group),
+      .group_valid (fft_group_valid),
+      .decimation  (fft_decimation),
       .averages    (averages),
       .carriers    (config_now.carriers),
       .carrier_bins(config_now.carrier_bins),

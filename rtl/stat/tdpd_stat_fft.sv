@@ -12,6 +12,8 @@ module tdpd_stat_fft
     input  logic                              running,
     input  logic                              stop,
     input  group_t                            group,
+    input  logic                              group_valid,
+    input  logic   [    DecimWidth-1:0]       decimation,
     input  logic   [               3:0]       averages,
     input  logic   [               2:0]       carriers,
     input  logic   [      Carriers-1:0][15:0] carrier_bins,
@@ -38,6 +40,9 @@ module tdpd_stat_fft
   localparam int unsigned StageSteps = 136;
   localparam int unsigned LastDrain = 11;
   localparam int unsigned FeedDelay = 3;
+  localparam int unsigned BeatCountWidth = SnapAddrWidth + 1;
+  localparam int unsigned PublishWait = PublishEdge - ResultStart - 1;
+  localparam int unsigned PublishWaitWidth = $clog2(PublishWait + 1);
 
   typedef enum logic [2:0] {
     FFT_IDLE    = 3'd0,
@@ -51,21 +56,35 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Run sequence
   // ---------------------------------------------------------------------------
-  logic       snap_start;
-  logic       in_progress;
-  logic       abort;
-  logic [7:0] index_q;
-  logic       first_q;
-  logic       result_pending_q;
-  logic [3:0] run_averages_q;
-  logic [3:0] averages_now;
-  logic       last_now;
+  logic                      snap_start;
+  logic                      in_progress;
+  logic                      abort;
+  logic [               7:0] index_q;
+  logic                      first_q;
+  logic                      result_pending_q;
+  logic [               3:0] run_averages_q;
+  logic [               3:0] averages_now;
+  logic                      last_now;
+  logic                      result_due;
+
+  // Span and schedule shift of the snapshot that starts at this edge
+  logic [SnapPeriodLog2-1:0] span_now;
+  logic [SnapPeriodLog2-1:0] delta_now;
+  logic                      decimated_q;
+  logic [SnapPeriodLog2-1:0] span_q;
+  logic [SnapPeriodLog2-1:0] result_edge_q;
+
+  assign span_now     = SnapPeriodLog2'(SnapWords) << decimation;
+  assign delta_now    = span_now - SnapPeriodLog2'(SnapWords);
 
   assign snap_start   = running && !stop && (offset == '0);
-  assign in_progress  = active && (offset < SnapPeriodLog2'(ResultStart));
+  assign in_progress  = active;
   assign abort        = stop && in_progress;
   assign averages_now = (index_q == '0) ? averages : run_averages_q;
   assign last_now     = (9'(index_q) == (9'(1) << averages_now) - 9'd1);
+
+  // a stop at the last edge in progress discards the run's last snapshot
+  assign result_due   = result_pending_q && (offset == result_edge_q) && !abort;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,13 +96,17 @@ module tdpd_stat_fft
       run_bins         <= '0;
       active           <= 1'b0;
       result_go        <= 1'b0;
-      publish          <= 1'b0;
+      decimated_q      <= 1'b0;
+      span_q           <= SnapPeriodLog2'(SnapWords);
+      result_edge_q    <= SnapPeriodLog2'(ResultStart - 1);
     end else begin
       result_go <= 1'b0;
-      publish   <= 1'b0;
 
       if (snap_start) begin
         active           <= 1'b1;
+        decimated_q      <= (decimation != '0);
+        span_q           <= span_now;
+        result_edge_q    <= SnapPeriodLog2'(ResultStart - 1) + delta_now;
         first_q          <= (index_q == '0);
         run_averages_q   <= averages_now;
         result_pending_q <= last_now;
@@ -101,21 +124,46 @@ module tdpd_stat_fft
         index_q <= '0;
       end
 
-      if (active && offset == SnapPeriodLog2'(ResultStart - 1)) begin
+      if (active && offset == result_edge_q) begin
         active <= 1'b0;
       end
 
-      if (result_pending_q && offset == SnapPeriodLog2'(ResultStart - 1)) begin
-        result_go <= 1'b1;
-      end
-      if (result_pending_q && offset == SnapPeriodLog2'(PublishEdge - 1)) begin
-        publish          <= 1'b1;
+      if (result_due) begin
+        result_go        <= 1'b1;
         result_pending_q <= 1'b0;
       end
     end
   end
 
   assign run_averages = run_averages_q;
+
+  // ---------------------------------------------------------------------------
+  // Publish timer
+  // ---------------------------------------------------------------------------
+  // At R = 8 the publish falls 100 edges into the next snapshot period, so it
+  // is timed from the result pass start and not from the period offset.
+  logic                        publish_wait_q;
+  logic [PublishWaitWidth-1:0] publish_timer_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      publish_wait_q  <= 1'b0;
+      publish_timer_q <= '0;
+      publish         <= 1'b0;
+    end else begin
+      publish <= 1'b0;
+      if (result_due) begin
+        publish_wait_q  <= 1'b1;
+        publish_timer_q <= PublishWaitWidth'(PublishWait);
+      end else if (publish_wait_q) begin
+        publish_timer_q <= publish_timer_q - 1'b1;
+        if (publish_timer_q == '0) begin
+          publish        <= 1'b1;
+          publish_wait_q <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage sequence
@@ -141,7 +189,7 @@ module tdpd_stat_fft
           end
         end
         FFT_CAPTURE: begin
-          if (offset == SnapPeriodLog2'(SnapWords)) begin
+          if (offset == span_q) begin
             state_q <= FFT_STAGE0;
             step_q  <= '0;
           end
@@ -189,22 +237,43 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Snapshot buffer
   // ---------------------------------------------------------------------------
-  logic                       snap_ce;
-  logic                       snap_we;
-  logic   [SnapAddrWidth-1:0] snap_addr;
-  group_t                     snap_rdata;
-  logic   [              6:0] step0;
+  logic                        snap_ce;
+  logic                        snap_we;
+  logic   [ SnapAddrWidth-1:0] snap_addr;
+  group_t                      snap_rdata;
+  logic   [               6:0] step0;
+  logic                        snap_take;
+  logic   [BeatCountWidth-1:0] beats_q;
+  logic   [     SnapWords-1:0] filled_q;
+  logic                        filled_read_q;
 
   assign step0 = step_q[6:0];
+
+  // A decimated snapshot takes only valid beats, the first SnapWords of its span
+  assign snap_take = (state_q == FFT_CAPTURE) && !beats_q[SnapAddrWidth] &&
+      (!decimated_q || group_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_q  <= '0;
+      filled_q <= '0;
+    end else if (snap_start) begin
+      beats_q  <= '0;
+      filled_q <= '0;
+    end else if (snap_take) begin
+      beats_q                              <= beats_q + 1'b1;
+      filled_q[beats_q[SnapAddrWidth-1:0]] <= 1'b1;
+    end
+  end
 
   always_comb begin
     snap_ce   = 1'b0;
     snap_we   = 1'b0;
     snap_addr = '0;
-    if (state_q == FFT_CAPTURE) begin
+    if (snap_take) begin
       snap_ce   = 1'b1;
       snap_we   = 1'b1;
-      snap_addr = SnapAddrWidth'(offset - 1'b1);
+      snap_addr = beats_q[SnapAddrWidth-1:0];
     end else if (state_q == FFT_STAGE0 && step_q < StepWidth'(FftHalf) && !step0[1]) begin
       snap_ce   = 1'b1;
       snap_addr = {step0[0], step0[6:2]};
@@ -226,17 +295,25 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // First stage feed
   // ---------------------------------------------------------------------------
+  // Words of beats that did not arrive in a decimated span read as zero.
   group_t low_q;
   group_t group_low_q;
   group_t group_high_q;
+  group_t snap_word;
+
+  always_ff @(posedge clk) begin
+    filled_read_q <= filled_q[snap_addr];
+  end
+
+  assign snap_word = filled_read_q ? snap_rdata : '0;
 
   always_ff @(posedge clk) begin
     if (state_q == FFT_STAGE0 && step0[1:0] == 2'd1) begin
-      low_q <= snap_rdata;
+      low_q <= snap_word;
     end
     if (state_q == FFT_STAGE0 && step0[1:0] == 2'd2) begin
       group_low_q  <= low_q;
-      group_high_q <= snap_rdata;
+      group_high_q <= snap_word;
     end
   end
 

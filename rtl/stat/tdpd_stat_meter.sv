@@ -6,26 +6,35 @@ module tdpd_stat_meter
   import tdpd_pkg::*;
   import tdpd_stat_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic [2*Lanes-1:0][SquareWidth-1:0] squares,
-    input  logic                                close,
-    input  logic [        3:0]                  window_log2,
-    output logic [       31:0]                  mean_next,
-    output logic                                mean_load,
-    output logic [       31:0]                  mean
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [   2*Lanes-1:0][SquareWidth-1:0] squares,
+    input  logic                                   close,
+    input  logic [           3:0]                  window_log2,
+    input  logic [DecimWidth-1:0]                  scale_log2,
+    output logic [          31:0]                  mean_next,
+    output logic                                   mean_load,
+    output logic [          31:0]                  mean
 );
 
-  logic       close_q;
-  logic [3:0] shift_q;
+  // The sum is widened by ScaleBits zeros below, so a mean scaled up by 2^r
+  // is a right shift by k + ScaleBits - r, never a left shift.
+  localparam int unsigned ScaleBits = (1 << DecimWidth) - 1;
+  localparam int unsigned ShiftWidth = 5;
+
+  logic                  close_q;
+  logic [ShiftWidth-1:0] shift_q;
+  logic [           3:0] window_shift;
+
+  assign window_shift = (window_log2 < 4'(MinWindowLog2)) ? 4'(MinWindowLog2) : window_log2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       close_q <= 1'b0;
-      shift_q <= 4'(MinWindowLog2);
+      shift_q <= ShiftWidth'(MinWindowLog2 + ScaleBits);
     end else begin
       close_q <= close;
-      shift_q <= (window_log2 < 4'(MinWindowLog2)) ? 4'(MinWindowLog2) : window_log2;
+      shift_q <= ShiftWidth'(window_shift) + ShiftWidth'(ScaleBits) - ShiftWidth'(scale_log2);
     end
   end
 
@@ -56,12 +65,12 @@ module tdpd_stat_meter
     end
   end
 
-  logic [MeterWidth-1:0] window_mean;
+  logic [MeterWidth+ScaleBits-1:0] window_mean;
 
   // A window stretched by an apply that lowers k can exceed 32 bits
   assign window_sum  = {high_q + HighWidth'(carry_q), low_q};
-  assign window_mean = window_sum >> shift_q;
-  assign mean_next   = (|window_mean[MeterWidth-1:32]) ? '1 : window_mean[31:0];
+  assign window_mean = {window_sum, ScaleBits'(0)} >> shift_q;
+  assign mean_next   = (|window_mean[MeterWidth+ScaleBits-1:32]) ? '1 : window_mean[31:0];
   assign mean_load   = close_q;
 
   always_ff @(posedge clk) begin
