@@ -21,6 +21,15 @@ module tdpd_stat_chk
     input logic        [               3:0]                 window_log2,
     input logic        [              31:0]                 trip_level,
     input logic        [SnapPeriodLog2-1:0]                 offset,
+    input logic        [               1:0]                 fft_tap,
+    input logic        [    DecimWidth-1:0]                 obs_decimation,
+    input logic                                             obs_valid,
+    input group_t                                           obs_group,
+    input logic                                             snap_start,
+    input logic                                             snap_abort,
+    input logic                                             snap_we,
+    input logic        [               5:0]                 snap_addr,
+    input group_t                                           snap_wdata,
     input logic        [               2:0]                 fft_state,
     input logic                                             fft_active,
     input logic                                             result_go,
@@ -170,17 +179,99 @@ module tdpd_stat_chk
   // ---------------------------------------------------------------------------
   // Spectrum schedule: the engine is idle when a snapshot can start
   // ---------------------------------------------------------------------------
+  localparam int unsigned BeatWidth = $clog2(SnapWords) + 1;
+
+  logic                      decimated_start;
+  logic [SnapPeriodLog2-1:0] span_now;
+  logic [SnapPeriodLog2-1:0] delta_q;
+
+  assign decimated_start = snap_start && fft_tap == TAP_OBS && obs_decimation != '0;
+  assign span_now = decimated_start ? SnapPeriodLog2'(SnapWords) << obs_decimation :
+      SnapPeriodLog2'(SnapWords);
+
+  // every edge after the groups moves by 64 (R - 1) on a decimated snapshot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delta_q <= '0;
+    end else if (snap_start) begin
+      delta_q <= span_now - SnapPeriodLog2'(SnapWords);
+    end
+  end
+
   a_engine_idle_at_start :
   assert property (offset == '0 |-> fft_state == '0);
 
   a_done_before_result :
-  assert property (offset == SnapPeriodLog2'(ResultStart) |-> fft_state == '0 && !fft_active);
+  assert property (offset == SnapPeriodLog2'(ResultStart) + delta_q |->
+                   fft_state == '0 && !fft_active);
 
   a_snapshot_bound :
-  assert property (acc_write |-> offset <= SnapPeriodLog2'(SnapshotDone));
+  assert property (acc_write |-> offset <= SnapPeriodLog2'(SnapshotDone) + delta_q);
 
   a_snapshot_last_write :
-  assert property (fft_active && offset == SnapPeriodLog2'(SnapshotDone) |-> acc_write);
+  assert property (fft_active && offset == SnapPeriodLog2'(SnapshotDone) + delta_q |-> acc_write);
+
+  // ---------------------------------------------------------------------------
+  // Observation snapshot at R > 1: the first 64 valid beats of the span
+  // ---------------------------------------------------------------------------
+  logic                        span_q;
+  logic   [SnapPeriodLog2-1:0] span_left_q;
+  logic                        span_sample;
+  logic                        beat_take;
+  logic   [     BeatWidth-1:0] beats;
+  logic   [     BeatWidth-1:0] beats_q;
+  logic   [     BeatWidth-1:0] writes_q;
+  logic                        due_q;
+  group_t                      due_group_q;
+
+  assign span_sample = decimated_start || (span_q && span_left_q != '0);
+  assign beats       = decimated_start ? '0 : beats_q;
+  assign beat_take   = span_sample && obs_valid && beats < BeatWidth'(SnapWords);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_q      <= 1'b0;
+      span_left_q <= '0;
+      beats_q     <= '0;
+      writes_q    <= '0;
+      due_q       <= 1'b0;
+      due_group_q <= '0;
+    end else begin
+      due_q       <= beat_take;
+      due_group_q <= obs_group;
+      beats_q     <= beats + BeatWidth'(beat_take);
+      if (decimated_start) begin
+        span_q      <= 1'b1;
+        span_left_q <= span_now - 1'b1;
+        writes_q    <= '0;
+      end else if (span_q) begin
+        writes_q <= writes_q + BeatWidth'(snap_we);
+        if (span_left_q == '0 || snap_abort) begin
+          span_q <= 1'b0;
+        end else begin
+          span_left_q <= span_left_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // each write is the next valid beat, written one edge after it was sampled
+  a_obs_write_is_beat :
+  assert property (span_q && snap_we |->
+                   due_q && snap_wdata == due_group_q && 6'(writes_q) == snap_addr);
+
+  a_obs_beat_written :
+  assert property (span_q && due_q && !snap_abort |-> snap_we);
+
+  a_obs_span_count :
+  assert property (span_q && span_left_q == '0 && !snap_abort |->
+                   writes_q + BeatWidth'(snap_we) == beats_q);
+
+  c_obs_span_full :
+  cover property (span_q && span_left_q == '0 && beats_q == BeatWidth'(SnapWords));
+
+  c_obs_span_short :
+  cover property (span_q && span_left_q == '0 && beats_q < BeatWidth'(SnapWords));
 
   a_pass_before_publish :
   assert property (publish |-> !pass_busy);
@@ -263,6 +354,15 @@ bind tdpd_stat tdpd_stat_chk u_stat_chk (
     .window_log2      (config_now.power_window_log2),
     .trip_level       (config_now.trip_level),
     .offset           (cycle_q[tdpd_stat_pkg::SnapPeriodLog2-1:0]),
+    .fft_tap          (config_now.fft_tap),
+    .obs_decimation   (cfg.cfg.cap.obs_decimation),
+    .obs_valid        (obs_tap.valid && obs_ready),
+    .obs_group        (obs_tap.data),
+    .snap_start       (u_fft.snap_start),
+    .snap_abort       (u_fft.abort),
+    .snap_we          (u_fft.snap_we),
+    .snap_addr        (u_fft.snap_addr),
+    .snap_wdata       (u_fft.group),
     .fft_state        (u_fft.state_q),
     .fft_active       (u_fft.active),
     .result_go        (result_go),
