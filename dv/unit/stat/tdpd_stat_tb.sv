@@ -182,7 +182,9 @@ module tdpd_stat_tb;
     logic              err;
     int                n[4];
     stat_cfg_t         stat;
-    logic       [31:0] field   [9];
+    logic       [31:0] field   [10];
+    string             line;
+    int                fields;
 
     win.req   = 1'b0;
     win.write = 1'b0;
@@ -228,9 +230,15 @@ module tdpd_stat_tb;
           rst_n <= 1'b1;
           next_cycle();
         end
+        // the tenth field, OBS_DECIMATION, is 0 when a case leaves it out
         "cfg": begin
-          args(op, $fscanf(op_file, "%h %h %h %h %h %h %h %h %h\n", field[0], field[1], field[2],
-                           field[3], field[4], field[5], field[6], field[7], field[8]), 9);
+          if ($fgets(line, op_file) == 0) $fatal(1, "operation cfg at %0d: no fields", now);
+          field[9] = '0;
+          fields = $sscanf(line, "%h %h %h %h %h %h %h %h %h %h", field[0], field[1], field[2],
+                           field[3], field[4], field[5], field[6], field[7], field[8], field[9]);
+          if (fields != 9 && fields != 10) begin
+            $fatal(1, "operation cfg at %0d: %0d fields read", now, fields);
+          end
           stat.power_window_log2 = field[0][3:0];
           stat.trip_level        = field[1];
           stat.fft_tap           = field[2][1:0];
@@ -238,6 +246,7 @@ module tdpd_stat_tb;
           stat.carriers          = field[4][2:0];
           for (int c = 0; c < 4; c++) stat.carrier_bins[c] = field[5+c][15:0];
           cfg_bus.cfg.stat = stat;
+          cfg_bus.cfg.cap.obs_decimation = field[9][DecimWidth-1:0];
         end
         "clear_trip": begin
           trip.clear = 1'b1;
