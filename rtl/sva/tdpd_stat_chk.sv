@@ -179,7 +179,7 @@ module tdpd_stat_chk
   // ---------------------------------------------------------------------------
   // Spectrum schedule: the engine is idle when a snapshot can start
   // ---------------------------------------------------------------------------
-  localparam int unsigned BeatWidth = $clog2(SnapWords) + 1;
+  localparam int unsigned BeatCountWidth = $clog2(SnapWords) + 1;
 
   logic                      decimated_start;
   logic [SnapPeriodLog2-1:0] span_now;
@@ -218,15 +218,15 @@ module tdpd_stat_chk
   logic   [SnapPeriodLog2-1:0] span_left_q;
   logic                        span_sample;
   logic                        beat_take;
-  logic   [     BeatWidth-1:0] beats;
-  logic   [     BeatWidth-1:0] beats_q;
-  logic   [     BeatWidth-1:0] writes_q;
+  logic   [BeatCountWidth-1:0] beats;
+  logic   [BeatCountWidth-1:0] beats_q;
+  logic   [BeatCountWidth-1:0] writes_q;
   logic                        due_q;
   group_t                      due_group_q;
 
   assign span_sample = decimated_start || (span_q && span_left_q != '0);
   assign beats       = decimated_start ? '0 : beats_q;
-  assign beat_take   = span_sample && obs_valid && beats < BeatWidth'(SnapWords);
+  assign beat_take   = span_sample && obs_valid && beats < BeatCountWidth'(SnapWords);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -239,13 +239,13 @@ module tdpd_stat_chk
     end else begin
       due_q       <= beat_take;
       due_group_q <= obs_group;
-      beats_q     <= beats + BeatWidth'(beat_take);
+      beats_q     <= beats + BeatCountWidth'(beat_take);
       if (decimated_start) begin
         span_q      <= 1'b1;
         span_left_q <= span_now - 1'b1;
         writes_q    <= '0;
       end else if (span_q) begin
-        writes_q <= writes_q + BeatWidth'(snap_we);
+        writes_q <= writes_q + BeatCountWidth'(snap_we);
         if (span_left_q == '0 || snap_abort) begin
           span_q <= 1'b0;
         end else begin
@@ -265,13 +265,13 @@ module tdpd_stat_chk
 
   a_obs_span_count :
   assert property (span_q && span_left_q == '0 && !snap_abort |->
-                   writes_q + BeatWidth'(snap_we) == beats_q);
+                   writes_q + BeatCountWidth'(snap_we) == beats_q);
 
   c_obs_span_full :
-  cover property (span_q && span_left_q == '0 && beats_q == BeatWidth'(SnapWords));
+  cover property (span_q && span_left_q == '0 && beats_q == BeatCountWidth'(SnapWords));
 
   c_obs_span_short :
-  cover property (span_q && span_left_q == '0 && beats_q < BeatWidth'(SnapWords));
+  cover property (span_q && span_left_q == '0 && beats_q < BeatCountWidth'(SnapWords));
 
   a_pass_before_publish :
   assert property (publish |-> !pass_busy);
