@@ -491,12 +491,183 @@ def scenario_reset(rng, length=24000):
     return streams, s, s.free + 20
 
 
+# -----------------------------------------------------------------------------
+# Decimated observation
+# -----------------------------------------------------------------------------
+def decimated(config, r):
+    """The configuration with OBS_DECIMATION set to r."""
+    if not hasattr(config, "decimation"):
+        raise SystemExit("the statistics model has no OBS_DECIMATION field")
+    config = config.copy()
+    config.decimation = r
+    return config
+
+
+def obs_stream(rng, streams, length, r, phase, bands, level, drops=()):
+    """An ADC stream at one beat in 2^r from cycle phase, with the beats of the
+    cycles in drops left out. Cycles without a beat carry large noise, which
+    must never reach a result."""
+    valid = np.zeros(length, dtype=np.int64)
+    valid[phase::1 << r] = 1
+    for cycle in drops:
+        valid[cycle] = 0
+    beats = np.nonzero(valid)[0]
+    adc = carrier_signal(rng, 4 * len(beats), bands, level, 4.0).reshape(len(beats), 4)
+    data = noise(rng, 4 * length, 20000).reshape(length, 4)
+    data[beats] = adc
+    streams.set(3, 0, data.reshape(-1), valid)
+    return valid
+
+
+def read_run(s, rng, last, delta, bins=24):
+    """Reads around the publish of a run whose last snapshot starts at last."""
+    publish = last + PUBLISH + delta
+    s.read(max(s.free, last + RESULT_START + delta + 10), SPECTRUM + 4 * 12, busy=260)
+    s.read(max(s.free, publish - 2), SPECTRUM_COUNT)
+    s.read(max(s.free, publish + 2), SPECTRUM_COUNT)
+    for c in range(4):
+        s.read(s.free, CARRIER + 4 * c)
+        s.read(s.free, RESULT_HIGH)
+    s.read(s.free, OOB)
+    s.read(s.free, RESULT_HIGH)
+    s.read(s.free, STATUS)
+    picks = range(256) if bins >= 256 else rng.choice(256, bins, replace=False)
+    for k in picks:
+        s.read(s.free, SPECTRUM + 4 * int(k), busy=4)
+    s.check_events(s.free)
+
+
+def next_snapshot(t, rel):
+    """Stream time of the first snapshot start edge after time t."""
+    return (t - rel) // SNAP_PERIOD * SNAP_PERIOD + SNAP_PERIOD + rel
+
+
+def hist_run(s, rel, cfg, run_cycles, bins):
+    """One histogram run on the configured tap, read out when stopped."""
+    s.cfg(s.free, cfg)
+    s.write(s.free, CONTROL, HIST_START)
+    s.read(s.free + (1 << max(cfg.k - 2, 0)) + 20, STATUS)
+    s.read(s.free, HIST_REFERENCE)
+    s.read(s.free + run_cycles, HIST_TOTAL)
+    s.write(s.free, CONTROL, HIST_STOP)
+    s.read(s.free, HIST_TOTAL, busy=12)
+    for b in bins:
+        s.read(s.free, HIST + 4 * int(b), busy=12)
+    s.check_events(s.free)
+
+
+def scenario_obs(rng, r, length=52000):
+    """Spectrum and histogram of the observation tap at R = 2^r."""
+    streams = Streams(length)
+    delta = 64 * ((1 << r) - 1)
+    obs_stream(rng, streams, length, r, int(rng.integers(0, 1 << r)),
+               [(20, 40), (200, 215)], 5000)
+    streams.set(2, 0, carrier_signal(rng, 4 * length, [(240, 16)], 6000))
+    s = Schedule()
+    s.reset(0, 4)
+    rel = 4
+    cfg = decimated(Config(k=9, fft_tap=3, hist_tap=3, carriers=2,
+                           bins=[(40 << 8) | 20, (215 << 8) | 200, 0, 0]), r)
+    s.cfg(rel, cfg)
+    s.write(rel + 2, AVERAGES, 0)
+    s.write(rel + 6, CONTROL, SPEC_START)
+    first = rel + SNAP_PERIOD
+    # runs of one, two and four snapshots, then one
+    averages = [0, 1, 2, 0]
+    for number in range(3):
+        s.write(max(s.free, first + 50), AVERAGES, averages[number + 1])
+        last = first + ((1 << averages[number]) - 1) * SNAP_PERIOD
+        read_run(s, rng, last, delta, bins=256 if number == 1 else 24)
+        first = last + SNAP_PERIOD
+    # a stop just before the moved end of a snapshot discards it
+    s.write(first + RESULT_START + delta - 20, CONTROL, SPEC_STOP)
+    s.read(first + PUBLISH + delta + 4, SPECTRUM_COUNT)
+    s.read(s.free, CARRIER)
+    s.read(s.free, STATUS)
+    # a stop just after it still publishes
+    first = next_snapshot(s.free + 600, rel)
+    s.write(first - 500, CONTROL, SPEC_START)
+    s.write(first + RESULT_START + delta + 20, CONTROL, SPEC_STOP)
+    s.read(first + PUBLISH + delta - 1, SPECTRUM_COUNT)
+    s.read(first + PUBLISH + delta + 3, SPECTRUM_COUNT)
+    s.read(s.free, OOB)
+    s.check_events(s.free)
+    # histogram and its reference per ADC sample
+    hist_run(s, rel, decimated(Config(k=9, hist_tap=3), r), 3000, rng.choice(256, 48,
+                                                                              replace=False))
+    hist_run(s, rel, decimated(Config(k=r + 1, hist_tap=3), r), 500, range(0, 256, 9))
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+def scenario_obs_missing(rng, length=30000):
+    """Beats missing inside snapshot spans at R = 4."""
+    r = 2
+    rel = 4
+    delta = 64 * ((1 << r) - 1)
+    streams = Streams(length)
+    first = rel + SNAP_PERIOD
+    # one beat early in the first span, the last two of the second, one outside a span
+    drops = [first + 41, first + SNAP_PERIOD + 249, first + SNAP_PERIOD + 253,
+             first + 2 * SNAP_PERIOD + 901]
+    obs_stream(rng, streams, length, r, 1, [(60, 90)], 6000, drops)
+    s = Schedule()
+    s.reset(0, 4)
+    cfg = decimated(Config(k=8, fft_tap=3, hist_tap=3, carriers=1, bins=[(90 << 8) | 60, 0, 0,
+                                                                         0]), r)
+    s.cfg(rel, cfg)
+    s.write(rel + 2, AVERAGES, 0)
+    s.write(rel + 6, CONTROL, SPEC_START)
+    for number in range(3):
+        read_run(s, rng, first, delta, bins=256 if number < 2 else 24)
+        first += SNAP_PERIOD
+    s.write(s.free, CONTROL, SPEC_STOP)
+    hist_run(s, rel, decimated(Config(k=8, hist_tap=3), r), 2000, range(0, 256, 5))
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
+def scenario_taps_r4(rng, r=2, length=26000):
+    """Taps 0 to 2 with OBS_DECIMATION at 2, the same as at R = 1."""
+    streams = Streams(length)
+    streams.set(0, 0, carrier_signal(rng, 4 * length, [(10, 30)], 4000, 2.0),
+                gaps(rng, length, 0.01))
+    streams.set(1, 0, carrier_signal(rng, 4 * length, [(100, 130)], 5000, 2.0))
+    streams.set(2, 0, carrier_signal(rng, 4 * length, [(240, 16)], 6000, 3.0),
+                gaps(rng, length, 0.002))
+    obs_stream(rng, streams, length, 2, 3, [(20, 40)], 5000)
+    s = Schedule()
+    s.reset(0, 4)
+    rel = 4
+    s.cfg(rel, decimated(Config(k=9), r))
+    s.write(rel + 2, AVERAGES, 0)
+    first = rel + SNAP_PERIOD
+    bins = [(30 << 8) | 10, (130 << 8) | 100, (16 << 8) | 240, 0]
+    for tap in range(3):
+        s.cfg(max(s.free, first - 300), decimated(Config(k=9, fft_tap=tap, carriers=3,
+                                                         bins=bins), r))
+        if tap == 0:
+            s.write(s.free, CONTROL, SPEC_START)
+        read_run(s, rng, first, 0, bins=256 if tap == 2 else 32)
+        first = next_snapshot(s.free + 300, rel)
+    s.write(s.free, CONTROL, SPEC_STOP)
+    for tap in range(3):
+        hist_run(s, rel, decimated(Config(k=9, hist_tap=tap), r), 1500, range(0, 256, 7))
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
 SCENARIOS = {
     "spectrum": scenario_spectrum,
     "meter": scenario_meter,
     "hist": scenario_hist,
     "counters": scenario_counters,
     "reset": scenario_reset,
+    "obs_r2": lambda rng: scenario_obs(rng, 1),
+    "obs_r4": lambda rng: scenario_obs(rng, 2),
+    "obs_r8": lambda rng: scenario_obs(rng, 3),
+    "obs_missing": scenario_obs_missing,
+    "taps_r4": scenario_taps_r4,
 }
 
 
@@ -509,6 +680,14 @@ def main():
     rng = np.random.default_rng(args.seed)
     streams, schedule, length = SCENARIOS[args.scenario](rng)
     run_model(streams, schedule, length)
+    # taps 0 to 2 must read the same as with OBS_DECIMATION at 0
+    if args.scenario == "taps_r4":
+        streams_r1, schedule_r1, length_r1 = scenario_taps_r4(np.random.default_rng(args.seed), 0)
+        run_model(streams_r1, schedule_r1, length_r1)
+        differ = [op.t for op, op_r1 in zip(schedule.ops, schedule_r1.ops)
+                  if op.value != op_r1.value]
+        if length_r1 != length or len(schedule_r1.ops) != len(schedule.ops) or differ:
+            sys.exit(f"taps_r4: the model differs from R = 1 at {differ[:8]}")
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     write_streams(streams, out / "stream.txt")
