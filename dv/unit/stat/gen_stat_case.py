@@ -657,6 +657,32 @@ def scenario_taps_r4(rng, r=2, length=26000):
     return streams, s, s.free + 20
 
 
+def scenario_stop_edge(rng, length=16000):
+    """Stops at the last edge of a snapshot in progress and at the edge after."""
+    streams = Streams(length)
+    streams.set(2, 0, carrier_signal(rng, 4 * length, [(240, 16)], 6000, 3.0))
+    s = Schedule()
+    s.reset(0, 4)
+    rel = 4
+    s.cfg(rel, Config(k=9, fft_tap=2, carriers=1, bins=[(16 << 8) | 240, 0, 0, 0]))
+    s.write(rel + 2, AVERAGES, 0)
+    first = rel + SNAP_PERIOD
+    for number, after in enumerate([RESULT_START - 1, RESULT_START, RESULT_START - 1]):
+        s.write(first - 500, CONTROL, SPEC_START)
+        s.write(first + after, CONTROL, SPEC_STOP)
+        # a discarded snapshot leaves no result pass, so bin reads do not wait
+        s.read(s.free + 4, SPECTRUM + 4 * 3, busy=4)
+        s.read(first + PUBLISH + 4, SPECTRUM_COUNT)
+        s.read(s.free, CARRIER)
+        s.read(s.free, STATUS)
+        for k in rng.choice(256, 16, replace=False):
+            s.read(s.free, SPECTRUM + 4 * int(k), busy=4)
+        s.check_events(s.free)
+        first = next_snapshot(s.free + 600, rel)
+    s.end(s.free + 10)
+    return streams, s, s.free + 20
+
+
 SCENARIOS = {
     "spectrum": scenario_spectrum,
     "meter": scenario_meter,
@@ -668,6 +694,7 @@ SCENARIOS = {
     "obs_r8": lambda rng: scenario_obs(rng, 3),
     "obs_missing": scenario_obs_missing,
     "taps_r4": scenario_taps_r4,
+    "stop_edge": scenario_stop_edge,
 }
 
 
