@@ -20,6 +20,7 @@ from tdpd_model.emulate import synthetic_dump, write_dump  # noqa: E402
 
 import selftest_env  # noqa: E402
 import selftest_obs  # noqa: E402
+import selftest_subnyquist  # noqa: E402
 
 failures = []
 
@@ -388,6 +389,7 @@ def main():
     cfr_post_check(rng)
     selftest_env.run(check)
     selftest_obs.run(check)
+    selftest_subnyquist.run(check)
     print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
     return 1 if failures else 0
 
