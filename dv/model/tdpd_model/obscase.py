@@ -235,20 +235,21 @@ class ObsCase:
         # block output at the reset configuration equals its gap-zeroed input
         y_flat = data.ravel()
         obs_data = np.zeros((lines, LANES), complex)
+        obs_valid = np.ones(lines, bool)
         for index, segment in enumerate(self.segments):
             first = self.switches[index]
             last = self.switches[index + 1] if index + 1 < len(self.switches) else lines
-            part = obs.obs_stream_from_y(y_flat, segment.settings, lines)
+            link, part = obs.obs_beats_from_y(y_flat, segment.settings, lines)
             obs_data[first:last] = part[first:last]
+            obs_valid[first:last] = link[first:last]
         self.adc = [(0, decimation, obs_phase)] + sorted(adc_changes)
-        obs_valid = np.ones(lines, bool)
         if any(r for _, r, _ in self.adc):
             assert self.obs_mode == "file", "a decimated observation needs the observation file"
             flat = obs_data.ravel()
             for index, (first, r, phase) in enumerate(self.adc):
                 last = self.adc[index + 1][0] if index + 1 < len(self.adc) else lines
                 beat_valid, beats = capture.adc_beats(flat, r, phase, lines)
-                obs_valid[first:last] = beat_valid[first:last]
+                obs_valid[first:last] &= beat_valid[first:last]
                 obs_data[first:last] = beats[first:last]
         for first, count in self.obs_gaps:
             obs_valid[first:first + count] = False
