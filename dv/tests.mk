@@ -89,6 +89,13 @@ unit_align_hold_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/
 unit_align_hold_ARGS  := +CASES=$(TEST_DIR)/unit_align_hold/cases
 UNIT_TESTS += unit_align_hold
 
+# correlations and streams at R = 2, 4 and 8
+unit_align_decim_FILES := dv/unit/align/files.f
+unit_align_decim_TOP   := tdpd_align_tb
+unit_align_decim_PREP  := $(PYTHON) dv/unit/align/gen_cases.py --out $(TEST_DIR)/unit_align_decim/cases --decimated
+unit_align_decim_ARGS  := +CASES=$(TEST_DIR)/unit_align_decim/cases
+UNIT_TESTS += unit_align_decim
+
 # random neighbour sets through the refinement alone, step limit and saturation included
 unit_align_balance_FILES := dv/unit/align/refine_files.f
 unit_align_balance_TOP   := tdpd_align_refine_tb
@@ -201,7 +208,8 @@ unit_cap_macros_ARGS  := +define+TDPD_ASAP7_MACROS
 
 UNIT_TESTS += unit_cap unit_cap_macros
 
-PACHAR_CASES := sweep throughput stream stop saturate corners
+PACHAR_CASES := sweep throughput stream stop saturate corners observed4 observed8 \
+                observed_random
 define pachar_case
 unit_pachar_$(1)_FILES := dv/unit/pachar/tdpd_pachar_tb.f
 unit_pachar_$(1)_TOP   := tdpd_pachar_tb
@@ -212,7 +220,7 @@ $(foreach c,$(PACHAR_CASES),$(eval $(call pachar_case,$(c))))
 UNIT_TESTS += $(PACHAR_CASES:%=unit_pachar_%)
 
 LEARN_CASES := small basic cross order13 full saturate keep reset_model steps refuse stop \
-               stop_writeback random clamps
+               stop_writeback random clamps observed4 observed8 observed_random
 define learn_case
 unit_learn_$(1)_FILES := dv/unit/learn/tdpd_learn_tb.f
 unit_learn_$(1)_TOP   := tdpd_learn_tb
@@ -227,7 +235,7 @@ unit_learn_full_ARGS    += +MAX_PERIOD=48
 unit_learn_order13_ARGS += +MAX_PERIOD=24
 
 # statistics unit against its cycle model, each from a random start state
-STAT_CASES := spectrum meter hist counters reset
+STAT_CASES := spectrum meter hist counters reset stop_edge obs_r2 obs_r4 obs_r8 obs_missing taps_r4
 define stat_case
 unit_stat_$(1)_FILES  := dv/unit/stat/tdpd_stat_tb.f
 unit_stat_$(1)_TOP    := tdpd_stat_tb

@@ -249,7 +249,7 @@ class ObsCase:
             for index, (first, r, phase) in enumerate(self.adc):
                 last = self.adc[index + 1][0] if index + 1 < len(self.adc) else lines
                 beat_valid, beats = capture.adc_beats(flat, r, phase, lines)
-                obs_valid[first:last] = beat_valid[first:last]
+                obs_valid[first:last] &= beat_valid[first:last]
                 obs_data[first:last] = beats[first:last]
         for first, count in self.obs_gaps:
             obs_valid[first:first + count] = False
