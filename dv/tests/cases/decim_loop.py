@@ -329,7 +329,7 @@ def build_apply(name, seed, drain=False):
     if drain:
         case.comment("apply during a learning pass, which suppresses its commit")
         case.poll(SUP_STATUS, STATE_LEARN_PASS << STATE_SHIFT, STATE_MASK, 2 * timing.bound)
-        for counter in DROP_COUNTS:
+        for counter in DROP_COUNTS + CANCEL_COUNTS:
             case.write(counter, 0)
     case.comment("R = 4 into the shadow, the steps of R = 1 kept")
     case.write(regmap.OBS_DECIMATION, R4)
