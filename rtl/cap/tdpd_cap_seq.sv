@@ -135,14 +135,14 @@ module tdpd_cap_seq
   localparam int unsigned EarlyWidth = $clog2(EarlyBeats);
   localparam int unsigned LeadWidth = (1 << DecimWidth) - 1;
 
-  logic   [EarlyBeats-1:0] early_valid_q;
+  logic   [EarlyBeats-2:0] early_valid_q;
   group_t                  early_beat_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_valid_q <= '0;
     end else begin
-      early_valid_q <= {early_valid_q[EarlyBeats-2:0], obs_valid_q2};
+      early_valid_q <= early_next[EarlyBeats-2:0];
     end
   end
 
@@ -157,11 +157,10 @@ module tdpd_cap_seq
   // ---------------------------------------------------------------------------
   logic                    decimated;
   logic [  PhaseWidth-1:0] rate;
-  logic [  PhaseWidth-1:0] window_first;
+  logic [  EarlyBeats-1:0] early_next;
+  logic [  EarlyBeats-1:0] early_hits_next;
   logic [  PhaseWidth-1:0] last_beat;
   logic                    decimated_run;
-  logic                    first_cycle;
-  logic [  EarlyBeats-1:0] early_hits;
   logic                    early_found;
   logic                    early_extra;
   logic [  EarlyWidth-1:0] early_index;
@@ -177,6 +176,9 @@ module tdpd_cap_seq
   logic                    first_take;
   logic [  PhaseWidth-1:0] first_phase;
 
+  logic [  PhaseWidth-1:0] window_first_q;
+  logic [  EarlyBeats-1:0] early_hits_q;
+  logic                    early_found_q;
   logic                    found_q;
   logic                    complete_q;
   logic [CapWordWidth-1:0] beat_index_q;
@@ -186,29 +188,47 @@ module tdpd_cap_seq
 
   assign decimated     = decimation != '0;
   assign rate          = PhaseWidth'(1) << decimation;
-  assign window_first  = obs_first + 1'b1 - rate;
   assign last_beat     = words >> decimation;
   assign decimated_run = running && decimated;
-  assign first_cycle   = decimated_run && phase_q == PhaseWidth'(FirstPhase);
+  assign early_next    = {early_valid_q, obs_valid_q2};
 
+  // The window start and the early hits are decoded in the cycle of the
+  // trigger, so only a select stands before the squares of the energy.
   for (genvar j = 0; j < EarlyBeats; j++) begin : g_early
-    assign early_hits[j] = early_valid_q[j] && (PhaseWidth'(EarlyLast - j) >= window_first);
+    assign early_hits_next[j] = early_next[j] && (PhaseWidth'(EarlyLast - j) >= window_first_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_first_q <= '0;
+      early_hits_q   <= '0;
+      early_found_q  <= 1'b0;
+    end else begin
+      window_first_q <= obs_first + 1'b1 - rate;
+      if (state_q == WAIT && trigger && decimated) begin
+        early_hits_q  <= early_hits_next;
+        early_found_q <= early_hits_next != '0;
+      end else begin
+        early_hits_q  <= '0;
+        early_found_q <= 1'b0;
+      end
+    end
   end
 
   always_comb begin
     early_index = '0;
     for (int j = 0; j < EarlyBeats; j++) begin
-      if (early_hits[j]) begin
+      if (early_hits_q[j]) begin
         early_index = EarlyWidth'(j);
       end
     end
   end
 
-  assign early_found = first_cycle && early_hits != '0;
-  assign early_extra = first_cycle && (early_hits & (early_hits - 1'b1)) != '0;
+  assign early_found = running && early_found_q;
+  assign early_extra = running && (early_hits_q & (early_hits_q - 1'b1)) != '0;
 
   assign stream_first = decimated_run && !found && obs_valid_q2 &&
-      phase_q >= window_first && phase_q <= obs_first;
+      phase_q >= window_first_q && phase_q <= obs_first;
 
   assign found = found_q || early_found;
   assign no_first = decimated_run && !found && !obs_valid_q2 && phase_q == obs_first;
@@ -345,24 +365,34 @@ module tdpd_cap_seq
   // ---------------------------------------------------------------------------
   localparam int unsigned SquareWidth = 2 * SampleWidth;
 
-  logic                      energy_take_q;
-  logic [   SquareWidth-1:0] i_square_q    [Lanes];
-  logic [   SquareWidth-1:0] q_square_q    [Lanes];
-  logic [ObsEnergyWidth-1:0] energy_acc_q;
-  logic [ObsEnergyWidth-1:0] energy_sum;
+  logic                        energy_word_valid_q;
+  group_t                      energy_word_q;
+  logic                        energy_take_q;
+  logic   [   SquareWidth-1:0] i_square_q          [Lanes];
+  logic   [   SquareWidth-1:0] q_square_q          [Lanes];
+  logic   [ObsEnergyWidth-1:0] energy_acc_q;
+  logic   [ObsEnergyWidth-1:0] energy_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      energy_take_q <= 1'b0;
+      energy_word_valid_q <= 1'b0;
+      energy_take_q       <= 1'b0;
     end else begin
-      energy_take_q <= write_enable[BUF_OBS];
+      energy_word_valid_q <= write_enable[BUF_OBS];
+      energy_take_q       <= energy_word_valid_q;
     end
+  end
+
+  // The written word is registered once more, so that the squares start
+  // from a flop and not behind the lane and source selects.
+  always_ff @(posedge clk) begin
+    energy_word_q <= write_data[BUF_OBS];
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_square
     always_ff @(posedge clk) begin
-      i_square_q[lane] <= SquareWidth'(write_data[BUF_OBS][lane].i * write_data[BUF_OBS][lane].i);
-      q_square_q[lane] <= SquareWidth'(write_data[BUF_OBS][lane].q * write_data[BUF_OBS][lane].q);
+      i_square_q[lane] <= SquareWidth'(energy_word_q[lane].i * energy_word_q[lane].i);
+      q_square_q[lane] <= SquareWidth'(energy_word_q[lane].q * energy_word_q[lane].q);
     end
   end
 
@@ -441,7 +471,8 @@ module tdpd_cap_seq
             done            <= 1'b1;
             length          <= (CapAddrWidth + 1)'(words) << LaneWidth;
             overrange_count <= overrange_acc_q;
-            energy          <= energy_acc_q;
+            // the squares of the last word can still be in flight here
+            energy          <= energy_take_q ? energy_sum : energy_acc_q;
             if (decimated) begin
               obs_first_offset <= -$signed(ObsFirstWidth'({lead_q, obs_lane}));
             end
