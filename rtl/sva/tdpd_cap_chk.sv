@@ -335,11 +335,12 @@ module tdpd_cap_chk
     end
   end
 
-  // A miss sampled at edge k ends the capture by edge k + 3. The report can
-  // also be a gap, whose code is smaller, or a stop sampled before the miss.
+  // A miss sampled at edge k ends the capture by edge k + 3, and a capture
+  // has one done pulse. The report can also be a gap, whose code is smaller,
+  // or a stop sampled before the miss.
   sequence s_miss_reported;
-    ##1 !done [* 0: 2] ##1 done && (reason == CAP_OBS_MISS || reason == CAP_GAP ||
-                                     (stop_seen && reason == CAP_STOPPED));
+    ##[1:3] done && (reason == CAP_OBS_MISS || reason == CAP_GAP ||
+                     (stop_seen && reason == CAP_STOPPED));
   endsequence
 
   a_obs_no_first_beat :
