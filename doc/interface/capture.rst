@@ -194,8 +194,8 @@ stands for the R cycles that begin at its edge.
 
 Let s_0 = 4 (e + 72) + D - 260 be the observation sample that a capture at
 R = 1 writes first, and k_0 = e + 7 + floor(D / 4) the edge of its beat.
-The first beat of a capture at R > 1 is the valid beat accepted at an edge
-k_1 from k_0 - R + 1 to k_0. A beat is then due at every edge k_1 + tR,
+The first beat of a capture at R > 1 is the first valid beat accepted at an
+edge k_1 from k_0 - R + 1 to k_0. A beat is then due at every edge k_1 + tR,
 t = 1 to L / (4R). The capture writes the J = L / R + 4 ADC samples of the
 first beat and the due beats, the last of which is accepted at edge
 k_1 + L / 4. Beat t goes to word t of the observation
@@ -230,8 +230,13 @@ Valid beats before edge k_0 - R + 1 and after edge k_1 + L / 4 are not
 checked. A link that delivers no beat therefore ends the capture at edge
 k_0, and an ADC
 that runs at a rate other than the one that ``OBS_DECIMATION`` gives makes
-the capture abort rather than write a wrong block. The done cycle of an
-abort follows "Completion and aborts". A capture at R > 1 that writes every
+the capture abort rather than write a wrong block.
+
+The done cycle of a ``CAP_OBS_MISS`` abort at R > 1 is the cycle after edge
+k + 2, where k is edge k_0 in case 1 and the edge of the beat in cases 2
+and 3. The trigger is decided at edge e + 8, so a beat of case 3 that is
+accepted before edge e + 7 can only be seen then, and the capture ends in
+the cycle after edge e + 9. A capture at R > 1 that writes every
 sample ends in the cycle after edge max(e + 95 + W, k_1 + W + 4), with
 W = L / 4, and every buffer write has completed by then.
 
