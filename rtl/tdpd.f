@@ -52,6 +52,7 @@ rtl/align/tdpd_align_square.sv
 rtl/align/tdpd_align_reader.sv
 rtl/align/tdpd_align_unpack.sv
 rtl/align/tdpd_align_expand.sv
+rtl/align/tdpd_align_plan.sv
 rtl/align/tdpd_align_corr.sv
 rtl/align/tdpd_align_peak.sv
 rtl/align/tdpd_align_divider.sv

@@ -31,11 +31,6 @@ module tdpd_align
   localparam int unsigned MinLength = 1024;
   localparam int unsigned MinWindow = 64;
   localparam int unsigned MaxWindow = 4096;
-  localparam int unsigned FirstLagIndex = CapLeadIn - AlignMaxLag - 1;
-  localparam int unsigned LastLagIndex = CapLeadIn + AlignMaxLag + 1;
-  localparam int unsigned StreamFirstIndex = CapLeadIn - 3;
-  localparam int unsigned DecimatedFirstIndex = CapLeadIn + 4;
-  localparam int unsigned StreamLastIndex = CapLeadIn + 3;
   localparam int unsigned ResidueWidth = (1 << DecimWidth) - 1;
   localparam int unsigned Residues = 1 << ResidueWidth;
 
@@ -177,8 +172,6 @@ module tdpd_align
   residue_t                                                        peak_residue;
   logic        [  EnergyWidth-1:0]                                 energy_obs;
   logic        [    StepWidth-1:0]                                 pass_obs_count;
-  length_t                                                         pass_obs_first;
-  length_t                                                         pass_obs_last;
   logic                                                            abort_corr;
 
   tdpd_align_corr u_corr (
@@ -371,85 +364,27 @@ module tdpd_align
   // ---------------------------------------------------------------------------
   // Read plans
   // ---------------------------------------------------------------------------
-  length_t                    pass_obs_cap;
-  length_t                    stream_obs_first;
-  length_t                    stream_obs_last;
-  length_t                    span_first;
-  length_t                    span_last;
-  length_t                    span_first_sample;
-  length_t                    span_last_sample;
-  length_t                    span_count;
-  length_t                    obs_lead;
-  logic    [             1:0] ref_lane;
-  length_t                    ref_count;
-  logic    [CapWordWidth-1:0] ref_last_word;
-
-  assign pass_obs_first = length_t'(FirstLagIndex + 32 * int'(pass_index));
-  assign pass_obs_cap = window + length_t'(LastLagIndex - 1);
-  assign pass_obs_last  = ((pass_obs_first + length_t'(AlignLagLanes - 1) + window - 1'b1) < pass_obs_cap)
-      ? (pass_obs_first + length_t'(AlignLagLanes - 1) + window - 1'b1) : pass_obs_cap;
-  assign pass_obs_count = StepWidth'(pass_obs_last - pass_obs_first + 1'b1);
-
-  // R = 1 starts the stream observation at the first Farrow tap, R > 1 at the
-  // observation instant of the first tuple
-  assign stream_obs_first = length_t'(signed'(LengthWidth'(decimated ? DecimatedFirstIndex
-      : StreamFirstIndex)) + LengthWidth'(tap_lag));
-  assign stream_obs_last = block + length_t'(signed'(LengthWidth'(StreamLastIndex))
-      + LengthWidth'(tap_lag));
-
-  // ADC samples j_a to j_b of a full-rate span, with n_0 at most 0
-  assign span_first = (state == ALIGN_STREAM_LOAD) ? stream_obs_first : pass_obs_first;
-  assign span_last = (state == ALIGN_STREAM_LOAD) ? stream_obs_last : pass_obs_last;
-  assign obs_lead = length_t'(unsigned'(-obs_first));
-  assign span_first_sample = (span_first + obs_lead + length_t'((1 << decimation) - 1)) >> decimation;
-  assign span_last_sample = (span_last + obs_lead) >> decimation;
-  assign span_count = span_last_sample - span_first_sample + 1'b1;
-  assign expand_phase = residue_t'(span_first + obs_lead);
-  assign expand_load = (state == ALIGN_CORR_LOAD) || (state == ALIGN_STREAM_LOAD);
-
-  // at R > 1 u and y start three taps ahead of index 4 + l_r
-  assign ref_lane = (solve_delay[FracBits-1:0] == '0) ? 2'd1 : 2'd0;
-  assign ref_count = decimated ? block + length_t'(Taps - 1) : block;
-  assign ref_last_word = decimated ? CapWordWidth'((block >> 2) + 1'b1)
-      : CapWordWidth'((block >> 2) - 1'b1);
-
-  always_comb begin
-    reader_load   = 1'b0;
-    reader_enable = '0;
-    reader_first  = '0;
-    reader_last   = '0;
-    unpack_load   = '0;
-    unpack_lane   = '0;
-    unpack_count  = '0;
-    if (state == ALIGN_CORR_LOAD) begin
-      reader_load            = 1'b1;
-      reader_enable[BUF_U]   = 1'b1;
-      reader_enable[BUF_OBS] = 1'b1;
-      reader_first[BUF_U]    = '0;
-      reader_last[BUF_U]     = CapWordWidth'((window >> 2) - 1'b1);
-      reader_first[BUF_OBS]  = CapWordWidth'(span_first_sample >> 2);
-      reader_last[BUF_OBS]   = CapWordWidth'(span_last_sample >> 2);
-      unpack_load[BUF_U]     = 1'b1;
-      unpack_load[BUF_OBS]   = 1'b1;
-      unpack_count[BUF_U]    = window;
-      unpack_lane[BUF_OBS]   = span_first_sample[1:0];
-      unpack_count[BUF_OBS]  = span_count;
-    end else if (state == ALIGN_STREAM_LOAD) begin
-      reader_load           = 1'b1;
-      reader_enable         = '1;
-      reader_last[BUF_U]    = ref_last_word;
-      reader_last[BUF_Y]    = ref_last_word;
-      reader_first[BUF_OBS] = CapWordWidth'(span_first_sample >> 2);
-      reader_last[BUF_OBS]  = CapWordWidth'(span_last_sample >> 2);
-      unpack_load           = '1;
-      unpack_lane[BUF_U]    = decimated ? ref_lane : 2'd0;
-      unpack_lane[BUF_Y]    = decimated ? ref_lane : 2'd0;
-      unpack_count[BUF_U]   = ref_count;
-      unpack_count[BUF_Y]   = ref_count;
-      unpack_lane[BUF_OBS]  = span_first_sample[1:0];
-      unpack_count[BUF_OBS] = span_count;
-    end
-  end
+  tdpd_align_plan u_plan (
+      .corr_load     (state == ALIGN_CORR_LOAD),
+      .stream_load   (state == ALIGN_STREAM_LOAD),
+      .pass_index    (pass_index),
+      .window        (window),
+      .block         (block),
+      .tap_lag       (tap_lag),
+      .fraction      (solve_delay[FracBits-1:0]),
+      .decimation    (decimation),
+      .obs_first     (obs_first),
+      .pass_obs_count(pass_obs_count),
+      .reader_load   (reader_load),
+      .reader_enable (reader_enable),
+      .reader_first  (reader_first),
+      .reader_last   (reader_last),
+      .unpack_load   (unpack_load),
+      .unpack_lane   (unpack_lane),
+      .unpack_count  (unpack_count),
+      .expand_load   (expand_load),
+      .expand_phase  (expand_phase)
+  );
 
   // ---------------------------------------------------------------------------
   // Pass sequencing
