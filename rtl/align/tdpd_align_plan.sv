@@ -77,7 +77,8 @@ module tdpd_align_plan
   assign span_first = stream_load ? stream_obs_first : pass_obs_first;
   assign span_last = stream_load ? stream_obs_last : pass_obs_last;
   assign obs_lead = length_t'(unsigned'(-obs_first));
-  assign span_first_sample = (span_first + obs_lead + length_t'((1 << decimation) - 1)) >> decimation;
+  assign span_rounded = span_first + obs_lead + length_t'((1 << decimation) - 1);
+  assign span_first_sample = span_rounded >> decimation;
   assign span_last_sample = (span_last + obs_lead) >> decimation;
   assign span_count = span_last_sample - span_first_sample + 1'b1;
   assign expand_phase = ResidueWidth'(span_first + obs_lead);
