@@ -49,6 +49,7 @@ module tdpd_align_plan
   length_t                    stream_obs_last;
   length_t                    span_first;
   length_t                    span_last;
+  length_t                    span_rounded;
   length_t                    span_first_sample;
   length_t                    span_last_sample;
   length_t                    span_count;
