@@ -197,6 +197,10 @@ module tdpd_align_tb;
   int unsigned engine_ready_percent;
   logic        observed_pattern   [MaxLength];
 
+  // cycles from the first tuple offered to the last one taken
+  int unsigned stream_first_cycle;
+  int unsigned stream_last_cycle;
+
   // evaluate sums formed again from the tuples as taken
   longint unsigned tuple_err;
   longint unsigned tuple_ref;
@@ -223,10 +227,10 @@ module tdpd_align_tb;
               || (aligned.first !== (received == 0))
               || (aligned.last !== (received == expect_block - 1))) begin
             if (errors < 20) begin
-              $error("tuple %0d: z %h expected %h, u %h expected %h, y %h expected %h, observed %b expected %b, first %b last %b",
-                     received, aligned.z, mem_z[received], aligned.u, exp_u[received], aligned.yc,
-                     exp_y[received], aligned.observed, exp_observed[received][0], aligned.first,
-                     aligned.last);
+              $error({"tuple %0d: z %h expected %h, u %h expected %h, y %h expected %h, ",
+                      "observed %b expected %b, first %b last %b"}, received, aligned.z,
+                     mem_z[received], aligned.u, exp_u[received], aligned.yc, exp_y[received],
+                     aligned.observed, exp_observed[received][0], aligned.first, aligned.last);
             end
             errors++;
           end
@@ -248,6 +252,17 @@ module tdpd_align_tb;
         end
       end
       received++;
+    end
+  end
+
+  // The measurement follows every block that draws random numbers, so that
+  // the seeds of those blocks stay as they were.
+  always @(posedge clk) begin
+    if (rst_n && aligned.valid && aligned.first && (received == 0)) stream_first_cycle <= now;
+    if (rst_n && aligned.valid && aligned.last
+        && (!aligned.take_pachar || aligned.ready_pachar)
+        && (!aligned.take_learn || aligned.ready_learn)) begin
+      stream_last_cycle <= now;
     end
   end
 
@@ -489,8 +504,17 @@ module tdpd_align_tb;
         window_access(1'b0, AddrParabola, '0, value);
         check($sformatf("case %0d parabola", c), sign_extend(value, 32), field[ExpParabola]);
         window_access(1'b0, AddrCycles, '0, value);
-        $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks", c, field[ExpLag],
-                 field[ExpFraction], value);
+        $display("case %0d: lag %0d fraction %0d, %0d cycles to the checks, %0d tuples in %0d %s",
+                 c, field[ExpLag], field[ExpFraction], value, expect_block,
+                 stream_last_cycle - stream_first_cycle + 1, "cycles");
+
+        // with every read accepted the evaluate stream runs at one tuple per cycle
+        if ((ready_percent == 100)
+            && (stream_last_cycle - stream_first_cycle + 1 > expect_block + 40)) begin
+          $error("case %0d: %0d tuples took %0d cycles", c, expect_block,
+                 stream_last_cycle - stream_first_cycle + 1);
+          errors++;
+        end
 
         // estimate against the true delay, both in 1/4096 sample
         if (field[CheckAccuracy] != 0) begin
