@@ -46,7 +46,7 @@ section.
    result length (Capture section, "Decimated observation"). The check is
    made at every decimation, so a silent observation freezes with the
    low-power reason and never reaches the alignment. The supervisor holds
-   the power check state for five cycles after ``done`` while it forms the
+   the power check state for two cycles after ``done`` while it forms the
    product, and starts the alignment only after it.
 3. An evaluate pass is started with the capture length. A pass that ends
    with ``fail`` makes the capture unusable.
