@@ -57,9 +57,8 @@ module tdpd_sup
   // pass results
   logic        [    CapAddrWidth:0] cap_length_q;
   logic        [ObsEnergyWidth-1:0] obs_energy_q;
-  logic        [    CapAddrWidth:0] written_q;
   logic        [              31:0] floor_q;
-  logic        [              47:0] power_floor_q;
+  logic        [              47:0] power_floor;
   logic                             power_low_q;
   logic                             align_done_q;
   logic                             align_fail_q;
@@ -375,50 +374,52 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Observation power
   // ---------------------------------------------------------------------------
-  // The floor product is formed over three cycles from four partial products
-  // on the halves of the floor and of J, to keep every carry chain short. The
-  // power state waits PowerLatency cycles for it and for the compare.
+  // floor J = floor (L >> r) + 4 floor when r is not zero. The four partial
+  // products on the halves of the floor and of L >> r are taken in the cycle
+  // of done, and the next cycle adds them with 4 floor and compares, so the
+  // verdict is ready PowerLatency + 1 cycles after done.
   localparam int unsigned FloorHalf = 16;
   localparam int unsigned CountHalf = 8;
   localparam int unsigned PartWidth = FloorHalf + CountHalf;
-  localparam int unsigned PairWidth = PartWidth + CountHalf;
 
-  logic [CapAddrWidth:0]                               written;
+  logic [CapAddrWidth:0]                               count;
   logic [           1:0][FloorHalf-1:0]                floor_half;
   logic [           1:0][CountHalf-1:0]                count_half;
   logic [           1:0][          1:0][PartWidth-1:0] part_q;
-  logic [           1:0][PairWidth-1:0]                pair_q;
+  logic [          47:0]                               lead_q;
 
-  // J, the observation samples written
-  assign written = (capctl.decimation == '0) ? capctl.length :
-      (capctl.length >> capctl.decimation) + (CapAddrWidth + 1)'(4);
-
+  assign count      = capctl.length >> capctl.decimation;
   assign floor_half = floor_q;
-  assign count_half = (2 * CountHalf)'(written_q);
+  assign count_half = (2 * CountHalf)'(count);
+
+  always_comb begin
+    power_floor = lead_q;
+    for (int f = 0; f < 2; f++) begin
+      for (int c = 0; c < 2; c++) begin
+        power_floor += 48'(part_q[f][c]) << (FloorHalf * f + CountHalf * c);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      obs_energy_q  <= '0;
-      written_q     <= '0;
-      floor_q       <= '0;
-      part_q        <= '0;
-      pair_q        <= '0;
-      power_floor_q <= '0;
-      power_low_q   <= 1'b0;
+      obs_energy_q <= '0;
+      floor_q      <= '0;
+      part_q       <= '0;
+      lead_q       <= '0;
+      power_low_q  <= 1'b0;
     end else begin
+      floor_q <= cfg.cfg.sup.obs_power_floor;
       if (state_q == ST_CAPTURE && capctl.done) begin
         obs_energy_q <= capctl.energy;
-        written_q    <= written;
-      end
-      floor_q <= cfg.cfg.sup.obs_power_floor;
-      for (int f = 0; f < 2; f++) begin
-        for (int c = 0; c < 2; c++) begin
-          part_q[f][c] <= PartWidth'(floor_half[f]) * PartWidth'(count_half[c]);
+        for (int f = 0; f < 2; f++) begin
+          for (int c = 0; c < 2; c++) begin
+            part_q[f][c] <= PartWidth'(floor_half[f]) * PartWidth'(count_half[c]);
+          end
         end
-        pair_q[f] <= PairWidth'(part_q[f][0]) + (PairWidth'(part_q[f][1]) << CountHalf);
+        lead_q <= (capctl.decimation == '0) ? '0 : 48'(floor_q) << 2;
       end
-      power_floor_q <= 48'(pair_q[0]) + (48'(pair_q[1]) << FloorHalf);
-      power_low_q   <= (48'(obs_energy_q) < power_floor_q);
+      power_low_q <= (48'(obs_energy_q) < power_floor);
     end
   end
 

@@ -14,8 +14,8 @@ package tdpd_sup_pkg;
   localparam int unsigned BankBound = 1024;
   localparam int unsigned HaltBound = 256;
 
-  // capture result to the power verdict: J, floor product, compare
-  localparam int unsigned PowerLatency = 4;
+  // wait in the power state for the floor product and its compare
+  localparam int unsigned PowerLatency = 1;
 
   typedef logic [TimerWidth-1:0] timer_t;
 

@@ -329,7 +329,8 @@ module tdpd_sup_env;
   int last_freeze_cycle;
   int mon_char_passes;
   int cap_done_cycle;
-  int align_start_cycle;
+  int cap_to_align;
+  logic cap_waiting;
   int rejected[int];
 
   task automatic fail(input string msg);
@@ -354,7 +355,8 @@ module tdpd_sup_env;
       last_freeze_cycle <= -1;
       mon_char_passes   <= 0;
       cap_done_cycle    <= -1;
-      align_start_cycle <= -1;
+      cap_to_align      <= -1;
+      cap_waiting       <= 1'b0;
     end else begin
       for (int e = 0; e < WinEvents; e++) if (win.events[e]) ev_count[e] <= ev_count[e] + 1;
       if (bankctl.commit) mon_commits <= mon_commits + 1;
@@ -379,8 +381,16 @@ module tdpd_sup_env;
       if (capctl.arm) last_arm_cycle <= cycle;
       if (win.events[EvFrozen]) last_freeze_cycle <= cycle;
       if (alignctl.start && alignctl.pass == PASS_CHAR) mon_char_passes <= mon_char_passes + 1;
-      if (capctl.done) cap_done_cycle <= cycle;
-      if (alignctl.start) align_start_cycle <= cycle;
+      // cycles from a capture to the first alignment start after it
+      if (capctl.done) begin
+        cap_done_cycle <= cycle;
+        cap_waiting    <= 1'b1;
+      end else if (alignctl.start && cap_waiting) begin
+        cap_to_align <= cycle - cap_done_cycle;
+        cap_waiting  <= 1'b0;
+      end else if (capctl.arm) begin
+        cap_waiting <= 1'b0;
+      end
 
       // a half-written shadow is never put on air
       if (set_of[bankctl.active] < 0) fail("half-written set is active");
