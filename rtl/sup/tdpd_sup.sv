@@ -387,8 +387,10 @@ module tdpd_sup
   logic [           1:0][CountHalf-1:0]                count_half;
   logic [           1:0][          1:0][PartWidth-1:0] part_q;
   logic [          47:0]                               lead_q;
+  logic [DecimWidth-1:0]                               decimation_q;
 
-  assign count      = capctl.length >> capctl.decimation;
+  // r holds from the arm, so the registered copy is current at done
+  assign count      = capctl.length >> decimation_q;
   assign floor_half = floor_q;
   assign count_half = (2 * CountHalf)'(count);
 
@@ -405,11 +407,13 @@ module tdpd_sup
     if (!rst_n) begin
       obs_energy_q <= '0;
       floor_q      <= '0;
+      decimation_q <= '0;
       part_q       <= '0;
       lead_q       <= '0;
       power_low_q  <= 1'b0;
     end else begin
-      floor_q <= cfg.cfg.sup.obs_power_floor;
+      floor_q      <= cfg.cfg.sup.obs_power_floor;
+      decimation_q <= capctl.decimation;
       if (state_q == ST_CAPTURE && capctl.done) begin
         obs_energy_q <= capctl.energy;
         for (int f = 0; f < 2; f++) begin
@@ -417,7 +421,7 @@ module tdpd_sup
             part_q[f][c] <= PartWidth'(floor_half[f]) * PartWidth'(count_half[c]);
           end
         end
-        lead_q <= (capctl.decimation == '0) ? '0 : 48'(floor_q) << 2;
+        lead_q <= (decimation_q == '0) ? '0 : 48'(floor_q) << 2;
       end
       power_low_q <= (48'(obs_energy_q) < power_floor);
     end
