@@ -19,7 +19,8 @@ from tdpd_model.statunit import (AVERAGES, CARRIER, CONTROL, COUNT, COUNTER_CLEA
                                  FULL, HIST, HIST_CLEAR, HIST_REFERENCE, HIST_START, HIST_STOP,
                                  HIST_TOTAL, MASK32, OOB, POWER, PUBLISH, RESULT_HIGH,
                                  RESULT_START, SNAP_PERIOD, SPEC_START, SPEC_STOP, SPECTRUM,
-                                 SPECTRUM_COUNT, STATUS, TAPS, Config, Streams, run_model)
+                                 SNAP_GROUPS, SPECTRUM_COUNT, STATUS, TAPS, Config, Streams,
+                                 run_model)
 
 
 def write_streams(streams, path):
@@ -683,6 +684,78 @@ def scenario_stop_edge(rng, length=16000):
     return streams, s, s.free + 20
 
 
+class DecimatedConfig(Config):
+    """A configuration line with OBS_DECIMATION as its tenth field."""
+
+    def __init__(self, config, r):
+        super().__init__(config.k, config.trip, config.fft_tap, config.hist_tap,
+                         config.carriers, config.bins)
+        self.r = r
+
+    def copy(self):
+        return DecimatedConfig(self, self.r)
+
+    def line(self):
+        fields = super().line()
+        return fields if len(fields.split()) > 9 else fields + " %x" % self.r
+
+
+def scenario_obs_packed(rng, length=24000):
+    """Decimated snapshots at R = 2, 4 and 8 against snapshots at R = 1 of
+    the same beats packed into 64 consecutive groups. The expected reads come
+    from the packed streams and are taken after both publishes."""
+    rel = 4
+    firsts = [rel + SNAP_PERIOD * (1 + 3 * m) for m in range(3)]
+    streams = Streams(length)
+    packed = Streams(length)
+    cfg = Config(k=9, fft_tap=3, carriers=2, bins=[(40 << 8) | 20, (215 << 8) | 200, 0, 0])
+    starts = [0] + [first + 2400 for first in firsts[:-1]] + [length]
+    valid = np.zeros(length, dtype=np.int64)
+    for m, first in enumerate(firsts):
+        phase = starts[m] + int(rng.integers(0, 2 << m))
+        valid[phase:starts[m + 1]:2 << m] = 1
+    # one beat of the R = 4 span is lost
+    lost = np.nonzero(valid[firsts[1]:firsts[1] + 256])[0][17] + firsts[1]
+    valid[lost] = 0
+    data = noise(rng, 4 * length, 20000).reshape(length, 4)
+    beats = np.nonzero(valid)[0]
+    data[beats] = carrier_signal(rng, 4 * len(beats), [(20, 40), (200, 215)], 5000,
+                                 4.0).reshape(len(beats), 4)
+    streams.set(3, 0, data.reshape(-1), valid)
+    for m, first in enumerate(firsts):
+        taken = [t for t in range(first, first + (64 << (m + 1))) if valid[t]][:SNAP_GROUPS]
+        for n, t in enumerate(taken):
+            packed.valid[first + n, 3] = 1
+            packed.i[first + n, 3] = streams.i[t, 3]
+            packed.q[first + n, 3] = streams.q[t, 3]
+
+    def schedule(decimate):
+        s = Schedule()
+        s.reset(0, 4)
+        s.write(rel + 2, AVERAGES, 0)
+        for m, first in enumerate(firsts):
+            step = DecimatedConfig(cfg, m + 1) if decimate else cfg
+            s.add(Op(max(s.free, first - 600), "cfg", [step]), 0)
+            s.write(first - 500, CONTROL, SPEC_START)
+            s.write(first + 2200, CONTROL, SPEC_STOP)
+            for c in range(4):
+                s.read(s.free + 2, CARRIER + 4 * c)
+                s.read(s.free, RESULT_HIGH)
+            s.read(s.free, OOB)
+            s.read(s.free, RESULT_HIGH)
+            for k in range(256):
+                s.read(s.free, SPECTRUM + 4 * k, busy=4)
+        s.end(s.free + 10)
+        return s
+
+    expected = schedule(False)
+    run_model(packed, expected, expected.free + 20)
+    played = schedule(True)
+    for op, reference in zip(played.ops, expected.ops):
+        op.value = reference.value
+    return streams, played, None
+
+
 SCENARIOS = {
     "spectrum": scenario_spectrum,
     "meter": scenario_meter,
@@ -695,6 +768,7 @@ SCENARIOS = {
     "obs_missing": scenario_obs_missing,
     "taps_r4": scenario_taps_r4,
     "stop_edge": scenario_stop_edge,
+    "obs_packed": scenario_obs_packed,
 }
 
 
@@ -706,7 +780,11 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     streams, schedule, length = SCENARIOS[args.scenario](rng)
-    run_model(streams, schedule, length)
+    # a case that returns no length carries its expected values already
+    if length is None:
+        length = len(streams.valid)
+    else:
+        run_model(streams, schedule, length)
     # taps 0 to 2 must read the same as with OBS_DECIMATION at 0
     if args.scenario == "taps_r4":
         streams_r1, schedule_r1, length_r1 = scenario_taps_r4(np.random.default_rng(args.seed), 0)
