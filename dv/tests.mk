@@ -226,7 +226,7 @@ unit_learn_full_ARGS    += +MAX_PERIOD=48
 unit_learn_order13_ARGS += +MAX_PERIOD=24
 
 # statistics unit against its cycle model, each from a random start state
-STAT_CASES := spectrum meter hist counters reset stop_edge obs_packed obs_r2 obs_r4 obs_r8 obs_missing taps_r4
+STAT_CASES := spectrum meter hist counters reset stop_edge obs_packed obs_hist_scaled obs_r2 obs_r4 obs_r8 obs_missing taps_r4
 define stat_case
 unit_stat_$(1)_FILES  := dv/unit/stat/tdpd_stat_tb.f
 unit_stat_$(1)_TOP    := tdpd_stat_tb

@@ -756,6 +756,48 @@ def scenario_obs_packed(rng, length=24000):
     return streams, played, None
 
 
+def scenario_obs_hist_scaled(rng, length=16000):
+    """Histogram tap meter at R = 4 against R = 1 on the doubled stream, whose
+    sample powers are four times as large. Only the reference and the total
+    are read, because the doubled powers fall into other bins."""
+    r = 2
+    rel = 4
+    streams = Streams(length)
+    obs_stream(rng, streams, length, r, 2, [(20, 40)], 3000)
+    streams.i[:, 3] = np.clip(streams.i[:, 3], -16000, 16000)
+    streams.q[:, 3] = np.clip(streams.q[:, 3], -16000, 16000)
+    doubled = Streams(length)
+    doubled.valid[:] = streams.valid
+    doubled.i[:] = streams.i
+    doubled.q[:] = streams.q
+    doubled.i[:, 3] *= 2
+    doubled.q[:, 3] *= 2
+
+    def schedule(decimate):
+        s = Schedule()
+        s.reset(0, 4)
+        t = rel + 300
+        for k in (9, 2, 3, 4, 6, 11):
+            step = Config(k=k, hist_tap=3)
+            s.add(Op(max(s.free, t), "cfg", [DecimatedConfig(step, r) if decimate else step]), 0)
+            s.write(s.free, CONTROL, HIST_START)
+            s.read(s.free + (1 << max(k - 2, 0)) + 20, STATUS)
+            s.read(s.free, HIST_REFERENCE)
+            s.read(s.free + 500, HIST_TOTAL)
+            s.write(s.free, CONTROL, HIST_STOP)
+            s.read(s.free + 20, HIST_TOTAL, busy=12)
+            t = s.free + 50
+        s.end(s.free + 10)
+        return s
+
+    expected = schedule(False)
+    run_model(doubled, expected, expected.free + 20)
+    played = schedule(True)
+    for op, reference in zip(played.ops, expected.ops):
+        op.value = reference.value
+    return streams, played, None
+
+
 SCENARIOS = {
     "spectrum": scenario_spectrum,
     "meter": scenario_meter,
@@ -769,6 +811,7 @@ SCENARIOS = {
     "taps_r4": scenario_taps_r4,
     "stop_edge": scenario_stop_edge,
     "obs_packed": scenario_obs_packed,
+    "obs_hist_scaled": scenario_obs_hist_scaled,
 }
 
 
