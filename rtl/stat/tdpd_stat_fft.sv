@@ -56,23 +56,25 @@ module tdpd_stat_fft
   // ---------------------------------------------------------------------------
   // Run sequence
   // ---------------------------------------------------------------------------
-  logic                      snap_start;
-  logic                      in_progress;
-  logic                      abort;
-  logic [               7:0] index_q;
-  logic                      first_q;
-  logic                      result_pending_q;
-  logic [               3:0] run_averages_q;
-  logic [               3:0] averages_now;
-  logic                      last_now;
-  logic                      result_due;
+  logic                            snap_start;
+  logic                            in_progress;
+  logic                            abort;
+  logic [               7:0]       index_q;
+  logic                            first_q;
+  logic                            result_pending_q;
+  logic [               3:0]       run_averages_q;
+  logic [               3:0]       averages_now;
+  logic                            last_now;
+  logic                            result_due;
+  logic [               2:0]       run_carriers_q;
+  logic [      Carriers-1:0][15:0] run_bins_q;
 
   // Span and schedule shift of the snapshot that starts at this edge
-  logic [SnapPeriodLog2-1:0] span_now;
-  logic [SnapPeriodLog2-1:0] delta_now;
-  logic                      decimated_q;
-  logic [SnapPeriodLog2-1:0] span_q;
-  logic [SnapPeriodLog2-1:0] result_edge_q;
+  logic [SnapPeriodLog2-1:0]       span_now;
+  logic [SnapPeriodLog2-1:0]       delta_now;
+  logic                            decimated_q;
+  logic [SnapPeriodLog2-1:0]       span_q;
+  logic [SnapPeriodLog2-1:0]       result_edge_q;
 
   assign span_now     = SnapPeriodLog2'(SnapWords) << decimation;
   assign delta_now    = span_now - SnapPeriodLog2'(SnapWords);
@@ -92,8 +94,8 @@ module tdpd_stat_fft
       first_q          <= 1'b0;
       result_pending_q <= 1'b0;
       run_averages_q   <= AveragesReset;
-      run_carriers     <= '0;
-      run_bins         <= '0;
+      run_carriers_q   <= '0;
+      run_bins_q       <= '0;
       active           <= 1'b0;
       result_go        <= 1'b0;
       decimated_q      <= 1'b0;
@@ -112,8 +114,8 @@ module tdpd_stat_fft
         result_pending_q <= last_now;
         index_q          <= last_now ? '0 : index_q + 8'd1;
         if (last_now) begin
-          run_carriers <= carriers;
-          run_bins     <= carrier_bins;
+          run_carriers_q <= carriers;
+          run_bins_q     <= carrier_bins;
         end
       end else if (abort) begin
         active           <= 1'b0;
@@ -135,13 +137,12 @@ module tdpd_stat_fft
     end
   end
 
-  assign run_averages = run_averages_q;
-
   // ---------------------------------------------------------------------------
-  // Publish timer
+  // Result pass timer and settings
   // ---------------------------------------------------------------------------
-  // At R = 8 the publish falls 100 edges into the next snapshot period, so it
-  // is timed from the result pass start and not from the period offset.
+  // At R = 8 the result pass runs into the next snapshot period, whose start
+  // reloads the run settings, so the pass keeps its own copy. The publish is
+  // timed from the pass start for the same reason.
   logic                        publish_wait_q;
   logic [PublishWaitWidth-1:0] publish_timer_q;
 
@@ -150,11 +151,17 @@ module tdpd_stat_fft
       publish_wait_q  <= 1'b0;
       publish_timer_q <= '0;
       publish         <= 1'b0;
+      run_averages    <= AveragesReset;
+      run_carriers    <= '0;
+      run_bins        <= '0;
     end else begin
       publish <= 1'b0;
       if (result_due) begin
         publish_wait_q  <= 1'b1;
         publish_timer_q <= PublishWaitWidth'(PublishWait);
+        run_averages    <= run_averages_q;
+        run_carriers    <= run_carriers_q;
+        run_bins        <= run_bins_q;
       end else if (publish_wait_q) begin
         publish_timer_q <= publish_timer_q - 1'b1;
         if (publish_timer_q == '0) begin
