@@ -736,7 +736,13 @@ def scenario_obs_packed(rng, length=24000):
         for m, first in enumerate(firsts):
             step = DecimatedConfig(cfg, m + 1) if decimate else cfg
             s.add(Op(max(s.free, first - 600), "cfg", [step]), 0)
+            s.write(s.free, AVERAGES, 0)
             s.write(first - 500, CONTROL, SPEC_START)
+            # the next run starts with other settings while this one is published
+            other = Config(k=9, fft_tap=3, carriers=1, bins=[(100 << 8) | 90, 0, 0, 0])
+            other = DecimatedConfig(other, m + 1) if decimate else other
+            s.add(Op(first + 1990, "cfg", [other]), 0)
+            s.write(first + 1992, AVERAGES, 3)
             s.write(first + 2200, CONTROL, SPEC_STOP)
             for c in range(4):
                 s.read(s.free + 2, CARRIER + 4 * c)
