@@ -166,9 +166,9 @@ write carries both commands, the stop acts first, so the write starts a new
 run. A stop command ends the run at the edge at which it is taken. No
 further snapshot starts, a snapshot in progress is discarded, and the
 published results keep the values of the last complete run. A snapshot is in
-progress from its start edge j0 to edge j0 + 1,500, so a run whose last
-snapshot has passed that edge is still published. The next start begins a
-new run.
+progress at the edges j0 + 1 to j0 + 1,499. A run whose last snapshot has
+passed edge j0 + 1,499 is still published, also when the stop is taken at
+edge j0 + 1,500. The next start begins a new run.
 
 Window
 ~~~~~~
@@ -268,9 +268,11 @@ edges. The first stage reads the buffer from edge j0 + 65 + delta, stage s
 j0 + 1,019 + delta, and the last bin sum is written at edge j0 + 1,411 +
 delta. For the last snapshot of a run, the results are published at edge
 j0 + 1,700 + delta, the bins are being replaced from edge j0 + 1,500 + delta,
-and the snapshot is in progress up to edge j0 + 1,500 + delta. At R = 8 the
-last bin sum is written at edge j0 + 1,859, so the engine is still idle when
-the next snapshot starts.
+and the snapshot is in progress at the edges j0 + 1 to j0 + 1,499 + delta.
+At R = 8 the last bin sum is written at edge j0 + 1,859, so the engine is
+still idle when the next snapshot starts. The publish of such a run falls
+after the next snapshot start, and the run is still published with the
+averages and carrier ranges that it took.
 
 The spectrum is that of the ADC stream at 1474.56/R Msps and aliases the PA
 output. Bin k stands for the frequency k 1474.56 MHz / (256 R) for k below
