@@ -12,7 +12,7 @@ sys.path.insert(0, HERE)
 
 from dataclasses import replace  # noqa: E402
 
-from tdpd_model import learn, obs, ofdm, pachar, supervisor  # noqa: E402
+from tdpd_model import learn, obs, ofdm, pachar, stat, statunit, supervisor  # noqa: E402
 from tdpd_model.stream import LANES  # noqa: E402
 
 LEARN_CONFIG = learn.Config(order=5, memory=2, lag=1, lead=0, cross_order=3,
@@ -262,9 +262,90 @@ def supervisor_checks(check):
           "a low-power capture never starts the alignment, a capture at the floor does")
 
 
+# -----------------------------------------------------------------------------
+# Statistics
+# -----------------------------------------------------------------------------
+class Access:
+    def __init__(self, kind, addr, data):
+        self.kind = kind
+        self.addr = addr
+        self.args = (data, 0xF)
+
+
+def obs_streams(rng, length, decimation, phase, missing=()):
+    streams = statunit.Streams(length)
+    samples = ofdm.to_fixed(ofdm.nr_ofdm(length * LANES, rng), -15.0)
+    valid = ((np.arange(length) - phase) % decimation == 0).astype(np.int64)
+    valid[list(missing)] = 0
+    streams.set(stat.TAP_OBS, 0, samples, valid)
+    return streams
+
+
+def spectrum_run(streams, cfg, length):
+    """Edge of the publish and the published bins of one run of one snapshot."""
+    unit = statunit.Unit(streams)
+    writes = {1: Access("write", statunit.AVERAGES, 0), 2: Access("write", statunit.CONTROL, statunit.SPEC_START)}
+    count = unit.spec_count
+    for t in range(length):
+        unit.edge(t, writes.get(t), 0, False, cfg)
+        if unit.spec_count != count:
+            return t, list(unit.published), unit
+    return None, None, unit
+
+
+def stat_checks(rng, check):
+    shifts = [stat.schedule_shift(r) for r in range(4)]
+    check(shifts == [0, 64, 192, 448] and 1411 + shifts[3] == 1859,
+          "snapshot schedule moves by 64 (R - 1): %s" % shifts)
+    check(abs(stat.bin_frequency_mhz(10, 2) - 10 * 1474.56 / 1024) < 1e-12
+          and abs(stat.bin_frequency_mhz(200, 3) + 56 * 1474.56 / 2048) < 1e-12,
+          "bins of the observation at R stand for k 1474.56 MHz / (256 R)")
+
+    # first 64 valid beats of the span, zeros for those that do not arrive
+    length = 4200
+    j0 = stat.SNAPSHOT_PERIOD
+    for decimation, phase, missing in ((1, 0, ()), (4, 3, ()), (8, 5, (j0 + 5 + 8 * 40,))):
+        r = decimation.bit_length() - 1
+        streams = obs_streams(rng, length, decimation, phase, missing)
+        span = slice(j0, j0 + stat.snapshot_span(r))
+        valid = streams.valid[span, stat.TAP_OBS].astype(bool)
+        data = streams.i[span, stat.TAP_OBS] + 1j * streams.q[span, stat.TAP_OBS]
+        samples = stat.snapshot_samples(valid, data, r)
+        beats = data[valid][:stat.SNAPSHOT_GROUPS].ravel()
+        expected = np.concatenate([beats, np.zeros(stat.FFT_POINTS - beats.size)])
+        check(np.array_equal(samples, expected) and (r == 0 or valid.sum() == 64 - len(missing)),
+              "snapshot at R = %d, phase %d: %d beats taken in order, %d zero samples"
+              % (decimation, phase, min(valid.sum(), 64), 256 - beats.size))
+
+        cfg = statunit.Config(fft_tap=stat.TAP_OBS, r=r)
+        publish, bins, _ = spectrum_run(streams, cfg, length)
+        truth = stat.run_result(stat.bin_power(samples.real.astype(np.int64)[None, :],
+                                               samples.imag.astype(np.int64)[None, :]), 0)
+        check(publish == j0 + stat.PUBLISH_DELAY + stat.schedule_shift(r)
+              and bins == [int(b) for b in truth],
+              "spectrum run at R = %d: published at j0 + %d with the bins of the ADC stream"
+              % (decimation, None if publish is None else publish - j0))
+
+    # histogram reference per ADC sample
+    constant = statunit.Streams(600)
+    level = 3000 + 4000j
+    valid = (np.arange(600) % 4 == 1).astype(np.int64)
+    constant.set(stat.TAP_OBS, 0, np.full(600 * LANES, level), valid)
+    for r, expected in ((2, 25000000), (0, 25000000 // 4)):
+        unit = statunit.Unit(constant)
+        cfg = statunit.Config(k=6, hist_tap=stat.TAP_OBS, r=r)
+        unit.edge(0, Access("write", statunit.CONTROL, statunit.HIST_START), 0, False, cfg)
+        for t in range(1, 300):
+            unit.edge(t, None, 0, False, cfg)
+        check(unit.reference == expected,
+              "histogram reference at tap 3, r = %d: %d, per %s" % (r, unit.reference,
+                                                                  "ADC sample" if r else "full-rate sample"))
+
+
 def run(check):
     rng = np.random.default_rng(12)
     pachar_checks(rng, check)
     learn_checks(rng, check)
     path_checks(rng, check)
     supervisor_checks(check)
+    stat_checks(rng, check)

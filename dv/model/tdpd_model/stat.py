@@ -27,6 +27,8 @@ MANTISSA_BITS = 15
 COUNT_MAX = (1 << 32) - 1
 COUNTERS = 8
 MAX_AVERAGES = 8
+SAMPLE_RATE_MHZ = 1474.56
+MAX_DECIMATION_LOG2 = 3
 
 TAP_INPUT = 0
 TAP_CFR = 1
@@ -63,13 +65,20 @@ class StatConfig:
     hist_tap: int = 0
     carriers: int = 0
     carrier_bins: tuple = (0, 0, 0, 0)
+    obs_decimation: int = 0
 
     def register_values(self):
-        """(configuration field, value) pairs in the order of the register table."""
+        """(configuration field, value) pairs in the order of the register table.
+
+        OBS_DECIMATION is listed only when it is above 0, so a configuration
+        at R = 1 writes the registers it wrote before the field existed.
+        """
         values = [("STAT_POWER_WINDOW_LOG2", self.window_log2), ("STAT_TRIP_LEVEL", self.trip_level),
                   ("STAT_FFT_TAP", self.fft_tap), ("STAT_HIST_TAP", self.hist_tap),
                   ("STAT_CARRIERS", self.carriers)]
         values += [("STAT_CARRIER_BIN%d" % c, self.carrier_bins[c]) for c in range(4)]
+        if self.obs_decimation:
+            values.append(("OBS_DECIMATION", self.obs_decimation))
         return values
 
     @property
@@ -130,6 +139,19 @@ def meter(power, window_log2):
     sums = np.asarray(power[:count * groups], np.int64).reshape(count, groups).sum(axis=1)
     close = np.arange(count, dtype=np.int64) * groups + groups - 1
     return Windows(close=close, mean=np.minimum(sums >> log2, COUNT_MAX))
+
+
+def decimated_tap(tap, decimation_log2):
+    """r that applies to a tap, zero for every tap but the observation."""
+    assert 0 <= decimation_log2 <= MAX_DECIMATION_LOG2
+    return decimation_log2 if tap_code(tap) == TAP_OBS else 0
+
+
+def scale_hist_mean(sums, log2, decimation_log2):
+    """Histogram tap meter mean, per ADC sample at r above 0: min(2^r sum / 2^k, 2^32 - 1)."""
+    sums = np.asarray(sums, np.int64)
+    r = np.asarray(decimation_log2, np.int64)
+    return np.minimum(np.left_shift(sums, r) >> np.asarray(log2, np.int64), COUNT_MAX)
 
 
 def meter_schedule(power, window_log2):
@@ -206,6 +228,41 @@ def trip_flag(sets, clears, edge):
 # -----------------------------------------------------------------------------
 # Spectrum
 # -----------------------------------------------------------------------------
+def schedule_shift(decimation_log2):
+    """delta, by which every edge of a snapshot's schedule after its start moves."""
+    return SNAPSHOT_GROUPS * ((1 << decimation_log2) - 1)
+
+
+def snapshot_span(decimation_log2):
+    """Edges j0 to j0 + span - 1 whose groups a snapshot can take."""
+    return SNAPSHOT_GROUPS << decimation_log2
+
+
+def snapshot_samples(valid, data, decimation_log2):
+    """The 256 samples of a snapshot from the groups of its span.
+
+    At r = 0 every group of the span is taken, zero where it is not valid.
+    At r above 0 the first 64 valid groups are taken in order, and the
+    samples of beats that did not arrive are zero.
+    """
+    valid = np.asarray(valid, bool)
+    data = np.asarray(data)
+    span = snapshot_span(decimation_log2)
+    assert len(valid) == span and len(data) == span
+    if decimation_log2 == 0:
+        return np.where(valid[:, None], data, 0).ravel()
+    taken = data[np.flatnonzero(valid)[:SNAPSHOT_GROUPS]]
+    samples = np.zeros((SNAPSHOT_GROUPS, LANES), data.dtype)
+    samples[:len(taken)] = taken
+    return samples.ravel()
+
+
+def bin_frequency_mhz(k, decimation_log2=0):
+    """Frequency that bin k stands for, at the ADC rate for the observation at R."""
+    signed = k if k < FFT_POINTS // 2 else k - FFT_POINTS
+    return signed * SAMPLE_RATE_MHZ / (FFT_POINTS << decimation_log2)
+
+
 def window_table():
     n = np.arange(FFT_POINTS, dtype=np.float64)
     phase = 2.0 * np.pi * n / FFT_POINTS

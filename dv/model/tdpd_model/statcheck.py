@@ -309,45 +309,52 @@ class Segment:
                 averages = self._averages(averages_at, j0)
                 snapshots = [j0 + stat.SNAPSHOT_PERIOD * i for i in range(1 << averages)]
                 last = snapshots[-1]
-                publish = last + stat.PUBLISH_DELAY
-                if last + stat.SNAPSHOT_GROUPS + stat.TRANSFORM_DONE > self.horizon:
+                delta = stat.schedule_shift(self._snapshot_r(last))
+                replace = last + stat.TRANSFORM_DONE + delta
+                publish = last + stat.PUBLISH_DELAY + delta
+                if replace + stat.SNAPSHOT_GROUPS > self.horizon:
                     break
                 if stop < publish:
                     # a stop as the last snapshot starts, or between its
                     # transform and the publish, has no stated outcome
-                    if stop == last or stop >= last + stat.TRANSFORM_DONE:
+                    if stop == last or stop >= replace:
                         self.undecided_spectrum.append((stop, publish))
                     break
-                self.runs.append(self._run(snapshots, averages, publish))
+                self.runs.append(self._run(snapshots, averages, replace, publish))
                 j0 = last + stat.SNAPSHOT_PERIOD
 
     @staticmethod
     def _averages(averages_at, edge):
         return [value for at, value in averages_at if at <= edge][-1]
 
-    def _run(self, snapshots, averages, publish):
+    def _snapshot_r(self, j0):
+        """r of a snapshot that starts at j0, 0 while an apply may still be taking effect."""
+        cfg = self.cfg_at(j0)
+        return 0 if cfg is None else stat.decimated_tap(cfg.fft_tap, cfg.obs_decimation)
+
+    def _run(self, snapshots, averages, replace, publish):
         configs = [self.cfg_at(j0) for j0 in snapshots]
         if None in configs:
-            return {"last": snapshots[-1], "publish": publish, "open": True}
+            return {"last": snapshots[-1], "replace": replace, "publish": publish, "open": True}
         re = np.zeros((len(snapshots), stat.FFT_POINTS), np.int64)
         im = np.zeros_like(re)
         for index, j0 in enumerate(snapshots):
             tap = stat.tap_code(configs[index].fft_tap)
-            valid, data = self.group(tap, slice(j0, j0 + stat.SNAPSHOT_GROUPS))
-            samples = np.where(valid[:, None], data, 0).ravel()
+            r = stat.decimated_tap(tap, configs[index].obs_decimation)
+            valid, data = self.group(tap, slice(j0, j0 + stat.snapshot_span(r)))
+            samples = stat.snapshot_samples(valid, data, r)
             re[index] = samples.real.astype(np.int64)
             im[index] = samples.imag.astype(np.int64)
         result = stat.run_result(stat.bin_power(re, im), averages)
         carriers, oob = stat.carrier_powers(result, configs[-1].ranges())
-        return {"last": snapshots[-1], "publish": publish, "bins": result, "carriers": carriers,
-                "oob": oob, "averages": averages, "open": False}
+        return {"last": snapshots[-1], "replace": replace, "publish": publish, "bins": result,
+                "carriers": carriers, "oob": oob, "averages": averages, "open": False}
 
     def published(self, edge, waits=False):
         """Runs published by edge; a bin read in the replacement interval waits for the new run."""
         done = [run for run in self.runs if run["publish"] <= edge]
         if waits:
-            done += [run for run in self.runs
-                     if run["last"] + stat.TRANSFORM_DONE <= edge < run["publish"]]
+            done += [run for run in self.runs if run["replace"] <= edge < run["publish"]]
         return done
 
     def spectrum_undecided(self, edge):
@@ -433,10 +440,20 @@ class Timeline:
         self.trip_level = stat.schedule(self.horizon, self.cfg.trip_level, [(e, c.trip_level) for e, c in changes])
         self.hist_tap = stat.schedule(self.horizon, stat.tap_code(self.cfg.hist_tap),
                                       [(e, stat.tap_code(c.hist_tap)) for e, c in changes])
+        self.obs_decimation = stat.schedule(self.horizon, self.cfg.obs_decimation,
+                                            [(e, c.obs_decimation) for e, c in changes])
         self.windows = stat.meter_schedule(segment.power[stat.TAP_OUTPUT], self.window_log2)
         stacked = np.stack(segment.power)
         hist_power = stacked[self.hist_tap, np.arange(self.horizon)]
         self.hist_windows = stat.meter_schedule(hist_power, self.window_log2)
+
+        # the tap meter counts per ADC sample where tap 3 and r > 0 hold at the closing edge
+        close = self.hist_windows.close
+        decimated = np.where(self.hist_tap[close] == stat.TAP_OBS, self.obs_decimation[close], 0)
+        if np.any(decimated):
+            sums = np.diff(np.concatenate([[0], np.cumsum(np.asarray(hist_power, np.int64))[close]]))
+            log2 = np.maximum(2, self.window_log2[close])
+            self.hist_windows = stat.Windows(close=close, mean=stat.scale_hist_mean(sums, log2, decimated))
         self._trip()
         self._histogram()
 
@@ -906,6 +923,8 @@ def oob_runs(outdir):
     if not taps:
         return False, "the spectrum tap was not logged", []
     tap = stat.tap_code(taps[-1])
+    decimations = [t.data for t in transfers if t.write and t.addr == regmap.OBS_DECIMATION]
+    r = stat.decimated_tap(tap, decimations[-1] & 0x3 if decimations else 0)
     if tap == stat.TAP_OBS:
         path = os.path.join(outdir, "obs_record.txt")
         if not os.path.exists(path):
@@ -937,16 +956,17 @@ def oob_runs(outdir):
         im = np.zeros_like(re)
         for row, j0 in enumerate(snapshots):
             if tap == stat.TAP_OBS:
-                rows = [position.get(start.release + j0 + g) for g in range(stat.SNAPSHOT_GROUPS)]
+                rows = [position.get(start.release + j0 + g) for g in range(stat.snapshot_span(r))]
                 if None in rows:
                     return False, "observation beats of a snapshot were not recorded", []
                 valid, data = record_valid[rows], record_data[rows]
+                samples = stat.snapshot_samples(valid, data, r)
             else:
                 line = start.release + j0 - start.line0 - OUT_DELAY
                 valid, data, known = loopcheck.dump_lines(dump, line, line + stat.SNAPSHOT_GROUPS)
                 if not np.all(known):
                     return False, "dump lines of a snapshot are missing or unknown", []
-            samples = np.where(valid[:, None], data, 0).ravel()
+                samples = np.where(valid[:, None], data, 0).ravel()
             re[row] = samples.real.astype(np.int64)
             im[row] = samples.imag.astype(np.int64)
         result = stat.run_result(stat.bin_power(re, im), averages)

@@ -28,20 +28,24 @@ SPEC_START, SPEC_STOP, HIST_START, HIST_STOP, HIST_CLEAR = 1, 2, 4, 8, 16
 # Configuration
 # -----------------------------------------------------------------------------
 class Config:
-    def __init__(self, k=10, trip=MASK32, fft_tap=0, hist_tap=0, carriers=0, bins=(0, 0, 0, 0)):
+    def __init__(self, k=10, trip=MASK32, fft_tap=0, hist_tap=0, carriers=0, bins=(0, 0, 0, 0), r=0):
         self.k = k
         self.trip = trip
         self.fft_tap = fft_tap
         self.hist_tap = hist_tap
         self.carriers = carriers
         self.bins = list(bins)
+        self.r = r
 
     def copy(self):
-        return Config(self.k, self.trip, self.fft_tap, self.hist_tap, self.carriers, self.bins)
+        return Config(self.k, self.trip, self.fft_tap, self.hist_tap, self.carriers, self.bins, self.r)
 
     def line(self):
-        return "%x %x %x %x %x %x %x %x %x" % (self.k, self.trip, self.fft_tap, self.hist_tap,
-                                               self.carriers, *self.bins)
+        """Fields in hexadecimal, r as a tenth field only when it is above 0."""
+        fields = [self.k, self.trip, self.fft_tap, self.hist_tap, self.carriers, *self.bins]
+        if self.r:
+            fields.append(self.r)
+        return " ".join("%x" % value for value in fields)
 
 
 # -----------------------------------------------------------------------------
@@ -82,10 +86,10 @@ class Meter:
     def __init__(self):
         self.acc = 0
 
-    def edge(self, group_power, close, k):
+    def edge(self, group_power, close, k, r=0):
         self.acc += group_power
         if close:
-            mean = min(self.acc >> k, (1 << 32) - 1)
+            mean = min((self.acc << r) >> k, (1 << 32) - 1)
             self.acc = 0
             return mean
         return None
@@ -242,7 +246,8 @@ class Unit:
         out_mean = self.out_meter.edge(sum(self.streams.power(t, 2)), close, k)
         hist_tap = cfg.hist_tap
         hist_power = self.streams.power(t, hist_tap)
-        hist_mean = self.hist_meter.edge(sum(hist_power), close, k)
+        hist_mean = self.hist_meter.edge(sum(hist_power), close, k,
+                                         stat.decimated_tap(hist_tap, cfg.r))
         if out_mean is not None:
             self.later(j + 3, ("power", out_mean))
             self.later(j + 4, ("compare", out_mean))
@@ -302,7 +307,7 @@ class Unit:
         snap = self.snapshot
         if stop:
             self.index = 0
-            if snap is not None and snap["j0"] < j < snap["j0"] + RESULT_START:
+            if snap is not None and snap["j0"] < j < snap["j0"] + RESULT_START + snap["delta"]:
                 snap["alive"] = False
                 self.snapshot = None
                 snap = None
@@ -315,13 +320,20 @@ class Unit:
             if last:
                 self.run_carriers = cfg.carriers
                 self.run_bins = list(cfg.bins)
-            self.snapshot = {"j0": j, "first": first, "last": last, "tap": cfg.fft_tap,
-                             "i": [], "q": [], "alive": True}
+            r = stat.decimated_tap(cfg.fft_tap, cfg.r)
+            self.snapshot = {"j0": j, "first": first, "last": last, "tap": cfg.fft_tap, "r": r,
+                             "delta": stat.schedule_shift(r), "i": [], "q": [], "alive": True}
             snap = self.snapshot
-        if snap is not None and j < snap["j0"] + SNAP_GROUPS:
-            i, q = self.streams.group(t, snap["tap"])
-            snap["i"].extend(i)
-            snap["q"].extend(q)
+        if snap is not None and j < snap["j0"] + stat.snapshot_span(snap["r"]) and len(snap["i"]) < 256:
+            # at r above 0 only valid beats are taken, and the span ends in zeros
+            taken = snap["r"] == 0 or (t < len(self.streams.valid) and self.streams.valid[t, snap["tap"]])
+            if taken:
+                i, q = self.streams.group(t, snap["tap"])
+                snap["i"].extend(i)
+                snap["q"].extend(q)
+            if j == snap["j0"] + stat.snapshot_span(snap["r"]) - 1:
+                snap["i"].extend([0] * (256 - len(snap["i"])))
+                snap["q"].extend([0] * (256 - len(snap["q"])))
             if len(snap["i"]) == 256:
                 self.finish_snapshot(snap)
         if start:
@@ -341,8 +353,8 @@ class Unit:
                                      carrier_bins=tuple(self.run_bins)).ranges()
             carriers, oob = stat.carrier_powers(bins, ranges)
             run = {"bins": bins, "carriers": carriers, "oob": oob, "alive": snap}
-            self.later(snap["j0"] + RESULT_START, ("replace", run))
-            self.later(snap["j0"] + PUBLISH, ("publish", run))
+            self.later(snap["j0"] + RESULT_START + snap["delta"], ("replace", run))
+            self.later(snap["j0"] + PUBLISH + snap["delta"], ("publish", run))
 
     # -------------------------------------------------------------------------
     def hist_edge(self, t, j, commands, close, hist_mean, hist_power, hist_tap):
