@@ -130,8 +130,11 @@ def twin_result(meta):
         recheck_db=loop["recheck_db"], accept_db=loop["accept_db"], bank_rounding=True)
     stimulus = twin.Stimulus(meta["seed"], loop["rms_dbfs"], clip_level=loop["clip_level"])
     pa = plant.make_pa(loop["pa"])
+    # a case at R > 1 names its decimation, and the phase and fraction of its first tuple
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
-                                 snr_db=loop["snr"], seed=meta["seed"])
+                                 snr_db=loop["snr"], seed=meta["seed"],
+                                 decimation=loop.get("decimation", 1), phase=loop.get("phase", 0),
+                                 lag=loop.get("lag", 0))
     runner = twin.Twin(settings, stimulus, pa, path)
     runner.run()
     if runner.final_set is None:
