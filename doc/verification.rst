@@ -434,6 +434,13 @@ Key                  Default    Meaning
 ``et_vmax``          30         Modulator supply in volts at code 0xFFFF
 ``et_bandwidth``     150e6      Modulator bandwidth in Hz
 ``et_delay``         3.375      Modulator delay in samples after its filter
+``decimation``       1          Observation decimation R, 1, 2, 4 or 8
+``beat_phase``       0          Line k carries a valid beat where k - ``beat_phase`` is a
+                                multiple of R
+``start_line``       off        No valid beat before this line
+``miss_line``        off        The beat of this line is dropped
+``extra_line``       off        This line carries a valid beat whatever R gives
+``silent``           0          1 removes the PA output ahead of the noise
 ===================  =========  =======================================================
 
 The arctangent PA is the memoryless model of the thesis (Section 3.1) with
@@ -486,6 +493,63 @@ l of that beat. The modulator of ``tdpd_et_plant`` turns the code into
 volts, filters it and delays it, and a beat sampled with ``env_tvalid`` low
 or unknown drives the highest supply. The plant is described in "Learning
 on a tracked supply".
+
+Decimated observation path
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At R > 1 the path forms the observation samples at full rate as at R = 1
+and keeps one in R. The beat of line k then holds ADC sample l at the
+full-rate sample 4k + lR of the path, so a beat spans 3R + 1 full-rate
+samples. To have them by the edge that sends the beat, the path runs R - 1
+cycles ahead and picks the beat out of a ring of quantized samples, so the
+least delay grows by 4 (R - 1) samples (32 and 47 samples at R = 8 without
+and with a fraction). The delay seen at the beats is the one set. The noise
+is drawn for every full-rate sample, so a path at R > 1 draws the sequence
+of R = 1.
+
+Lines are counted from the edge that samples transmit line 0, which the
+testbench gives the path when the ``tx`` command starts the transmit
+stream. The link keys are counted in the same lines, so a case places its
+faults against the capture's first-beat window k_0 - R + 1 to k_0 (Capture
+section, "Decimated observation"). ``obs.link_mode`` gives the settings
+of the modes below for a capture with its k_0 and length.
+
+===================  ==============================================  ================================
+Mode                 Settings                                        Capture outcome
+===================  ==============================================  ================================
+``first_early``      First beat at k_0 - R + 1                       Usable, n_0 = -4R + 4 - (D mod 4)
+``first_late``       First beat at k_0                               Usable, n_0 = -(D mod 4)
+``none_in_window``   ``start_line`` k_0 + 1                          Abort, case 1
+``miss``             ``miss_line`` at the due edge in mid-block      Abort, case 2
+``extra``            ``extra_line`` halfway between two due edges    Abort, case 3
+``dead_adc``         ``dead`` 1                                      Usable, E_obs zero
+``silent``           ``silent`` 1 with a noise level                 Usable, noise alone
+``dead_link``        ``dead`` 2                                      Abort, case 1
+===================  ==============================================  ================================
+
+The model ``obs.path_beats`` gives the valid flags and data of every line
+for a path and PA input. At R = 1 its beats, and the ``obspath`` lines of a
+case, are those of the earlier releases. The unit test ``unit_obs_path_NAME``
+runs the testbench path alone on 3,000 lines of OFDM at -12 dBFS with the
+settings of NAME, and passes when every line's tvalid and tdata equal the
+model's. The cases are listed below. All eleven passed bit for bit
+(make targets ``$(BUILD)/test/unit_obs_path_NAME/result``).
+
+=============  ==========================================================================
+NAME           Path
+=============  ==========================================================================
+r1_noise       R = 1, arctangent PA, fraction 0.375, gain and phase, noise at -60 dBFS
+r1_links       R = 1, no beat before line 301 and the beat of line 900 dropped
+r2_frac        R = 2, phase 1, fraction 0.625, noise
+r4_arctan      R = 4, phase 3, arctangent PA driven at 1.4, gain, phase and noise
+r8_wh          R = 8, phase 5, Wiener-Hammerstein PA, the least fractional delay of 47.125
+r8_short       R = 8, the least whole delay of 32 samples
+links          R = 4, first beat at line 700, one beat dropped and one added
+dead_adc       R = 2, zero samples with tvalid
+silent         R = 4, noise alone at -45 dBFS
+dead_link      R = 8, tvalid low
+overrange      R = 4, observation gain 6, so the ADC clips
+=============  ==========================================================================
 
 Capture and alignment model
 ---------------------------
