@@ -133,7 +133,8 @@ def twin_result(meta):
     # a case at R > 1 names its decimation, and the phase and fraction of its first tuple
     path = plant.ObservationPath(gain=pa.gain, reference_power=10 ** (loop["rms_dbfs"] / 10),
                                  snr_db=loop["snr"], seed=meta["seed"],
-                                 decimation=loop.get("decimation", 1), phase=loop.get("phase", 0),
+                                 decimation=loop.get("decimation", 1),
+                                 phase=loop.get("sample_phase", 0) % loop.get("decimation", 1),
                                  lag=loop.get("lag", 0))
     runner = twin.Twin(settings, stimulus, pa, path)
     runner.run()

@@ -697,12 +697,16 @@ def segments(meta, arrays, regimes, outdir):
     record = read_obs_record(record_path) if os.path.exists(record_path) else None
     taps = build_taps(regimes, windows, meta["context"], arrays, dump, line0, resets, last, record)
     taps.env_clamps = env_clamps(meta, arrays, line0)
-    configs = [as_config(c) for c in meta["stat_config"]]
+    # a case at R > 1 names its decimation once for every configuration
+    decimation = meta.get("obs_decimation", 0)
+    configs = [as_config(dict(c, obs_decimation=c.get("obs_decimation") or decimation))
+               for c in meta["stat_config"]]
     built = []
     for index, release in enumerate(releases):
         mine = [t for t in transfers if t.release == release]
         cfg = configs[min(index, len(configs) - 1)]
-        applies = [as_config(c) for c in meta.get("stat_applies", [])] if index == 0 else []
+        applies = [as_config(dict(c, obs_decimation=c.get("obs_decimation") or decimation))
+                   for c in meta.get("stat_applies", [])] if index == 0 else []
         segment = Segment(taps, release, cfg, mine, len(taps.power[0]) - release,
                           meta.get("stat_supervised", False), applies)
         built.append((segment, mine))
