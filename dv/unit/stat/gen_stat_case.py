@@ -497,10 +497,10 @@ def scenario_reset(rng, length=24000):
 # -----------------------------------------------------------------------------
 def decimated(config, r):
     """The configuration with OBS_DECIMATION set to r."""
-    if not hasattr(config, "decimation"):
+    if not hasattr(config, "r"):
         raise SystemExit("the statistics model has no OBS_DECIMATION field")
     config = config.copy()
-    config.decimation = r
+    config.r = r
     return config
 
 
