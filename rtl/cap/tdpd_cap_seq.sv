@@ -137,6 +137,7 @@ module tdpd_cap_seq
 
   logic   [EarlyBeats-2:0] early_valid_q;
   group_t                  early_beat_q;
+  logic   [EarlyBeats-1:0] early_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,7 +158,6 @@ module tdpd_cap_seq
   // ---------------------------------------------------------------------------
   logic                    decimated;
   logic [  PhaseWidth-1:0] rate;
-  logic [  EarlyBeats-1:0] early_next;
   logic [  EarlyBeats-1:0] early_hits_next;
   logic [  PhaseWidth-1:0] last_beat;
   logic                    decimated_run;
