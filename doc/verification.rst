@@ -2096,6 +2096,28 @@ estimator sits on the observation tap, and reads ``STATUS[15:14]`` and
 passes of R = 1, so its stream holds 25,875,674 lines against 21,676,427 for
 ``loop_learn_cfr``.
 
+Results
+-------
+
+Every case of the two tables above passes its ``make build/test/NAME/result``
+target, and so do ``loop_unusable``, ``learn_obs_faults`` and
+``learn_zero_tone`` with their changed expectations. The figures of
+``loop_learn_subnyq`` from its target are listed in the table below.
+
+=============================================  ========================  ================
+Figure                                         Measured                  Target
+=============================================  ========================  ================
+NMSE against G u after 539,104 updates         -57.24 dB                 -40 dB or better
+Float twin at R = 4, phase 1, fraction 16/64   -58.58 dB, no rollback
+Difference to the float twin                   1.33 dB                   1.5 dB or less
+ACPR at the PA output before and after         -33.50 and -49.53 dB
+Adjacent-channel improvement                   16.03 dB                  15 dB or more
+=============================================  ========================  ================
+
+The difference to the twin and the improvement lie within 0.2 and 1.1 dB of
+their limits, so a small change of the loop can fail the case. The run took
+43 minutes on the shared machine beside other cases.
+
 Changed expectations at R = 1
 -----------------------------
 
