@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Verilator counts lines and branches, so the tests run a second time under
-# it. Each run takes a copy of the inputs that its test prepared, and does not
-# wait for the test's own run.
+# it. Each run takes the inputs that its test prepared as hard links, and
+# does not wait for the test's own run.
 
 COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
@@ -47,6 +47,7 @@ $(COV_DIR)/bin/tdpd_tb/done:
 	@verilator $(COV_FLAGS) $(cov_build_jobs) --top-module tdpd_tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
+	@rm -rf $(@D)/obj
 	@touch $@
 
 # unit testbench tops, each built from the file list of its first test
@@ -57,6 +58,7 @@ $(COV_DIR)/bin/%/done:
 	@verilator $(COV_FLAGS) $(cov_build_jobs) --top-module $* $(foreach f,$(call cov_unit_files,$*),-f $(f)) \
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
+	@rm -rf $(@D)/obj
 	@touch $@
 
 # Each unit run names its binary as an explicit prerequisite. Without it
@@ -76,7 +78,7 @@ cov_unit_paths  = $(subst $(TEST_DIR)/unit_$(1)/,$(COV_DIR)/run/unit_$(1)/,$(2))
 $(COV_DIR)/run/unit_%/result: $$(COV_DIR)/bin/$$(unit_$$*_TOP)/done $(TEST_DIR)/unit_%/prepared FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if ! $(call copy_prepared,$(TEST_DIR)/unit_$*,$(@D)); then \
+	@if ! $(call link_prepared,$(TEST_DIR)/unit_$*,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 elif $(COV_DIR)/bin/$(unit_$*_TOP)/sim $(call cov_unit_paths,$*,$(unit_$*_ARGS)) \
 	      $(if $(unit_$*_RANDOM),$(cov_random_args)) \
@@ -102,15 +104,19 @@ $(COV_DIR)/run/random_start_%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
 $(COV_DIR)/run/%/result: $(COV_DIR)/bin/tdpd_tb/done $(TEST_DIR)/%/prepared FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if ! $(call copy_prepared,$(TEST_DIR)/$*,$(@D)); then \
+	@if ! $(call link_prepared,$(TEST_DIR)/$*,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 else \
 	   $(call cov_top_run,$(@D),+max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json)); \
 	 fi
 	@echo "coverage $*: $$(cat $@)"
 
-# $(call cov_top_run,DIR,PLUSARGS)
-cov_top_run = if $(COV_DIR)/bin/tdpd_tb/sim +case=$(abspath $(1)) $(2) \
+# $(call cov_top_run,DIR,PLUSARGS) sends the output and supply dumps that
+# cmd.txt names to /dev/null, because no coverage run reads them and a long
+# case dumps 35 bytes a cycle.
+cov_top_run = for name in $$(awk '$$1 == "dump" || $$1 == "env_dump" {print $$2}' $(1)/cmd.txt); do \
+                ln -sf /dev/null $(1)/$$name; done; \
+              if $(COV_DIR)/bin/tdpd_tb/sim +case=$(abspath $(1)) $(2) \
                    +verilator+coverage+file+$(abspath $(1))/coverage.dat > $(1)/sim.log 2>&1 \
                  && grep -Eq '$(CASE_PASS)' $(1)/sim.log; then \
                 echo PASS > $(1)/result; else echo "FAIL sim" > $(1)/result; fi

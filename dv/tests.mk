@@ -27,9 +27,13 @@ $(TEST_DIR)/%/prepared: FORCE
 # $(call prepared,FOLDER) is true where the inputs of FOLDER were prepared
 prepared = test "$$(head -1 $(1)/prepared 2>/dev/null)" = PASS
 
-# $(call copy_prepared,FOLDER,TO) copies the prepared inputs of FOLDER into TO
-copy_prepared = { $(call prepared,$(1)) && \
-  (cd $(1) && tail -n +2 prepared | xargs -r cp -r -t $(abspath $(2))); }
+# $(call link_prepared,FOLDER,TO) gives TO the prepared inputs of FOLDER as
+# hard links, and copies them where FOLDER and TO lie on different file
+# systems. A run must therefore never write into a prepared file, because the
+# write would reach the test's own input.
+link_prepared = { $(call prepared,$(1)) && \
+  (cd $(1) && tail -n +2 prepared | xargs -r cp -r -l -t $(abspath $(2)) 2>/dev/null \
+   || tail -n +2 prepared | xargs -r cp -r -t $(abspath $(2))); }
 
 # -----------------------------------------------------------------------------
 # Model self-checks and generated files

@@ -252,10 +252,19 @@ def test_verdict(folder, patterns):
     return "NOT_RUN"
 
 
+def link_or_copy(source, target):
+    """Hard link, or a copy where the two lie on different file systems."""
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copy2(source, target)
+
+
 def take_prepared(row, prepared, copy):
-    """Copies the inputs that the row's test prepared on the unmutated tree
+    """Links the inputs that the row's test prepared on the unmutated tree
     into the copy, and gives the make options that keep them there. Without
-    such inputs the test prepares its own in the copy."""
+    such inputs the test prepares its own in the copy. The marker is copied,
+    because make in the copy may rewrite it."""
     if prepared is None:
         return []
     source = pathlib.Path(prepared) / row["test"]
@@ -268,9 +277,9 @@ def take_prepared(row, prepared, copy):
     folder.mkdir(parents=True, exist_ok=True)
     for name in names[1:]:
         if (source / name).is_dir():
-            shutil.copytree(source / name, folder / name)
+            shutil.copytree(source / name, folder / name, copy_function=link_or_copy)
         else:
-            shutil.copy2(source / name, folder / name)
+            link_or_copy(source / name, folder / name)
     shutil.copy2(marker, folder / "prepared")
     return ["-o", str(relative / "prepared")]
 
@@ -310,6 +319,8 @@ def run_one(row, patterns, prepared=None):
         os.killpg(test.pid, signal.SIGKILL)
         test.wait()
         return "TIMEOUT"
+    finally:
+        shutil.rmtree(copy / "build" / "sim-cache", ignore_errors=True)
     verdict = test_verdict(copy / folder, patterns)
     if verdict == "SURVIVED" and row["waiver"].startswith("equivalent"):
         return prove(row)
