@@ -412,8 +412,15 @@ CI_PREP       := $(LONG_CASES:%=$(TEST_DIR)/%/prepared)
 CI_PREP_LATER := $(filter-out $(CI_PREP),$(patsubst %/result,%/prepared, \
                    $(filter $(TOP_CASES:%=$(TEST_DIR)/%/result) $(UNIT_TESTS:%=$(TEST_DIR)/%/result),$(CI_TESTS))))
 
+# The planted faults with a proof, the proofs and the unit coverage builds
+# wait for the top-level coverage build too. Started earlier, they took the
+# job slots that its compiler runs handed back, and the coverage runs of the
+# long cases then waited behind them.
+CI_AFTER_GATE := $(filter-out $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) \
+                   $(LONG_CASES:%=$(TEST_DIR)/%/result) $(COV_LONG:%=$(COV_DIR)/run/%/result),$(CI_FIRST))
+
 ifneq ($(filter ci ci-first,$(MAKECMDGOALS)),)
-$(CI_LATER): | $(CI_GATE)
+$(CI_LATER) $(CI_AFTER_GATE): | $(CI_GATE)
 $(filter-out $(CHECK_TESTS:%=$(TEST_DIR)/%/result) $(CI_GATE) $(LONG_CASES:%=$(TEST_DIR)/%/result),$(CI_FIRST)) \
   $(CI_LATER) $(CI_PREP_LATER): | $(CI_PREP)
 endif
