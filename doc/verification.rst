@@ -2279,9 +2279,14 @@ Line and branch coverage
 ``make coverage`` runs the unit tests and the top-level cases a second time
 under Verilator with line and covergroup coverage on. The generator of a
 test runs once, in the target ``$(BUILD)/test/NAME/prepared``, and each
-coverage run copies the inputs that it wrote into its own folder under
-``$(BUILD)/cov/run``. A coverage run therefore waits for the preparation of
-its test but not for the test's simulation, and runs beside it. Verilator counts a point for every line and every branch of an
+coverage run takes the inputs that it wrote into its own folder under
+``$(BUILD)/cov/run`` as hard links, or as copies where the two folders lie
+on different file systems. No run may therefore write into a prepared file.
+A coverage run waits for the preparation of its test but not for the test's
+simulation, and runs beside it. A top-level coverage run sends the output
+and supply dumps that its ``cmd.txt`` names to ``/dev/null``, because only
+the post-check of ``make test`` reads them. A coverage build removes its
+object files once its binary is linked. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
 and summed per unit folder of ``rtl/``. The merged report can list one
 point several times, once for each testbench build that compiled its file,
@@ -2293,25 +2298,27 @@ passes only on the closing line of its testbench, as in ``make test``.
 
 The runs in the table below are left out, for the reason given.
 
-===================  ==================================================================
-Run                  Reason
-===================  ==================================================================
-``loop_learn_wh``    About 20 million cycles, several hours under Verilator. The same
-                     units run in ``loop_char_wh``, ``learn_mode_changes`` and the
-                     engines' unit tests
-``loop_learn_cfr``   About 20 million cycles, as ``loop_learn_wh``. The peak-cancellation
-                     stages run in the ``cfr_*`` cases
-``loop_learn_et``    About 21 million cycles, as ``loop_learn_wh``. The envelope unit runs
-                     in the ``env_*`` cases
-``loop_pa_step``     About 10 million cycles, for the same reason
-``loop_diverge``     Eight capture cycles of the closed loop (11 minutes in the
-                     simulator), for the same reason. The supervisor's rollback runs in
-                     ``unit_sup`` and ``loop_unusable``
-``learn_arctan``     About 6 million cycles, for the same reason. The same units run in
-                     ``loop_char_arctan`` and ``learn_mode_changes``
-``unit_*_macros``    The RTL is that of the same unit's behavioural build, and the macro
-                     models lie outside ``rtl/``
-===================  ==================================================================
+======================  ==================================================================
+Run                     Reason
+======================  ==================================================================
+``loop_learn_wh``       About 20 million cycles, several hours under Verilator. The same
+                        units run in ``loop_char_wh``, ``learn_mode_changes`` and the
+                        engines' unit tests
+``loop_learn_cfr``      About 20 million cycles, as ``loop_learn_wh``. The peak-cancellation
+                        stages run in the ``cfr_*`` cases
+``loop_learn_et``       About 21 million cycles, as ``loop_learn_wh``. The envelope unit runs
+                        in the ``env_*`` cases
+``loop_learn_subnyq``   The closed loop at R = 4, about as long as ``loop_learn_wh``. The
+                        decimated observation must be covered by the shorter cases at R > 1
+``loop_pa_step``        About 10 million cycles, for the same reason
+``loop_diverge``        Eight capture cycles of the closed loop (11 minutes in the
+                        simulator), for the same reason. The supervisor's rollback runs in
+                        ``unit_sup`` and ``loop_unusable``
+``learn_arctan``        About 6 million cycles, for the same reason. The same units run in
+                        ``loop_char_arctan`` and ``learn_mode_changes``
+``unit_*_macros``       The RTL is that of the same unit's behavioural build, and the macro
+                        models lie outside ``rtl/``
+======================  ==================================================================
 
 The files below are left out of the figures. The checker modules hold
 assertions, whose properties run in every test. The generated tables hold
@@ -3023,8 +3030,13 @@ longest chains, in the order below, and make starts them first.
 The other tests, coverage runs and planted faults follow. In one pass over
 its goals make starts every target that is ready, in the order listed and
 waiting for a free job slot at each, and it takes up a target whose
-prerequisites were still running only in its next pass. The other runs
-therefore wait for the coverage build of the top-level testbench. A test
+prerequisites were still running only in its next pass. Every run after the
+long cases therefore waits for the coverage build of the top-level
+testbench, the proofs and the unit coverage builds included. Where those
+did not wait, they took the job slots that the build's compiler runs handed
+back, and in a CI run of the tree before release 1.2 on eight cores the
+coverage runs of the long cases had not started 25 minutes after their
+binary was linked. A test
 prepares its inputs in a target of its own, so every run and preparation
 other than the heads also waits for the preparations of the long cases, and
 the long cases start as soon as their inputs are ready. The first
@@ -3035,6 +3047,13 @@ build take their job slots from make. The test of a planted fault runs in a
 make of its own without the calling make's flags, because those would carry
 variables such as ``BUILD`` into the copy.
 
+The closed loop at R = 4 (``loop_learn_subnyq``) is one of the long cases,
+in the order ``loop_pa_step``, ``loop_learn_cfr``, ``loop_learn_wh``,
+``loop_learn_subnyq``, ``loop_learn_et``, ``loop_diverge``,
+``learn_mode_changes``, ``learn_arctan``, ``learn_zero_tone``,
+``learn_obs_faults`` and ``loop_char_wh``. Coverage leaves it out, as it
+does the other closed loops (section "Line and branch coverage").
+
 Every recipe line of the run goes through ``dv/timed_shell.sh`` (make's
 ``JOB_TIMES``), which appends its wall, user and system seconds and its
 target to ``build/ci-jobs.log``. At the end ``dv/job_times.py`` sums the log
@@ -3043,6 +3062,47 @@ prints the wall time of the run and its CPU time, user and system, with
 every child process included. The CPU time of a job counts the processes of
 its recipe and their children, so that of a planted fault includes the make
 of its test in the copy.
+
+While make runs, ``.ci/run`` samples the disk space of ``build/`` once a
+minute with ``dv/disk_usage.py`` into ``build/ci-disk.log``, with one more
+sample at the end, and prints the peak and the final space of each kind of
+job (tests, coverage builds, coverage runs, planted faults, proofs and the
+simulator's cache). A file with several hard links counts once, in the
+first of those folders. A log without a sample, or with a line that cannot
+be read, fails the run.
+
+The disk of a run is kept down in four ways. Coverage runs and planted
+faults take the prepared inputs of their test as hard links, coverage runs
+send their unread dumps to ``/dev/null``, each coverage build removes its
+object files once its binary is linked, and each planted fault removes the
+simulator's cache of its copy once its test has ended. In that CI run, at
+40 minutes, the object files of 17 of the
+18 coverage builds held 3.3 GB, the prepared inputs that 85 coverage runs
+would have copied 0.56 GB, and the whole ``build/`` folder 10.2 GB, with
+the closed-loop cases still running. The loop cases write about 760 MB of
+stimulus and up to 800 MB of dump each, which the post-checks read, so they
+stay. No run of ``.ci/run`` with these changes has been made, so the peak
+of a whole run is not yet measured.
+
+The testbench was measured for waste before any change to it. Loading the
+21.7 million transmit lines of ``loop_learn_wh`` alone, in a scratch
+testbench of the stream reader, took 7.0 s of CPU time in the simulator,
+against 2,100 to 2,300 s for the case. The observation path alone, with the
+32-tap interpolator, the Wiener-Hammerstein PA and noise on, took 0.21 s
+for 200,000 cycles, about 1 us a cycle against 90 to 130 us a cycle for a
+top-level case. ``learn_set_change`` with assertions and then cover
+statements dropped by the simulator's options took 67 to 88 s of user time,
+within the spread of 62 to 82 s of two runs of the full build on the
+loaded machine. In the coverage run of ``act_dbc_100m`` under Verilator,
+72 % of the time samples (``perf``) fell in ``tdpd_act_mult``, 17 % in the
+merged top-level code and under 1 % in the testbench's own classes and
+cover groups. The testbench was therefore left as it is, and its result
+files did not change. The simulator's profile option records the values of
+every signal at each edge of the profile clock (``tdpd_tb.clk``) and gives
+no split of CPU time. It took ``act_dbc_100m`` from about 12 s to 569 s of
+user time, so
+the profile of a shortened ``loop_learn_wh`` (1,500,000 cycles) was stopped
+after 5 minutes at 14,500 cycles a minute.
 
 The test summary, of ``make test`` and of the goal ``ci``, is given every
 test of the run by name. A test without a result file did not run and fails

@@ -23,8 +23,8 @@ cov_build_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
 # Runs left out of the coverage run, each with its reason in "Tamarisk-DPD
 # verification", section "Line and branch coverage".
-COV_SKIP := loop_learn_wh loop_learn_cfr loop_learn_et loop_pa_step loop_diverge learn_arctan unit_cap_macros \
-            unit_cfr_macros unit_stat_macros
+COV_SKIP := loop_learn_wh loop_learn_cfr loop_learn_et loop_learn_subnyq loop_pa_step loop_diverge learn_arctan \
+            unit_cap_macros unit_cfr_macros unit_stat_macros
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
