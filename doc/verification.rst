@@ -2320,6 +2320,16 @@ Run                     Reason
                         models lie outside ``rtl/``
 ======================  ==================================================================
 
+A long run may also be left out where it adds nothing to the union of the
+others. ``make cov-overlap`` merges the runs of ``make coverage`` once with
+and once without each run of ``COV_CANDIDATES`` (by default
+``learn_mode_changes``, ``learn_zero_tone``, ``learn_obs_faults`` and
+``loop_char_wh``), and sums the lines and branches of every unit and the
+hit cover bins both ways. A run adds nothing only where every sum and every
+hit point and bin is the same without it. Runs that add nothing alone are
+merged once more without all of them together, which must give the same
+sums as well. A run left out on these grounds still runs in ``make test``.
+
 The files below are left out of the figures. The checker modules hold
 assertions, whose properties run in every test. The generated tables hold
 data, one line per entry. Their values are checked through the units that
