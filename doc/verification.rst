@@ -2321,8 +2321,9 @@ Run                     Reason
 ======================  ==================================================================
 
 A long run may also be left out where it adds nothing to the union of the
-others. ``make cov-overlap`` merges the runs of ``make coverage`` once with
-and once without each run of ``COV_CANDIDATES`` (by default
+others. ``make cov-overlap`` reads the runs that ``make coverage`` left in
+``$(BUILD)/cov`` and fails where one is missing or failed. It merges them
+once with and once without each run of ``COV_CANDIDATES`` (by default
 ``learn_mode_changes``, ``learn_zero_tone``, ``learn_obs_faults`` and
 ``loop_char_wh``), and sums the lines and branches of every unit and the
 hit cover bins both ways. A run adds nothing only where every sum and every

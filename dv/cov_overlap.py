@@ -89,7 +89,8 @@ def main():
         else:
             data[name] = dat
     if missing:
-        sys.exit("coverage overlap: no passing run of " + ", ".join(missing))
+        more = f" and {len(missing) - 10} more" if len(missing) > 10 else ""
+        sys.exit(f"coverage overlap: no passing run of {', '.join(missing[:10])}{more}")
 
     with tempfile.TemporaryDirectory() as folder:
         scratch = pathlib.Path(folder)

@@ -42,14 +42,14 @@ cov-build: $(COV_TOPS:%=$(COV_DIR)/bin/%/done)
 coverage: $(COV_RUNS:%=$(COV_DIR)/run/%/result)
 	@$(PYTHON) dv/cov_summary.py $(COV_DIR) $(COV_RUNS)
 
-# cov-overlap merges the runs of coverage with and without each long run of
-# COV_CANDIDATES, and names those that add no line, branch or cover bin.
+# cov-overlap reads the runs that make coverage left in COV_DIR, merges them
+# with and without each long run of COV_CANDIDATES, and names those that add
+# no line, branch or cover bin. It runs nothing, and fails where a run is
+# missing or failed.
 COV_CANDIDATES ?= learn_mode_changes learn_zero_tone learn_obs_faults loop_char_wh
 
 .PHONY: cov-overlap
-COV_OVERLAP_RUNS = $(sort $(COV_RUNS) $(COV_CANDIDATES))
-
-cov-overlap: $(COV_OVERLAP_RUNS:%=$(COV_DIR)/run/%/result)
+cov-overlap:
 	@$(PYTHON) dv/cov_overlap.py $(COV_DIR) --runs $(COV_RUNS) --candidates $(COV_CANDIDATES)
 
 $(COV_DIR)/bin/tdpd_tb/done:
