@@ -2345,7 +2345,13 @@ Two functions of the configuration registers are excluded in the RTL by
 Verilator's ``coverage_off`` comments, each with its reason. The reset values
 are evaluated once at elaboration for a constant, and the range check is
 called from a continuous assignment, whose function body Verilator does not
-count.
+count. The structural multiplier of the actuator (``tdpd_act_mult.sv``) is
+built without coverage by ``dv/cov_config.vlt``, so it has no point in the
+data and no entry in the list. Its points are the lines of one
+combinational block and the two sides of its per-bit row select, which every
+product reaches. The coverage run of ``act_dbc_100m`` hit each of them
+between 3.9 million and 1.5 billion times, and their counters took 59 % of
+its CPU time.
 
 =========================================  ==================================
 File                                       Content
@@ -2353,6 +2359,7 @@ File                                       Content
 ``rtl/sva/*``                              Bound checker modules
 ``rtl/common/tdpd_rsqrt_table.sv``         Generated reciprocal square root
 ``rtl/sup/tdpd_sup_log_table.sv``          Generated logarithm table
+``rtl/act/tdpd_act_mult.sv``               Structural multiplier
 =========================================  ==================================
 
 The cover points of the next section are summed by the same target.

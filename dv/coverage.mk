@@ -15,7 +15,7 @@ COV_JOBS  ?= 2
 # doubled the build for a run 9 % shorter, so it stays at -O1.
 COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timescale 1ps/1ps \
              --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 --output-groups 1 \
-             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" rtl/lint_waivers.vlt
+             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" rtl/lint_waivers.vlt dv/cov_config.vlt
 
 # Under make -j the compiler runs take job slots from make, and otherwise
 # COV_JOBS at a time.
