@@ -3115,7 +3115,24 @@ loaded machine. In the coverage run of ``act_dbc_100m`` under Verilator,
 72 % of the time samples (``perf``) fell in ``tdpd_act_mult``, 17 % in the
 merged top-level code and under 1 % in the testbench's own classes and
 cover groups. The testbench was therefore left as it is, and its result
-files did not change. The simulator's profile option records the values of
+files did not change.
+
+The coverage builds now leave ``tdpd_act_mult`` out of line and branch
+coverage (section "Line and branch coverage"). The table below gives the
+user time of two top-level coverage runs with both binaries, each run alone
+beside other work. The coverage data of each pair differ only in the five
+lines and their branches of ``tdpd_act_mult.sv``, and every cover bin has
+the same hit or miss. The multiplier's own logic still takes 47 % of the
+time samples of ``act_dbc_100m``.
+
+====================  ======================  ===============  ======
+Run                   Multiplier counted (s)  Not counted (s)  Change
+====================  ======================  ===============  ======
+``act_dbc_100m``      45.8                    19.0             -59 %
+``learn_set_change``  409.6                   170.1            -58 %
+====================  ======================  ===============  ======
+
+The simulator's profile option records the values of
 every signal at each edge of the profile clock (``tdpd_tb.clk``) and gives
 no split of CPU time. It took ``act_dbc_100m`` from about 12 s to 569 s of
 user time, so
