@@ -3066,11 +3066,20 @@ make of its own without the calling make's flags, because those would carry
 variables such as ``BUILD`` into the copy.
 
 The closed loop at R = 4 (``loop_learn_subnyq``) is one of the long cases,
-in the order ``loop_pa_step``, ``loop_learn_cfr``, ``loop_learn_wh``,
-``loop_learn_subnyq``, ``loop_learn_et``, ``loop_diverge``,
-``learn_mode_changes``, ``learn_arctan``, ``learn_zero_tone``,
-``learn_obs_faults`` and ``loop_char_wh``. Coverage leaves it out, as it
-does the other closed loops (section "Line and branch coverage").
+in the order ``loop_learn_wh``, ``loop_learn_cfr``, ``loop_learn_et``,
+``loop_learn_subnyq``, ``loop_pa_step``, ``learn_arctan``,
+``loop_diverge``, ``learn_mode_changes``, ``learn_zero_tone``,
+``learn_obs_faults`` and ``loop_char_wh``. In the CI run of the tree before
+release 1.2, ``loop_learn_wh`` took 1,665 s of CPU time, ``loop_learn_cfr``
+1,642 s, ``loop_pa_step`` 646 s, ``learn_arctan`` 369 s, ``loop_diverge``
+358 s, ``learn_mode_changes`` 351 s, ``learn_zero_tone`` 194 s,
+``learn_obs_faults`` 166 s and ``loop_char_wh`` 123 s. Coverage leaves the
+closed loop at R = 4 out, as it does the other closed loops (section "Line
+and branch coverage").
+
+The multiplier left out of coverage also shortens the coverage build of
+the top-level testbench, which took 551 s of CPU time with a peak of
+4.6 GB of memory before and 403 s after, each at ``-j 2``.
 
 Every recipe line of the run goes through ``dv/timed_shell.sh`` (make's
 ``JOB_TIMES``), which appends its wall, user and system seconds and its
