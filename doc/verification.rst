@@ -3106,8 +3106,8 @@ simulator's cache of its copy once its test has ended. In that CI run, at
 40 minutes, the object files of 17 of the
 18 coverage builds held 3.3 GB, the prepared inputs that 85 coverage runs
 would have copied 0.56 GB, and the whole ``build/`` folder 10.2 GB, with
-the closed-loop cases still running. The loop cases write about 760 MB of
-stimulus and up to 800 MB of dump each, which the post-checks read, so they
+the closed-loop cases still running. A closed-loop case writes about
+760 MB of stimulus and as much dump, which its post-check reads, so both
 stay. No run of ``.ci/run`` with these changes has been made, so the peak
 of a whole run is not yet measured.
 
