@@ -3054,11 +3054,10 @@ testbench, the proofs and the unit coverage builds included. Where those
 did not wait, they took the job slots that the build's compiler runs handed
 back, and in a CI run of the tree before release 1.2 on eight cores the
 coverage runs of the long cases had not started 25 minutes after their
-binary was linked. A test
-prepares its inputs in a target of its own, so every run and preparation
-other than the heads also waits for the preparations of the long cases, and
-the long cases start as soon as their inputs are ready. The first
-pass then ends once the heads have started, and the coverage runs of the
+binary was linked. A test prepares its inputs in a target of its own, so
+every run and preparation other than the heads also waits for the
+preparations of the long cases, and the long cases start as soon as their
+inputs are ready. The first pass then ends once the heads have started, and the coverage runs of the
 long cases start as soon as their binary is built, ahead of the short runs,
 which fill the cores beside the long cases. The C++ compiles of a coverage
 build take their job slots from make. The test of a planted fault runs in a
@@ -3076,10 +3075,6 @@ release 1.2, ``loop_learn_wh`` took 1,665 s of CPU time, ``loop_learn_cfr``
 ``learn_obs_faults`` 166 s and ``loop_char_wh`` 123 s. Coverage leaves the
 closed loop at R = 4 out, as it does the other closed loops (section "Line
 and branch coverage").
-
-The multiplier left out of coverage also shortens the coverage build of
-the top-level testbench, which took 551 s of CPU time with a peak of
-4.6 GB of memory before and 403 s after, each at ``-j 2``.
 
 Every recipe line of the run goes through ``dv/timed_shell.sh`` (make's
 ``JOB_TIMES``), which appends its wall, user and system seconds and its
@@ -3103,10 +3098,11 @@ faults take the prepared inputs of their test as hard links, coverage runs
 send their unread dumps to ``/dev/null``, each coverage build removes its
 object files once its binary is linked, and each planted fault removes the
 simulator's cache of its copy once its test has ended. In that CI run, at
-40 minutes, the object files of 17 of the
-18 coverage builds held 3.3 GB, the prepared inputs that 85 coverage runs
-would have copied 0.56 GB, and the whole ``build/`` folder 10.2 GB, with
-the closed-loop cases still running. A closed-loop case writes about
+40 minutes, the object files of 17 of the 18 coverage builds held 3.3 GB,
+the prepared inputs that 85 coverage runs would have copied 0.56 GB, and
+the whole ``build/`` folder 10.2 GB, with the closed-loop cases still
+running. Copying the 768 MB of inputs of ``loop_learn_wh`` took 0.8 s of
+system time, and linking them 0.02 s. A closed-loop case writes about
 760 MB of stimulus and as much dump, which its post-check reads, so both
 stay. No run of ``.ci/run`` with these changes has been made, so the peak
 of a whole run is not yet measured.
@@ -3114,7 +3110,7 @@ of a whole run is not yet measured.
 The testbench was measured for waste before any change to it. Loading the
 21.7 million transmit lines of ``loop_learn_wh`` alone, in a scratch
 testbench of the stream reader, took 7.0 s of CPU time in the simulator,
-against 2,100 to 2,300 s for the case. The observation path alone, with the
+against 1,665 s for the whole case in the CI run. The observation path alone, with the
 32-tap interpolator, the Wiener-Hammerstein PA and noise on, took 0.21 s
 for 200,000 cycles, about 1 us a cycle against 90 to 130 us a cycle for a
 top-level case. ``learn_set_change`` with assertions and then cover
@@ -3128,8 +3124,9 @@ files did not change.
 
 The coverage builds now leave ``tdpd_act_mult`` out of line and branch
 coverage (section "Line and branch coverage"). The table below gives the
-user time of two top-level coverage runs with both binaries, each run alone
-beside other work. The coverage data of each pair differ only in the five
+user time of two top-level coverage runs with each binary, each measured
+once beside other work on the machine. The coverage data of each pair
+differ only in the five
 lines and their branches of ``tdpd_act_mult.sv``, and every cover bin has
 the same hit or miss. The multiplier's own logic still takes 47 % of the
 time samples of ``act_dbc_100m``.
@@ -3141,11 +3138,16 @@ Run                   Multiplier counted (s)  Not counted (s)  Change
 ``learn_set_change``  409.6                   170.1            -58 %
 ====================  ======================  ===============  ======
 
-The simulator's profile option records the values of
-every signal at each edge of the profile clock (``tdpd_tb.clk``) and gives
-no split of CPU time. It took ``act_dbc_100m`` from about 12 s to 569 s of
-user time, so
-the profile of a shortened ``loop_learn_wh`` (1,500,000 cycles) was stopped
+The coverage build of the top-level testbench took 551 s of CPU time with a
+peak of 4.6 GB of memory before the change and 403 s after, each at
+``-j 2``. The coverage build of the actuator's testbench, which the CI run
+above lost to the machine's out-of-memory killer, was built after the
+change with a peak of 2.6 GB, and ``unit_act`` passed under it.
+
+The simulator's profile option records the values of every signal at each
+edge of the profile clock (``tdpd_tb.clk``) and gives no split of CPU time.
+It took ``act_dbc_100m`` from about 12 s to 569 s of user time, so the
+profile of a shortened ``loop_learn_wh`` (1,500,000 cycles) was stopped
 after 5 minutes at 14,500 cycles a minute.
 
 The test summary, of ``make test`` and of the goal ``ci``, is given every
