@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Verilator counts lines and branches, so the tests run a second time under
-# it. Each run takes a copy of the inputs that its test prepared, and does not
-# wait for the test's own run.
+# it. Each run takes the inputs that its test prepared as hard links, and
+# does not wait for the test's own run.
 
 COV_DIR   := $(BUILD)/cov
 COV_JOBS  ?= 2
@@ -15,7 +15,7 @@ COV_JOBS  ?= 2
 # doubled the build for a run 9 % shorter, so it stays at -O1.
 COV_FLAGS := --binary --timing --coverage-line --coverage-user --assert --timescale 1ps/1ps \
              --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 --output-groups 1 \
-             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" rtl/lint_waivers.vlt
+             -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" rtl/lint_waivers.vlt dv/cov_config.vlt
 
 # Under make -j the compiler runs take job slots from make, and otherwise
 # COV_JOBS at a time.
@@ -23,8 +23,8 @@ cov_build_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
 # Runs left out of the coverage run, each with its reason in "Tamarisk-DPD
 # verification", section "Line and branch coverage".
-COV_SKIP := loop_learn_wh loop_learn_cfr loop_learn_et loop_pa_step loop_diverge learn_arctan unit_cap_macros \
-            unit_cfr_macros unit_stat_macros
+COV_SKIP := loop_learn_wh loop_learn_cfr loop_learn_et loop_learn_subnyq loop_pa_step loop_diverge learn_arctan \
+            unit_cap_macros unit_cfr_macros unit_stat_macros
 
 COV_UNIT := $(filter-out $(COV_SKIP),$(UNIT_TESTS))
 COV_TOP  := $(filter-out $(COV_SKIP),$(TOP_CASES))
@@ -42,11 +42,22 @@ cov-build: $(COV_TOPS:%=$(COV_DIR)/bin/%/done)
 coverage: $(COV_RUNS:%=$(COV_DIR)/run/%/result)
 	@$(PYTHON) dv/cov_summary.py $(COV_DIR) $(COV_RUNS)
 
+# cov-overlap reads the runs that make coverage left in COV_DIR, merges them
+# with and without each long run of COV_CANDIDATES, and names those that add
+# no line, branch or cover bin. It runs nothing, and fails where a run is
+# missing or failed.
+COV_CANDIDATES ?= learn_mode_changes learn_zero_tone learn_obs_faults loop_char_wh
+
+.PHONY: cov-overlap
+cov-overlap:
+	@$(PYTHON) dv/cov_overlap.py $(COV_DIR) --runs $(COV_RUNS) --candidates $(COV_CANDIDATES)
+
 $(COV_DIR)/bin/tdpd_tb/done:
 	@mkdir -p $(@D)
 	@verilator $(COV_FLAGS) $(cov_build_jobs) --top-module tdpd_tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
+	@rm -rf $(@D)/obj
 	@touch $@
 
 # unit testbench tops, each built from the file list of its first test
@@ -57,6 +68,7 @@ $(COV_DIR)/bin/%/done:
 	@verilator $(COV_FLAGS) $(cov_build_jobs) --top-module $* $(foreach f,$(call cov_unit_files,$*),-f $(f)) \
 	   --Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 	   || { tail -20 $(@D)/build.log; exit 1; }
+	@rm -rf $(@D)/obj
 	@touch $@
 
 # Each unit run names its binary as an explicit prerequisite. Without it
@@ -76,7 +88,7 @@ cov_unit_paths  = $(subst $(TEST_DIR)/unit_$(1)/,$(COV_DIR)/run/unit_$(1)/,$(2))
 $(COV_DIR)/run/unit_%/result: $$(COV_DIR)/bin/$$(unit_$$*_TOP)/done $(TEST_DIR)/unit_%/prepared FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if ! $(call copy_prepared,$(TEST_DIR)/unit_$*,$(@D)); then \
+	@if ! $(call link_prepared,$(TEST_DIR)/unit_$*,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 elif $(COV_DIR)/bin/$(unit_$*_TOP)/sim $(call cov_unit_paths,$*,$(unit_$*_ARGS)) \
 	      $(if $(unit_$*_RANDOM),$(cov_random_args)) \
@@ -102,15 +114,19 @@ $(COV_DIR)/run/random_start_%/result: $(COV_DIR)/bin/tdpd_tb/done FORCE
 $(COV_DIR)/run/%/result: $(COV_DIR)/bin/tdpd_tb/done $(TEST_DIR)/%/prepared FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@if ! $(call copy_prepared,$(TEST_DIR)/$*,$(@D)); then \
+	@if ! $(call link_prepared,$(TEST_DIR)/$*,$(@D)); then \
 	   echo "FAIL prep" > $@; \
 	 else \
 	   $(call cov_top_run,$(@D),+max_cycles=$$($(PYTHON) -c 'import json,sys; print(json.load(open(sys.argv[1])).get("max_cycles", 2000000))' $(@D)/case.json)); \
 	 fi
 	@echo "coverage $*: $$(cat $@)"
 
-# $(call cov_top_run,DIR,PLUSARGS)
-cov_top_run = if $(COV_DIR)/bin/tdpd_tb/sim +case=$(abspath $(1)) $(2) \
+# $(call cov_top_run,DIR,PLUSARGS) sends the output and supply dumps that
+# cmd.txt names to /dev/null, because no coverage run reads them and a long
+# case dumps 35 bytes a cycle.
+cov_top_run = for name in $$(awk '$$1 == "dump" || $$1 == "env_dump" {print $$2}' $(1)/cmd.txt); do \
+                ln -sf /dev/null $(1)/$$name; done; \
+              if $(COV_DIR)/bin/tdpd_tb/sim +case=$(abspath $(1)) $(2) \
                    +verilator+coverage+file+$(abspath $(1))/coverage.dat > $(1)/sim.log 2>&1 \
                  && grep -Eq '$(CASE_PASS)' $(1)/sim.log; then \
                 echo PASS > $(1)/result; else echo "FAIL sim" > $(1)/result; fi
