@@ -13,7 +13,7 @@ prove: depth 2
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
-cover: depth 51
+cover: depth 57
 
 [engines]
 prove: smtbmc yices
