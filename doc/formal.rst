@@ -31,7 +31,7 @@ Swap atomicity         ``tdpd_coef_swap.sby``         prove  ``tdpd_coef_swap_pr
 Bank reachability      ``tdpd_coef_swap.sby``         cover  ``tdpd_coef_swap_cover``         36 s
 Supervisor recovery    ``tdpd_sup_recovery.sby``      prove  ``tdpd_sup_recovery_prove``      3 s
 Supervisor bounded     ``tdpd_sup_recovery.sby``      bmc    ``tdpd_sup_recovery_bmc``        24 s
-Recovery reachability  ``tdpd_sup_recovery.sby``      cover  ``tdpd_sup_recovery_cover``      381 s
+Recovery reachability  ``tdpd_sup_recovery.sby``      cover  ``tdpd_sup_recovery_cover``      428 s
 =====================  =============================  =====  ===============================  =====
 
 The ``prove`` tasks are unbounded proofs by k-induction with smtbmc and
@@ -200,9 +200,10 @@ Under the interface rules the safe state is therefore reached within 523
 cycles of the latest fault, well inside the 2,312 cycles of the
 specification, and the exit with ``TIMEOUT`` = 5 never occurs. The cover
 task reaches, from reset, the end of a fault path in the frozen idle state
-(7 cycles), a ready PA model (19), a learned commit (38), an unverified set
-in the idle state (40), a rollback on a fault path (40), the stopped state
-after that rollback (42) and a learned set held for a recheck (50).
+(7 cycles), a ready PA model (21), a learned commit (42), an unverified set
+in the idle state (44), a rollback on a fault path (44), the stopped state
+after that rollback (46) and a learned set held for a recheck (56). The
+power check ahead of the alignment adds two cycles to every capture cycle.
 
 What is left out
 ----------------
