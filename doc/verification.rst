@@ -2517,9 +2517,14 @@ Line and branch coverage
 ``make coverage`` runs the unit tests and the top-level cases a second time
 under Verilator with line and covergroup coverage on. The generator of a
 test runs once, in the target ``$(BUILD)/test/NAME/prepared``, and each
-coverage run copies the inputs that it wrote into its own folder under
-``$(BUILD)/cov/run``. A coverage run therefore waits for the preparation of
-its test but not for the test's simulation, and runs beside it. Verilator counts a point for every line and every branch of an
+coverage run takes the inputs that it wrote into its own folder under
+``$(BUILD)/cov/run`` as hard links, or as copies where the two folders lie
+on different file systems. No run may therefore write into a prepared file.
+A coverage run waits for the preparation of its test but not for the test's
+simulation, and runs beside it. A top-level coverage run sends the output
+and supply dumps that its ``cmd.txt`` names to ``/dev/null``, because only
+the post-check of ``make test`` reads them. A coverage build removes its
+object files once its binary is linked. Verilator counts a point for every line and every branch of an
 ``if``, ``case`` or conditional expression. The points of every run are merged
 and summed per unit folder of ``rtl/``. The merged report can list one
 point several times, once for each testbench build that compiled its file,
@@ -2531,25 +2536,38 @@ passes only on the closing line of its testbench, as in ``make test``.
 
 The runs in the table below are left out, for the reason given.
 
-===================  ==================================================================
-Run                  Reason
-===================  ==================================================================
-``loop_learn_wh``    About 20 million cycles, several hours under Verilator. The same
-                     units run in ``loop_char_wh``, ``learn_mode_changes`` and the
-                     engines' unit tests
-``loop_learn_cfr``   About 20 million cycles, as ``loop_learn_wh``. The peak-cancellation
-                     stages run in the ``cfr_*`` cases
-``loop_learn_et``    About 21 million cycles, as ``loop_learn_wh``. The envelope unit runs
-                     in the ``env_*`` cases
-``loop_pa_step``     About 10 million cycles, for the same reason
-``loop_diverge``     Eight capture cycles of the closed loop (11 minutes in the
-                     simulator), for the same reason. The supervisor's rollback runs in
-                     ``unit_sup`` and ``loop_unusable``
-``learn_arctan``     About 6 million cycles, for the same reason. The same units run in
-                     ``loop_char_arctan`` and ``learn_mode_changes``
-``unit_*_macros``    The RTL is that of the same unit's behavioural build, and the macro
-                     models lie outside ``rtl/``
-===================  ==================================================================
+======================  ==================================================================
+Run                     Reason
+======================  ==================================================================
+``loop_learn_wh``       About 20 million cycles, several hours under Verilator. The same
+                        units run in ``loop_char_wh``, ``learn_mode_changes`` and the
+                        engines' unit tests
+``loop_learn_cfr``      About 20 million cycles, as ``loop_learn_wh``. The peak-cancellation
+                        stages run in the ``cfr_*`` cases
+``loop_learn_et``       About 21 million cycles, as ``loop_learn_wh``. The envelope unit runs
+                        in the ``env_*`` cases
+``loop_learn_subnyq``   The closed loop at R = 4, about as long as ``loop_learn_wh``. The
+                        decimated observation must be covered by the shorter cases at R > 1
+``loop_pa_step``        About 10 million cycles, for the same reason
+``loop_diverge``        Eight capture cycles of the closed loop (11 minutes in the
+                        simulator), for the same reason. The supervisor's rollback runs in
+                        ``unit_sup`` and ``loop_unusable``
+``learn_arctan``        About 6 million cycles, for the same reason. The same units run in
+                        ``loop_char_arctan`` and ``learn_mode_changes``
+``unit_*_macros``       The RTL is that of the same unit's behavioural build, and the macro
+                        models lie outside ``rtl/``
+======================  ==================================================================
+
+A long run may also be left out where it adds nothing to the union of the
+others. ``make cov-overlap`` reads the runs that ``make coverage`` left in
+``$(BUILD)/cov`` and fails where one is missing or failed. It merges them
+once with and once without each run of ``COV_CANDIDATES`` (by default
+``learn_mode_changes``, ``learn_zero_tone``, ``learn_obs_faults`` and
+``loop_char_wh``), and sums the lines and branches of every unit and the
+hit cover bins both ways. A run adds nothing only where every sum and every
+hit point and bin is the same without it. Runs that add nothing alone are
+merged once more without all of them together, which must give the same
+sums as well. A run left out on these grounds still runs in ``make test``.
 
 The files below are left out of the figures. The checker modules hold
 assertions, whose properties run in every test. The generated tables hold
@@ -2565,7 +2583,13 @@ Two functions of the configuration registers are excluded in the RTL by
 Verilator's ``coverage_off`` comments, each with its reason. The reset values
 are evaluated once at elaboration for a constant, and the range check is
 called from a continuous assignment, whose function body Verilator does not
-count.
+count. The structural multiplier of the actuator (``tdpd_act_mult.sv``) is
+built without coverage by ``dv/cov_config.vlt``, so it has no point in the
+data and no entry in the list. Its points are the lines of one
+combinational block and the two sides of its per-bit row select, which every
+product reaches. The coverage run of ``act_dbc_100m`` hit each of them
+between 3.9 million and 1.5 billion times, and their counters took 59 % of
+its CPU time.
 
 =========================================  ==================================
 File                                       Content
@@ -2573,6 +2597,7 @@ File                                       Content
 ``rtl/sva/*``                              Bound checker modules
 ``rtl/common/tdpd_rsqrt_table.sv``         Generated reciprocal square root
 ``rtl/sup/tdpd_sup_log_table.sv``          Generated logarithm table
+``rtl/act/tdpd_act_mult.sv``               Structural multiplier
 =========================================  ==================================
 
 The cover points of the next section are summed by the same target.
@@ -3261,17 +3286,33 @@ longest chains, in the order below, and make starts them first.
 The other tests, coverage runs and planted faults follow. In one pass over
 its goals make starts every target that is ready, in the order listed and
 waiting for a free job slot at each, and it takes up a target whose
-prerequisites were still running only in its next pass. The other runs
-therefore wait for the coverage build of the top-level testbench. A test
-prepares its inputs in a target of its own, so every run and preparation
-other than the heads also waits for the preparations of the long cases, and
-the long cases start as soon as their inputs are ready. The first
-pass then ends once the heads have started, and the coverage runs of the
+prerequisites were still running only in its next pass. Every run after the
+long cases therefore waits for the coverage build of the top-level
+testbench, the proofs and the unit coverage builds included. Where those
+did not wait, they took the job slots that the build's compiler runs handed
+back, and in a CI run of the tree before release 1.2 on eight cores the
+coverage runs of the long cases had not started 25 minutes after their
+binary was linked. A test prepares its inputs in a target of its own, so
+every run and preparation other than the heads also waits for the
+preparations of the long cases, and the long cases start as soon as their
+inputs are ready. The first pass then ends once the heads have started, and the coverage runs of the
 long cases start as soon as their binary is built, ahead of the short runs,
 which fill the cores beside the long cases. The C++ compiles of a coverage
 build take their job slots from make. The test of a planted fault runs in a
 make of its own without the calling make's flags, because those would carry
 variables such as ``BUILD`` into the copy.
+
+The closed loop at R = 4 (``loop_learn_subnyq``) is one of the long cases,
+in the order ``loop_learn_wh``, ``loop_learn_cfr``, ``loop_learn_et``,
+``loop_learn_subnyq``, ``loop_pa_step``, ``learn_arctan``,
+``loop_diverge``, ``learn_mode_changes``, ``learn_zero_tone``,
+``learn_obs_faults`` and ``loop_char_wh``. In the CI run of the tree before
+release 1.2, ``loop_learn_wh`` took 1,665 s of CPU time, ``loop_learn_cfr``
+1,642 s, ``loop_pa_step`` 646 s, ``learn_arctan`` 369 s, ``loop_diverge``
+358 s, ``learn_mode_changes`` 351 s, ``learn_zero_tone`` 194 s,
+``learn_obs_faults`` 166 s and ``loop_char_wh`` 123 s. Coverage leaves the
+closed loop at R = 4 out, as it does the other closed loops (section "Line
+and branch coverage").
 
 Every recipe line of the run goes through ``dv/timed_shell.sh`` (make's
 ``JOB_TIMES``), which appends its wall, user and system seconds and its
@@ -3281,6 +3322,71 @@ prints the wall time of the run and its CPU time, user and system, with
 every child process included. The CPU time of a job counts the processes of
 its recipe and their children, so that of a planted fault includes the make
 of its test in the copy.
+
+While make runs, ``.ci/run`` samples the disk space of ``build/`` once a
+minute with ``dv/disk_usage.py`` into ``build/ci-disk.log``, with one more
+sample at the end, and prints the peak and the final space of each kind of
+job (tests, coverage builds, coverage runs, planted faults, proofs and the
+simulator's cache). A file with several hard links counts once, in the
+first of those folders. A log without a sample, or with a line that cannot
+be read, fails the run.
+
+The disk of a run is kept down in four ways. Coverage runs and planted
+faults take the prepared inputs of their test as hard links, coverage runs
+send their unread dumps to ``/dev/null``, each coverage build removes its
+object files once its binary is linked, and each planted fault removes the
+simulator's cache of its copy once its test has ended. In that CI run, at
+40 minutes, the object files of 17 of the 18 coverage builds held 3.3 GB,
+the prepared inputs that 85 coverage runs would have copied 0.56 GB, and
+the whole ``build/`` folder 10.2 GB, with the closed-loop cases still
+running. Copying the 768 MB of inputs of ``loop_learn_wh`` took 0.8 s of
+system time, and linking them 0.02 s. A closed-loop case writes about
+760 MB of stimulus and as much dump, which its post-check reads, so both
+stay. No run of ``.ci/run`` with these changes has been made, so the peak
+of a whole run is not yet measured.
+
+The testbench was measured for waste before any change to it. Loading the
+21.7 million transmit lines of ``loop_learn_wh`` alone, in a scratch
+testbench of the stream reader, took 7.0 s of CPU time in the simulator,
+against 1,665 s for the whole case in the CI run. The observation path alone, with the
+32-tap interpolator, the Wiener-Hammerstein PA and noise on, took 0.21 s
+for 200,000 cycles, about 1 us a cycle against 90 to 130 us a cycle for a
+top-level case. ``learn_set_change`` with assertions and then cover
+statements dropped by the simulator's options took 67 to 88 s of user time,
+within the spread of 62 to 82 s of two runs of the full build on the
+loaded machine. In the coverage run of ``act_dbc_100m`` under Verilator,
+72 % of the time samples (``perf``) fell in ``tdpd_act_mult``, 17 % in the
+merged top-level code and under 1 % in the testbench's own classes and
+cover groups. The testbench was therefore left as it is, and its result
+files did not change.
+
+The coverage builds now leave ``tdpd_act_mult`` out of line and branch
+coverage (section "Line and branch coverage"). The table below gives the
+user time of two top-level coverage runs with each binary, each measured
+once beside other work on the machine. The coverage data of each pair
+differ only in the five
+lines and their branches of ``tdpd_act_mult.sv``, and every cover bin has
+the same hit or miss. The multiplier's own logic still takes 47 % of the
+time samples of ``act_dbc_100m``.
+
+====================  ======================  ===============  ======
+Run                   Multiplier counted (s)  Not counted (s)  Change
+====================  ======================  ===============  ======
+``act_dbc_100m``      45.8                    19.0             -59 %
+``learn_set_change``  409.6                   170.1            -58 %
+====================  ======================  ===============  ======
+
+The coverage build of the top-level testbench took 551 s of CPU time with a
+peak of 4.6 GB of memory before the change and 403 s after, each at
+``-j 2``. The coverage build of the actuator's testbench, which the CI run
+above lost to the machine's out-of-memory killer, was built after the
+change with a peak of 2.6 GB, and ``unit_act`` passed under it.
+
+The simulator's profile option records the values of every signal at each
+edge of the profile clock (``tdpd_tb.clk``) and gives no split of CPU time.
+It took ``act_dbc_100m`` from about 12 s to 569 s of user time, so the
+profile of a shortened ``loop_learn_wh`` (1,500,000 cycles) was stopped
+after 5 minutes at 14,500 cycles a minute.
 
 The test summary, of ``make test`` and of the goal ``ci``, is given every
 test of the run by name. A test without a result file did not run and fails
