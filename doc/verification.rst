@@ -2107,16 +2107,16 @@ target, and so do ``loop_unusable``, ``learn_obs_faults`` and
 =============================================  ========================  ================
 Figure                                         Measured                  Target
 =============================================  ========================  ================
-NMSE against G u after 539,104 updates         -57.24 dB                 -40 dB or better
+NMSE against G u after 539,104 updates         -57.65 dB                 -40 dB or better
 Float twin at R = 4, phase 1, fraction 16/64   -58.58 dB, no rollback
-Difference to the float twin                   1.33 dB                   1.5 dB or less
-ACPR at the PA output before and after         -33.50 and -49.53 dB
-Adjacent-channel improvement                   16.03 dB                  15 dB or more
+Difference to the float twin                   0.93 dB                   1.5 dB or less
+ACPR at the PA output before and after         -33.50 and -49.55 dB
+Adjacent-channel improvement                   16.05 dB                  15 dB or more
 =============================================  ========================  ================
 
-The difference to the twin and the improvement lie within 0.2 and 1.1 dB of
-their limits, so a small change of the loop can fail the case. The run took
-43 minutes on the shared machine beside other cases.
+The improvement lies 1.05 dB above its limit, and an earlier build of the
+same release measured 1.33 dB to the twin, so a small change of the loop can
+fail the case. The run took 26 minutes on the shared machine.
 
 Changed expectations at R = 1
 -----------------------------
