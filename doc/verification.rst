@@ -3101,6 +3101,14 @@ were drawn with seed 2112 over the four files of the actuator lane. That
 draw leaves out the generate loops, the elaboration checks and the sizing
 functions of the adder trees, which only shape the structure.
 
+The rows M57 to M62 were drawn over the lines that release 1.2 changed in
+``rtl/cap``, ``rtl/align``, ``rtl/sup``, ``rtl/pachar``, ``rtl/learn``,
+``rtl/stat`` and ``rtl/regs``. The script draws over whole files, so it was
+given the 24 changed files, and a row was kept only where its line differs
+from release 1.1. The rows on other lines were dropped and drawn again with
+the next seed, from seed 1200 up to seed 1211, until three control and three
+datapath rows lay on changed lines.
+
 ======================  =======================================================  ====  =======
 Rows                    Lines drawn from                                         Rows  Control
 ======================  =======================================================  ====  =======
@@ -3124,6 +3132,10 @@ M53 to M56              ``tdpd_act_lane.sv``, ``tdpd_act_mult.sv``,             
                         ``tdpd_act_csa.sv`` and ``tdpd_act_sum.sv`` in
                         ``rtl/act/``, without generate loops, elaboration
                         checks and sizing functions
+M57 to M62              Changed lines of release 1.2 in the 24 changed files     6     3
+                        of ``rtl/cap``, ``rtl/align``, ``rtl/sup``,
+                        ``rtl/pachar``, ``rtl/learn``, ``rtl/stat`` and
+                        ``rtl/regs``
 ======================  =======================================================  ====  =======
 
 Finding a row's line
@@ -3142,7 +3154,7 @@ without running a test, which is the check to make after a merge.
 Results
 -------
 
-The table holds 48 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
+The table holds 54 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
 its line is gone, since the slot read of the generator takes its index
 modulo eight. Rows M23 and M24 (``tdpd_act_lane.sv``) left it for the same
 reason, because the lane adds the half steps of both roundings in its adder
@@ -3161,7 +3173,14 @@ test's log, the test passing on the unmutated tree. M22, on the moved line
 of the lane's gain limit, and M53 to M56 were run the same way after the
 lane's stages were rebalanced. M22, M55 and M56 were killed by failed
 output checks of ``unit_act``, M54 survived and is proved equivalent, and
-M53 did not build.
+M53 did not build. The rows M57 to M62, drawn over the release 1.2 changes,
+were each run once with the target ``$(BUILD)/mutants/ID.verdict``, and the
+row's test was made on the unmutated tree beside them
+(``build/test/TEST/result``), where each passed. Every one of the six was
+killed by a failed check or assertion in its test's log. M57 fired the
+supervisor checker's a_safe_is_idle, M58 fired the testbench's capture read
+checks and the alignment checker's a_req_in_capture, and M59 to M62 failed
+the output checks of their testbenches.
 
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
@@ -3186,6 +3205,12 @@ M52    ``rtl/env/tdpd_env_delay.sv``       datapath  Killed by ``unit_env_mixed`
 M54    ``rtl/act/tdpd_act_sum.sv``         control   Proved equivalent (``m54_act_sum.eqy``)
 M55    ``rtl/act/tdpd_act_lane.sv``        datapath  Killed by ``unit_act``
 M56    ``rtl/act/tdpd_act_lane.sv``        datapath  Killed by ``unit_act``
+M57    ``rtl/sup/tdpd_sup_seq.sv``         control   Killed by ``unit_sup``
+M58    ``rtl/align/tdpd_align_plan.sv``    datapath  Killed by ``unit_align_decim``
+M59    ``rtl/align/tdpd_align_plan.sv``    control   Killed by ``unit_align_decim``
+M60    ``rtl/cap/tdpd_cap_seq.sv``         control   Killed by ``unit_cap``
+M61    ``rtl/pachar/tdpd_pachar_fwd.sv``   datapath  Killed by ``unit_pachar_observed4``
+M62    ``rtl/learn/tdpd_learn_grad.sv``    datapath  Killed by ``unit_learn_observed4``
 =====  ==================================  ========  ==============================================
 
 M35 resets the flag that holds the cancellation sum at zero in the first

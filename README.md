@@ -146,7 +146,7 @@ The figures below were measured on this release by the make target named.
 | Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | not measured on the present tree: a run restricted to six cores beside other work had passed every one of its 173 finished jobs (42 of 228 tests, 123 coverage runs, lint, elab and four of the six proofs) after 70 minutes, with 21,052 s of CPU time spent, when it was stopped at the end of the work on this tree. The loop cases now take about 2,100 to 2,300 s of CPU time each. The release 1.1 tree passed in 2,506 s of wall time and 18,938 s of CPU time; see the known issues | `.ci/run` |
 | Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | no run on two cores finished; at the CPU time of the present tree (more than 21,000 s) it cannot | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
-| Planted faults (deliberate test bugs), 48 rows | every row killed or proved equivalent, at most two waived | on the release 1.1 tree 39 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. Since then M23, M24 and M53 left the table (their lines are gone, or the fault does not build), M54 to M56 were drawn over the new actuator files, and M22, M30, M55 and M56 were killed and M54 proved equivalent in runs of their own; the table was not run whole on the present tree | `make mutants` (in `.ci/run`) |
+| Planted faults (deliberate test bugs), 54 rows | every row killed or proved equivalent, at most two waived | on the release 1.1 tree 39 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. Since then M23, M24 and M53 left the table (their lines are gone, or the fault does not build), M54 to M56 were drawn over the new actuator files, and M22, M30, M55 and M56 were killed and M54 proved equivalent in runs of their own, and M57 to M62 were drawn over the release 1.2 RTL changes and each killed by a failed check or assertion in a run of its own; the table was not run whole on the present tree | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_pachar` (+492.5 ps, +18.8 ps) and `tdpd_stat` (+305.4 ps, +17.9 ps) laid out again on their re-pipelined RTL, the others on the RTL of release 1.1 | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
