@@ -227,10 +227,12 @@ module tdpd_align_tb;
               || (aligned.first !== (received == 0))
               || (aligned.last !== (received == expect_block - 1))) begin
             if (errors < 20) begin
-              $error({"tuple %0d: z %h expected %h, u %h expected %h, y %h expected %h, ",
-                      "observed %b expected %b, first %b last %b"}, received, aligned.z,
-                     mem_z[received], aligned.u, exp_u[received], aligned.yc, exp_y[received],
-                     aligned.observed, exp_observed[received][0], aligned.first, aligned.last);
+              $error("%s", $sformatf({"tuple %0d: z %h expected %h, u %h expected %h, ",
+                                      "y %h expected %h, observed %b expected %b, ",
+                                      "first %b last %b"}, received, aligned.z,
+                                     mem_z[received], aligned.u, exp_u[received], aligned.yc,
+                                     exp_y[received], aligned.observed,
+                                     exp_observed[received][0], aligned.first, aligned.last));
             end
             errors++;
           end
