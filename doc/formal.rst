@@ -200,10 +200,9 @@ Under the interface rules the safe state is therefore reached within 523
 cycles of the latest fault, well inside the 2,312 cycles of the
 specification, and the exit with ``TIMEOUT`` = 5 never occurs. The cover
 task reaches, from reset, the end of a fault path in the frozen idle state
-(7 cycles), a ready PA model (21), a learned commit (42), an unverified set
-in the idle state (44), a rollback on a fault path (44), the stopped state
-after that rollback (46) and a learned set held for a recheck (56). The
-power check ahead of the alignment adds two cycles to every capture cycle.
+(7 cycles), a ready PA model (19), a learned commit (38), an unverified set
+in the idle state (40), a rollback on a fault path (40), the stopped state
+after that rollback (42) and a learned set held for a recheck (50).
 
 What is left out
 ----------------

@@ -778,7 +778,6 @@
 #define TDPD_SUP_STATE_BANK_WAIT            17u           /* Bank wait */
 #define TDPD_SUP_STATE_HALT                 18u           /* Halt */
 #define TDPD_SUP_STATE_HALT_WAIT            19u           /* Halt wait */
-#define TDPD_SUP_STATE_POWER                20u           /* Power check */
 #define TDPD_FREEZE_NONE                    0u            /* Not frozen */
 #define TDPD_FREEZE_OVERRANGE               1u            /* Observation overrange count above zero */
 #define TDPD_FREEZE_LOW_POWER               2u            /* Observation power below the floor */

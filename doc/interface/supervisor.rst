@@ -43,11 +43,11 @@ section.
    times the number J of observation samples written, that is when the
    mean power per written sample is below the floor. J is L when the
    capture's ``decimation`` r is 0 and L / 2^r + 4 otherwise, with L the
-   result length (Capture section, "Decimated observation"). The check is
+   capture length of ``CAP_LENGTH_K``, which every capture that passes the
+   abort check has written (Capture section, "Decimated observation"). The check is
    made at every decimation, so a silent observation freezes with the
-   low-power reason and never reaches the alignment. The supervisor holds
-   the power check state for two cycles after ``done`` while it forms the
-   product, and starts the alignment only after it.
+   low-power reason and never reaches the alignment. The check is decided
+   in the cycle of ``done``, so it adds no cycle to the capture cycle.
 3. An evaluate pass is started with the capture length. A pass that ends
    with ``fail`` makes the capture unusable.
 4. The system NMSE is formed from ``err_energy`` and ``ref_energy`` of the
@@ -456,7 +456,7 @@ Code   State             Code   State             Code   State
 3      Capture           10     Copy              17     Bank wait
 4      Start evaluate    11     Copy wait         18     Halt
 5      Evaluate pass     12     Start learn pass  19     Halt wait
-6      NMSE              13     Learn pass        20     Power check
+6      NMSE              13     Learn pass
 =====  ================  =====  ================  =====  ================
 
 Events

@@ -23,63 +23,62 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Sequencer state
   // ---------------------------------------------------------------------------
-  state_e                           state_q;
-  state_e                           state_d;
-  logic        [              31:0] pass_timeout;
-  finish_e                          finish_q;
-  timer_t                           timer_q;
-  logic                             expired;
+  state_e                       state_q;
+  state_e                       state_d;
+  logic        [          31:0] pass_timeout;
+  finish_e                      finish_q;
+  timer_t                       timer_q;
+  logic                         expired;
 
   // ---------------------------------------------------------------------------
   // Adaptation state registers
   // ---------------------------------------------------------------------------
-  logic                             frozen_q;
-  freeze_e                          reason_q;
-  timeout_e                         timeout_q;
-  logic                             tripped_q;
-  logic                             trip_seen_q;
-  logic                             trip_req_q;
-  logic                             stop_req_q;
-  logic                             pa_ready_q;
-  logic                             baseline_q;
-  logic                             baseline_kept_q;
-  logic                             best_known_q;
-  logic signed [              15:0] best_q;
-  logic signed [              15:0] level_q;
-  logic signed [              15:0] system_nmse_q;
-  logic signed [              15:0] pa_nmse_q;
-  logic        [               7:0] consecutive_q;
-  logic                             recheck_q;
-  logic                             recheck;
-  logic                             swap_pending_q;
-  adapt_mode_e                      mode_q;
+  logic                         frozen_q;
+  freeze_e                      reason_q;
+  timeout_e                     timeout_q;
+  logic                         tripped_q;
+  logic                         trip_seen_q;
+  logic                         trip_req_q;
+  logic                         stop_req_q;
+  logic                         pa_ready_q;
+  logic                         baseline_q;
+  logic                         baseline_kept_q;
+  logic                         best_known_q;
+  logic signed [          15:0] best_q;
+  logic signed [          15:0] level_q;
+  logic signed [          15:0] system_nmse_q;
+  logic signed [          15:0] pa_nmse_q;
+  logic        [           7:0] consecutive_q;
+  logic                         recheck_q;
+  logic                         recheck;
+  logic                         swap_pending_q;
+  adapt_mode_e                  mode_q;
 
   // pass results
-  logic        [    CapAddrWidth:0] cap_length_q;
-  logic        [ObsEnergyWidth-1:0] obs_energy_q;
-  logic        [              31:0] floor_q;
-  logic        [              47:0] power_floor;
-  logic                             power_low_q;
-  logic                             align_done_q;
-  logic                             align_fail_q;
-  logic                             pachar_done_q;
-  logic                             pachar_sat_q;
-  logic        [              47:0] pachar_err_q;
-  logic        [              47:0] pachar_ref_q;
-  logic                             learn_done_q;
-  logic                             learn_sat_q;
-  logic                             commit_next_q;
-  pass_e                            pass_q;
+  logic        [CapAddrWidth:0] cap_length_q;
+  logic        [          31:0] floor_q;
+  logic        [          47:0] power_floor;
+  logic                         power_low;
+  logic                         align_done_q;
+  logic                         align_fail_q;
+  logic                         pachar_done_q;
+  logic                         pachar_sat_q;
+  logic        [          47:0] pachar_err_q;
+  logic        [          47:0] pachar_ref_q;
+  logic                         learn_done_q;
+  logic                         learn_sat_q;
+  logic                         commit_next_q;
+  pass_e                        pass_q;
 
   // ---------------------------------------------------------------------------
   // NMSE unit
   // ---------------------------------------------------------------------------
-  logic                             nmse_start;
-  logic                             nmse_from_pa;
-  logic        [              47:0] nmse_err;
-  logic        [              47:0] nmse_ref;
-  logic                             nmse_valid;
-  logic signed [              15:0] nmse;
+  logic                         nmse_start;
+  logic                         nmse_from_pa;
+  logic        [          47:0] nmse_err;
+  logic        [          47:0] nmse_ref;
+  logic                         nmse_valid;
+  logic signed [          15:0] nmse;
 
   assign nmse_from_pa = (state_q == ST_CHAR) || (state_q == ST_LEARN);
   assign nmse_err     = nmse_from_pa ? pachar_err_q : alignctl.err_energy;
@@ -237,7 +236,7 @@ module tdpd_sup
       .pachar_busy       (pachar_ctl.busy),
       .learn_busy        (learn_ctl.busy),
       .nmse_valid        (nmse_valid),
-      .power_low         (power_low_q),
+      .power_low         (power_low),
       .acceptable        (acceptable),
       .recheckable       (recheckable),
       .align_done_q      (align_done_q),
@@ -374,23 +373,35 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Observation power
   // ---------------------------------------------------------------------------
-  // floor J = floor (L >> r) + 4 floor when r is not zero. The four partial
-  // products on the halves of the floor and of L >> r are taken in the cycle
-  // of done, and the next cycle adds them with 4 floor and compares, so the
-  // verdict is ready PowerLatency + 1 cycles after done.
+  // floor J = floor (L >> r) + 4 floor when r is not zero. The product is
+  // formed from the configured length and the r held since the arm, a multiply
+  // stage and an add stage, well before done, so the compare with E_obs is
+  // made in the done cycle and the capture cycle keeps its length at every R.
   localparam int unsigned FloorHalf = 16;
   localparam int unsigned CountHalf = 8;
   localparam int unsigned PartWidth = FloorHalf + CountHalf;
 
+  logic [           4:0]                               length_k;
   logic [CapAddrWidth:0]                               count;
   logic [           1:0][FloorHalf-1:0]                floor_half;
   logic [           1:0][CountHalf-1:0]                count_half;
   logic [           1:0][          1:0][PartWidth-1:0] part_q;
   logic [          47:0]                               lead_q;
+  logic [          47:0]                               power_floor_q;
   logic [DecimWidth-1:0]                               decimation_q;
 
-  // r holds from the arm, so the registered copy is current at done
-  assign count      = capctl.length >> decimation_q;
+  // the capture's own clamp of the length field
+  always_comb begin
+    if (cfg.cfg.cap.length_k == '0) begin
+      length_k = 5'd1;
+    end else if (cfg.cfg.cap.length_k > 5'(CapMaxLengthK)) begin
+      length_k = 5'(CapMaxLengthK);
+    end else begin
+      length_k = cfg.cfg.cap.length_k;
+    end
+  end
+
+  assign count      = ((CapAddrWidth + 1)'(length_k) << 10) >> decimation_q;
   assign floor_half = floor_q;
   assign count_half = (2 * CountHalf)'(count);
 
@@ -403,27 +414,25 @@ module tdpd_sup
     end
   end
 
+  assign power_low = 48'(capctl.energy) < power_floor_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      obs_energy_q <= '0;
-      floor_q      <= '0;
-      decimation_q <= '0;
-      part_q       <= '0;
-      lead_q       <= '0;
-      power_low_q  <= 1'b0;
+      floor_q       <= '0;
+      decimation_q  <= '0;
+      part_q        <= '0;
+      lead_q        <= '0;
+      power_floor_q <= '0;
     end else begin
       floor_q      <= cfg.cfg.sup.obs_power_floor;
       decimation_q <= capctl.decimation;
-      if (state_q == ST_CAPTURE && capctl.done) begin
-        obs_energy_q <= capctl.energy;
-        for (int f = 0; f < 2; f++) begin
-          for (int c = 0; c < 2; c++) begin
-            part_q[f][c] <= PartWidth'(floor_half[f]) * PartWidth'(count_half[c]);
-          end
+      for (int f = 0; f < 2; f++) begin
+        for (int c = 0; c < 2; c++) begin
+          part_q[f][c] <= PartWidth'(floor_half[f]) * PartWidth'(count_half[c]);
         end
-        lead_q <= (decimation_q == '0) ? '0 : 48'(floor_q) << 2;
       end
-      power_low_q <= (48'(obs_energy_q) < power_floor);
+      lead_q        <= (decimation_q == '0) ? '0 : 48'(floor_q) << 2;
+      power_floor_q <= power_floor;
     end
   end
 

@@ -14,9 +14,6 @@ package tdpd_sup_pkg;
   localparam int unsigned BankBound = 1024;
   localparam int unsigned HaltBound = 256;
 
-  // wait in the power state for the floor product and its compare
-  localparam int unsigned PowerLatency = 1;
-
   typedef logic [TimerWidth-1:0] timer_t;
 
   // ---------------------------------------------------------------------------
@@ -42,8 +39,7 @@ package tdpd_sup_pkg;
     ST_ROLLBACK    = 5'd16,
     ST_BANK_WAIT   = 5'd17,
     ST_HALT        = 5'd18,
-    ST_HALT_WAIT   = 5'd19,
-    ST_POWER       = 5'd20
+    ST_HALT_WAIT   = 5'd19
   } state_e;
 
   typedef enum logic [2:0] {

@@ -108,10 +108,7 @@ module tdpd_sup_seq
         end else if (cap_done && overrange_count != '0) begin
           unusable        = 1'b1;
           unusable_reason = FREEZE_OVERRANGE;
-        end
-      end
-      ST_POWER: begin
-        if (expired && power_low) begin
+        end else if (cap_done && power_low) begin
           unusable        = 1'b1;
           unusable_reason = FREEZE_LOW_POWER;
         end
@@ -244,13 +241,6 @@ module tdpd_sup_seq
 
         ST_CAPTURE: begin
           if (cap_done) begin
-            state_d = ST_POWER;
-            timer_d = timer_t'(PowerLatency);
-          end
-        end
-
-        ST_POWER: begin
-          if (expired) begin
             state_d = ST_ALIGN_START;
             timer_d = timer_t'(AlignBound);
           end

@@ -581,6 +581,7 @@ module tdpd_sup_env;
     cfg.cfg.sup.recheck_margin    <= 16'h0600;
     cfg.cfg.sup.accept_level      <= 16'h8000;
     cfg.cfg.cap.timeout           <= 32'd0;
+    cfg.cfg.cap.length_k          <= 5'd16;
     cap_hang       = 1'b0;
     align_hang     = 1'b0;
     pachar_hang    = 1'b0;

@@ -602,9 +602,9 @@ module tdpd_sup_tb;
     env.wait_cycles(RetryInterval + 600);
     if (env.cap_starts == arms || env.align_starts == 0)
       env.fail("no alignment after the power returned");
-    // two cycles of the power check ahead of the start state and its register
-    if (env.cap_to_align != 4)
-      env.fail($sformatf("alignment started %0d cycles after done, expected 4", env.cap_to_align));
+    // the power check adds no cycle: the start state and its register
+    if (env.cap_to_align != 2)
+      env.fail($sformatf("alignment started %0d cycles after done, expected 2", env.cap_to_align));
   endtask
 
   task automatic test_power_at_floor();
