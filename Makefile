@@ -289,8 +289,8 @@ include dv/tests.mk
 
 # The longest cases come first, so that under make -j they start ahead of the
 # short ones and do not set the end of the run.
-LONG_CASES := loop_learn_subnyq loop_pa_step loop_learn_cfr loop_learn_wh loop_learn_et loop_diverge \
-              learn_mode_changes learn_arctan obs_apply_drain obs_apply_learn learn_zero_tone_r4 \
+LONG_CASES := loop_learn_wh loop_learn_cfr loop_learn_et loop_learn_subnyq loop_pa_step learn_arctan \
+              loop_diverge learn_mode_changes obs_apply_drain obs_apply_learn learn_zero_tone_r4 \
               learn_zero_tone obs_dead_link learn_obs_faults obs_low_power loop_char_wh
 
 TEST_RESULTS := $(CHECK_TESTS:%=$(TEST_DIR)/%/result) \
