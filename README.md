@@ -8,8 +8,9 @@ observation receiver, as derived in the thesis "An FPGA Implementation of
 Adaptive Linearization of Power Amplifiers" (Sections 2.2 to 2.4). Firmware
 sets modes and reads status over APB4. It also drives the supply of the PA
 through an envelope-tracking modulator with a stream of supply codes that
-follow the envelope of the transmit signal. This is release 1.1 of the
-block.
+follow the envelope of the transmit signal, and it can learn from an
+observation receiver that samples the PA output at 1474.56/R Msps, R = 2,
+4 or 8, below its Nyquist rate. This is release 1.2 of the block.
 
 ```
                  +--------------------- tdpd_top ----------------------+
@@ -47,14 +48,14 @@ The table below lists what is built and tested in this release.
 | `tdpd_cfr` | Input register, two peak-cancellation stages (half-band interpolation by two, peak search across beat edges, one allocation per beat to up to eight pulse generators, each with its own copy of the stage's 256-tap pulse table, drain before an apply), hard clip with a reciprocal square-root table | `unit_cfr*`, `unit_halfband`, `cfr_*` cases |
 | `tdpd_act` | Four-lane GMP of order 1 to 13, memory 0 to 7, lagging and leading cross terms, interpolated power table with 22-bit rows, output saturation count, output gain ramp | `unit_act*`, `act_*` cases |
 | `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `swap_atomic`, `swap_short`, proofs |
-| `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, shared read port, ASAP7 fakeram mapping | `unit_cap`, `unit_cap_macros`, `capture_*` cases |
-| `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, delay hold across captures, Farrow interpolator, phase measurement, normalization, evaluate sums | `unit_align*`, `align_*` cases |
-| `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes | `unit_pachar_*`, `loop_char_*` |
-| `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort | `unit_learn_*`, `learn_float`, `loop_learn_*`, `learn_*` cases |
-| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against a level of accepted NMSEs, the best one and an acceptance level, one recheck of a doubtful set before rollback, baseline, rollback, freeze, trip and timeouts | `unit_sup`, `unit_sup_nmse`, `loop_*`, `learn_*`, `sup_*` and `stat_trip_*` cases, proofs |
-| `tdpd_stat` | Output power meter and trip, 256-point windowed FFT of snapshots with one to four carrier powers and the out-of-band power, CCDF histogram, nine event counters (the ninth counts clamped supply codes), on the transmit input, the CFR output, the transmit output or the observation input | `unit_stat*`, `stat_*` cases |
+| `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, observation energy, shared read port, ASAP7 fakeram mapping; at R > 1 one beat every R cycles, the first in a window of R cycles, J = L / R + 4 ADC samples written and n_0 reported, and an abort on a missing or extra beat | `unit_cap`, `unit_cap_macros`, `capture_*` and `obs_*` cases |
+| `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, delay hold across captures, Farrow interpolator, phase measurement, normalization, evaluate sums; at R > 1 correlation over the observed positions, u and y moved to the observation instants by two reference interpolators, and the observed flag on each tuple | `unit_align*`, `align_*` cases |
+| `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes, no update for a tuple without observation | `unit_pachar_*`, `loop_char_*` |
+| `tdpd_learn` | Direct-learning gradient engine on 16 lanes: forward pass with cross terms, corrected error, shared (k + 2)\|y\|^k products, unit phasor, regrouped update, write-back and saturation abort, error zero for a tuple without observation | `unit_learn_*`, `learn_float`, `loop_learn_*`, `learn_*` cases |
+| `tdpd_sup` | Capture cycles in frozen, characterize-only and learn modes, verification against a level of accepted NMSEs, the best one and an acceptance level, one recheck of a doubtful set before rollback, baseline, rollback, freeze, trip and timeouts, low observation power judged on the capture's energy against the floor times J before the alignment | `unit_sup`, `unit_sup_nmse`, `loop_*`, `learn_*`, `sup_*` and `stat_trip_*` cases, proofs |
+| `tdpd_stat` | Output power meter and trip, 256-point windowed FFT of snapshots with one to four carrier powers and the out-of-band power, CCDF histogram, nine event counters (the ninth counts clamped supply codes), on the transmit input, the CFR output, the transmit output or the observation input; at R > 1 the observation tap takes the valid beats of the ADC stream and the histogram reference is the mean per ADC sample | `unit_stat*`, `stat_*` cases |
 | `tdpd_env` | Envelope-tracking supply codes on `m_axis_env`, four lanes: magnitude of the clip input limited to the clip level by a table square root with 18 fraction bits, 64-segment shaping table in two banks of flops with the bank write rule, symmetric 15-tap filter with eight programmable coefficients, delay from 16 samples ahead of the RF output to 48 behind it in 1/64 sample (integer taps and a 4-tap fractional filter with weights looked up at the apply), floor and ceiling clamp with one rounding, constant-code mode; 20 stages, so the transmit latency stays 94 cycles | `unit_env_*`, `env_*` cases, `loop_learn_et` |
-| `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point (applies at least 20 edges apart), command and interrupt registers, unit windows, version register reading 1.1 | `unit_regs`, `static_*` cases |
+| `tdpd_regs` | APB4 slave, shadow configuration and apply at the safe point (applies at least 20 edges apart), command and interrupt registers, unit windows, `OBS_DECIMATION` as a mode field, version register reading 1.2 | `unit_regs`, `static_*` cases |
 
 The block has one reference model, the transaction-level model in
 `dv/model/tdpd_model`, written from the specification without reading the
