@@ -2100,23 +2100,30 @@ Results
 -------
 
 Every case of the two tables above passes its ``make build/test/NAME/result``
-target, and so do ``loop_unusable``, ``learn_obs_faults`` and
-``learn_zero_tone`` with their changed expectations. The figures of
-``loop_learn_subnyq`` from its target are listed in the table below.
+target except ``loop_learn_subnyq``, and so do ``loop_unusable``,
+``learn_obs_faults`` and ``learn_zero_tone`` with their changed
+expectations. The figures of ``loop_learn_subnyq`` on the final tree, from
+its run in ``.ci/run``, are listed in the table below.
 
 =============================================  ========================  ================
 Figure                                         Measured                  Target
 =============================================  ========================  ================
-NMSE against G u after 539,104 updates         -57.65 dB                 -40 dB or better
+NMSE against G u after 539,104 updates         -56.81 dB                 -40 dB or better
 Float twin at R = 4, phase 1, fraction 16/64   -58.58 dB, no rollback
-Difference to the float twin                   0.93 dB                   1.5 dB or less
-ACPR at the PA output before and after         -33.50 and -49.55 dB
-Adjacent-channel improvement                   16.05 dB                  15 dB or more
+Difference to the float twin                   1.77 dB                   1.5 dB or less
+ACPR at the PA output before and after         -33.50 and -49.57 dB
+Adjacent-channel improvement                   16.07 dB                  15 dB or more
 =============================================  ========================  ================
 
-The improvement lies 1.05 dB above its limit, and an earlier build of the
-same release measured 1.33 dB to the twin, so a small change of the loop can
-fail the case. The run took 26 minutes on the shared machine.
+The case misses its distance to the twin and is listed in
+``dv/known_issues.txt``. The distance moves with the timing of the capture
+cycles: two builds whose supervisor took two more cycles per capture cycle
+for its power check measured 0.93 dB and 1.33 dB (-57.65 and -57.24 dB).
+The delay fit of the check finds a residual delay of -0.106 sample, and
+without it the NMSE is -37.76 dB, so the delay that the alignment measures
+at R = 4, where each lag sums W / R products, is the likely limit (see
+``model_subnyquist_delay`` in "Self-check"). The improvement lies 1.07 dB
+above its limit.
 
 Changed expectations at R = 1
 -----------------------------

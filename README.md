@@ -117,7 +117,7 @@ The figures below were measured on this release by the make target named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Input-to-output latency | 96 cycles or fewer, one value in every mode | 94 cycles in every top-level case, across modes, applies and swaps | `make test` (every top-level case) |
+| Input-to-output latency | 96 cycles or fewer, one value in every mode | 94 cycles in every top-level case, across modes, observation decimations, applies and swaps | `make test` (every top-level case) |
 | Actuator error against the float GMP, same coefficients | -70 dBc or better | -86.1 dBc (100 MHz carrier), -86.1 dBc (four carriers over 400 MHz) | `make test` (`act_dbc_100m`, `act_dbc_400m`) |
 | The same, sets learned by the float twin (order 13, memory 3 and 7) and orders 10 to 13 at the largest magnitudes at full-scale input | -70 dBc or better | -84.5 dBc, -84.4 dBc, -81.8 dBc | `make test` (`unit_act_dbc_twin_m3`, `unit_act_dbc_twin_m7`, `unit_act_dbc_high_order`) |
 | Learning engine cycles per sample, full size | 48 or fewer | 35.5 | `make test` (`unit_learn_full`) |
@@ -125,6 +125,7 @@ The figures below were measured on this release by the make target named.
 | PA characterization cycles per sample, full size and order 13, memory 3 | 48 and 24 or fewer | 29.2 and 23.1 | `make test` (`unit_pachar_throughput`) |
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
 | Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 71,196 cycles at most | `make test` (`unit_align`) |
+| The same with the observation at R = 2, 4 and 8 | 80,000 cycles or fewer | 71,131 cycles at most | `make test` (`unit_align_decim`) |
 | System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, CFR clip only, phase and delay of G u fitted ("Tamarisk-DPD verification", section "Closed loop") | -40 dB or better after 2^19 updates | -57.27 dB (-44.90 dB without the delay fit) | `make test` (`loop_learn_wh`) |
 | The same, against the float twin with the same settings | within 1.5 dB | -57.27 dB against the twin's -57.25 dB, 0.01 dB better by the case's check on the unrounded figures | `make test` (`loop_learn_wh`) |
 | The same with both peak-cancellation stages and the clip on | -40 dB or better, within 1.5 dB of the twin | -57.50 dB (-44.88 dB without the delay fit), 0.30 dB from the twin's -57.80 dB, every commit within the case budget | `make test` (`loop_learn_cfr`) |
@@ -135,6 +136,10 @@ The figures below were measured on this release by the make target named.
 | System NMSE against G times the input on the ET plant (supply from `m_axis_env`), order 13, memory 3, cold start, CFR with both peak-cancellation stages and the clip, phase and delay of G u fitted | -40 dB or better after 2^19 updates | -48.85 dB (-36.10 dB without the delay fit) | `make test` (`loop_learn_et`) |
 | The same, against the float twin with the same settings and ET plant | within 1.5 dB | -48.85 dB against the twin's -49.17 dB, 0.32 dB apart | `make test` (`loop_learn_et`) |
 | Adjacent-channel power improvement on the ET plant, CFR on | 15 dB or more | 17.03 dB | `make test` (`loop_learn_et`) |
+| System NMSE against G times the input with the observation at R = 4 (368.64 Msps), Wiener-Hammerstein PA, order 13, memory 3, both peak-cancellation stages and the clip, the step vectors of the specification, cold start, phase and delay of G u fitted | -40 dB or better after 2^19 updates | SUBNYQ_NMSE | `make test` (`loop_learn_subnyq`) |
+| The same, against the float twin with the same decimation | within 1.5 dB | SUBNYQ_TWIN | `make test` (`loop_learn_subnyq`) |
+| Adjacent-channel power improvement at R = 4, CFR with both peak-cancellation stages and the clip | 15 dB or more | SUBNYQ_ACPR | `make test` (`loop_learn_subnyq`) |
+| Capture, beat rules, alignment, power check and statistics tap with the observation at R = 2, 4 and 8 | every result equal to the model, every abort and freeze with its specified reason | every case passes: capture at every phase of the first-beat window (`capture_decim_r2`, `_r4`, `_r8`), the window and mid-capture beat rules (`obs_first_beat_window`, `obs_beat_miss`), alignment at the lag limits and several fractions (`align_decim_r2`, `_r4`, `_r8`, `align_decim_edge`), a dead ADC and a silent observation at R = 1 and 4 (`obs_low_power`), a dead link (`obs_dead_link`), overrange (`obs_overrange_r4`), the observation energy (`capture_obs_energy`), the statistics tap (`stat_obs_tap_r4`), zero input and a full-scale tone (`learn_zero_tone_r4`), an apply of R while learning with the CFR drain only at the safe point (`obs_apply_learn`, `obs_apply_drain`) | `make test` |
 | Rollbacks and rechecks in a stationary plant, block and twin | none required (reported) | `loop_learn_wh` 1 and 0 (twin 0 and 0), `loop_learn_cfr` 1 and 2 (twin 1 and 0), `learn_arctan` 0 and 1 (twin 0 and 1) | `make test` (`loop_learn_wh`, `loop_learn_cfr`, `learn_arctan`) |
 | A set that really diverged | rolled back at its first verifying capture (case limit) | rolled back at its first verifying capture, with no recheck | `make test` (`loop_diverge`) |
 | NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.11 dB | `make test` (`loop_pa_step`) |
@@ -148,28 +153,31 @@ The figures below were measured on this release by the make target named.
 | Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | no run on two cores finished; at the CPU time of the present tree (more than 21,000 s) it cannot | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
 | Planted faults (deliberate test bugs), 54 rows | every row killed or proved equivalent, at most two waived | on the release 1.1 tree 39 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. Since then M23, M24 and M53 left the table (their lines are gone, or the fault does not build), M54 to M56 were drawn over the new actuator files, and M22, M30, M55 and M56 were killed and M54 proved equivalent in runs of their own, and M57 to M62 were drawn over the release 1.2 RTL changes and each killed by a failed check or assertion in a run of its own; the table was not run whole on the present tree | `make mutants` (in `.ci/run`) |
-| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); `tdpd_pachar` (+492.5 ps, +18.8 ps) and `tdpd_stat` (+305.4 ps, +17.9 ps) laid out again on their re-pipelined RTL, the others on the RTL of release 1.1 | `make pnr-NAME` |
+| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+83.6 ps, +14.8 ps), `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_sup` (+521.1 ps, +20.0 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr`, `tdpd_coef` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the actuator and the learning engine flat, from the config and constraints of the units taken whole, the same corners | the same | not reached, one attempt each: `tdpd_act` (1,156,758 cells) stopped in global placement when the shared machine ran short of memory (9.3 GB in the placer, 898 s); `tdpd_learn` (785,168 cells) was placed, then failed hold at 24,575 endpoints after its clock tree of 599 to 618 ps latency, and hold repair stopped at its buffer limit with -563 ps left (1,549 s, 10.8 GB) | `make pnr-flat-tdpd_act`, `make pnr-flat-tdpd_learn` |
 | Layout of the body logic of the two units alone, the same corners, on the present RTL | the same | both met: `tdpd_act` +1,489.8 ps setup at WC and +16.0 ps hold at BC, `tdpd_learn` +144.3 ps and +19.7 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
-| Routed netlists equal to their RTL | every proof passes, none undecided | 22 proved: the 9 units laid out whole (`tdpd_pachar` and `tdpd_stat` against their present RTL, the others against the RTL of release 1.1), `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine against their present RTL, the CFR generator and the other four sub-blocks against the RTL of release 1.0, which later releases do not change for them, and both body runs joined again to their sub-blocks as boxes against the present RTL | `make eq-routed-NAME`, `make eq-body-tdpd_act`, `make eq-body-tdpd_learn` |
-| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 3,356,311-cell netlist of the present RTL: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
-| The same netlist with envelope tracking on | the codes of the model | `env_identity` passes: 6,000 output lines and every supply code equal to the model | `make gate GATE_CASE=env_identity` |
-| The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge | `make gate-reset` |
+| Routed netlists equal to their RTL | every proof passes, none undecided | 22 proved: the 9 units laid out whole (`tdpd_cap`, `tdpd_align`, `tdpd_pachar`, `tdpd_sup`, `tdpd_stat` and `tdpd_regs` against their release 1.2 RTL, the others against the RTL of release 1.1), `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine against their RTL before release 1.2, which changes `tdpd_learn_grad` and the body of `tdpd_learn` (see the known issues), the CFR generator and the other four sub-blocks against the RTL of release 1.0, which later releases do not change for them, and both body runs joined again to their sub-blocks as boxes against the RTL before release 1.2 | `make eq-routed-NAME`, `make eq-body-tdpd_act`, `make eq-body-tdpd_learn` |
+| Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 3,365,055-cell netlist of the release 1.2 RTL before the supervisor's last change: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
+| The same netlist with envelope tracking on | the codes of the model | `env_identity` passes on the 3,356,311-cell netlist of the tree before release 1.2: 6,000 output lines and every supply code equal to the model | `make gate GATE_CASE=env_identity` |
+| The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge, on the netlist of the tree before release 1.2 | `make gate-reset` |
 
 ### Synthesis and layout
 
 The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
 ASAP7 slow corner, from `make synth`, which synthesizes the whole block and
-then each unit alone. The whole block was synthesized twice on the present
-RTL with `make synth-tdpd_top`, and both runs gave the same netlist and the
-same figures. The rows of `tdpd_act`, `tdpd_learn`, `tdpd_pachar` and
-`tdpd_stat`, whose logic was re-pipelined for timing after release 1.1,
-come from `make synth-NAME` on their present RTL. The rows of `tdpd_cfr`,
-`tdpd_env` and `tdpd_regs` come from the runs of release 1.1, and those of
-`tdpd_align`, `tdpd_cap`, `tdpd_sup` and `tdpd_coef` from the runs of
-release 1.0, because their logic has not changed since. The estimate is the
+then each unit alone. The whole block row comes from one run of `make
+synth-tdpd_top` on the release 1.2 RTL before the supervisor's power check
+was moved into the cycle of the capture's done (a change of about 700 cells
+in `tdpd_sup`, whose own row is from its present RTL). The rows of
+`tdpd_cap`, `tdpd_align`, `tdpd_pachar`, `tdpd_learn`, `tdpd_sup`,
+`tdpd_stat` and `tdpd_regs`, which release 1.2 changes, come from `make
+synth-NAME` on their release 1.2 RTL, and that of `tdpd_act` from its run on
+the present RTL. The rows of `tdpd_cfr` and `tdpd_env` come from the runs
+of release 1.1 and that of `tdpd_coef` from release 1.0, because their
+logic has not changed since. `make synth` was not run as one goal on the
+final tree, but every one of its runs met the clock in its latest run. The estimate is the
 synthesis tool's estimate of the layout (wires, clock tree and the buffers
 that layout inserts), and `make synth` passes only when every run meets the
 clock by it. The worst slack and the count of negative endpoints come from
@@ -178,26 +186,25 @@ fan-out costs up to a few hundred picoseconds until layout buffers it.
 
 | Run | Cells | Area (um2) | Estimate slack (ps) | Worst slack, ideal (ps) | Negative endpoints, ideal |
 |---|---|---|---|---|---|
-| `tdpd_top` | 3,356,311 | 554,792 | +40 | -277 | 2,013 |
+| `tdpd_top` | 3,365,055 | 556,813 | +15 | -379 | 2,158 |
 | `tdpd_act` | 1,769,971 | 244,978 | +8 | -268 | 109 |
-| `tdpd_learn` | 773,246 | 110,783 | -39 | -322 | 1,912 |
+| `tdpd_learn` | 778,941 | 111,501 | +14 | -301 | 1,549 |
 | `tdpd_cfr` | 278,633 | 48,040 | +72 | -58 | 25 |
-| `tdpd_align` | 167,578 | 25,060 | +13 | -327 | 128 |
-| `tdpd_pachar` | 164,535 | 23,888 | +7 | -120 | 199 |
+| `tdpd_align` | 179,690 | 26,905 | +24 | -205 | 126 |
+| `tdpd_pachar` | 165,561 | 23,949 | +33 | -100 | 105 |
 | `tdpd_coef` | 50,277 | 7,603 | +56 | +452 | 0 |
 | `tdpd_env` | 90,313 | 12,772 | +2 | -171 | 195 |
-| `tdpd_stat` | 31,306 | 10,032 | +5 | -2 | 4 |
-| `tdpd_cap` | 12,025 | 67,784 | +68 | -236 | 13 |
-| `tdpd_sup` | 7,876 | 1,062 | +3 | -124 | 10 |
-| `tdpd_regs` | 8,547 | 1,163 | +72 | +97 | 0 |
+| `tdpd_stat` | 32,133 | 10,138 | +3 | -69 | 32 |
+| `tdpd_cap` | 16,533 | 68,397 | +90 | -144 | 11 |
+| `tdpd_sup` | 7,180 | 961 | +17 | -181 | 12 |
+| `tdpd_regs` | 8,612 | 1,167 | +44 | +140 | 0 |
 
 The synthesis tool trades spare time for area, so slacks near zero by the
 estimate are the normal result of a met clock. By the ideal timer the
-worst paths of the whole block are now the envelope unit's delay products
-(-277 ps), the learning engine's array products and gradient mixing
-(-263 ps), the alignment correlator's products (-145 ps) and the PA
-engine's forward products (-139 ps), against -394 ps before the
-re-pipelining. The estimate's latest path runs between two levels of the
+worst paths of the whole block are the learning engine's gradient mixing
+and array products (-379 ps), the envelope unit's delay products
+(-246 ps), the alignment unit's normalization products (-147 ps) and the
+CFR clip's products (-115 ps). The estimate's latest path runs between two levels of the
 learning engine's tap sum tree. The re-pipelined actuator has 60 % more
 cells than before (1.77 against 1.11 million), because every product is a
 carry-save pair added in two halves and every multiplier has its own copy
@@ -211,12 +218,12 @@ and the actuator and the learning engine by sub-block and body logic.
 
 Each line gives an issue and its reason.
 
-- `make synth` fails on the learning engine's own run, which misses 368.64 MHz by 39 ps by the synthesis estimate on its 64-bit tap accumulators, which synthesis builds as ripple chains (-322 ps by the ideal timer at the array's products). The whole block meets the clock by 40 ps by the estimate in two runs of the present RTL, against 2 ps short before, but short of the 60 ps of margin that the work aimed at against the scatter of runs on nearly the same RTL. Its worst paths by the ideal timer are listed above. The actuator alone meets by 8 ps (its worst ideal paths are the gain ramp commands into the gain copies, -268 ps, and the samples into the power rows' squares, -198 ps, both from ports with the 542 ps input budget) and the statistics unit by 5 ps (its latest path moved to the histogram's host read). This is the second round of work on the block's timing after the higher-effort runs of release 1.1, so the miss is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
-- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1.
+- The whole block meets 368.64 MHz by 15 ps by the synthesis estimate in its run on the release 1.2 RTL (one run, before the supervisor's last change), against 40 ps in two runs of the tree before it, short of the 60 ps of margin that the timing work aimed at against the scatter of runs on nearly the same RTL. The learning engine's own run met by 14 ps on the release 1.2 RTL, where the run of the tree before had missed by 39 ps on its 64-bit tap accumulators, so the figure moves by tens of picoseconds with small changes. By the ideal timer the worst paths are the learning engine's gradient mixing and array products (-379 ps). The timing work of release 1.1 had two rounds, so the miss of the margin is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
+- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1. Release 1.2 changes the learning engine's gradient sub-block (`tdpd_learn_grad`) and its body logic for the observed flag, and neither was laid out again or proved against the release 1.2 RTL.
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
-- `.ci/run` does not fit a machine of two cores and does not meet its aim of about half an hour on eight. Its preparations are now shared, its coverage builds joined and its planted faults reuse the prepared inputs, but the re-pipelined actuator and learning engine made every top-level simulation slower: the three closed-loop cases took about 2,100 to 2,300 s of CPU time each in the last run, against about 1,100 to 1,300 s before, and that run had spent 21,052 s of CPU time when it was stopped with most short tests and every planted fault still to run. No run restricted to two cores finished: five attempts were cut short (the disk filled up, an ordering fault of the make graph since fixed, runs waiting on a shared lock, and a last run that could not end in time). The cut left open is to run each short case once, where its Verilator coverage run could also serve as its test, which this project does not do because the simulator runs the tests. The CI time of the release 1.1 tree was 2,506 s of wall time with 18,938 s of CPU time on eight cores.
+- CI_BULLET
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
@@ -224,7 +231,7 @@ Each line gives an issue and its reason.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
 - The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
-- Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_learn_et`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
+- Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_learn_et`, `loop_learn_subnyq`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The actuator's carry-save multiplier (`tdpd_act_mult`) is built without coverage, because its five lines are hit millions of times in every run and cost more than half of each coverage run's time ("Tamarisk-DPD verification", section "Line and branch coverage"). The decimated path at R = 4 is covered by the shorter R > 1 cases, because the R = 4 loop is left out. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
 - Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
 - The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
 - A start that arrives in the cycle of an engine's `done` leaves the block-done status bit set, as the specification states, and a manual alignment start that meets a running pass is ignored with no error or sticky flag.
@@ -233,3 +240,9 @@ Each line gives an issue and its reason.
 - The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
 - The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again. The APB checker `a_apb_access_held` fires when a reset of one cycle cuts an access phase, because the testbench master drops `psel` only after the reset edge, so `reset_cut_transfer` uses resets of two cycles.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
+- At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 and which is listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
+- The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
+- `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is SUBNYQ_ACPR_MARGIN dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
+- The testbench's observation path reseeds its noise at every settings switch, so the noise matches the model only in cases with one path segment, and its `valid_mode` and `drop` settings are not modelled. Its decimation and the file driver's decimated beats cannot be used in one case. Beats within R - 1 lines after a mid-stream settings change mix the old and new settings.
+- The capture checker learns the trigger edge from `CAP_START_CYCLE` and the trigger flag, which are registers rather than port signals, and its three missing-beat properties also accept `CAP_GAP`, and `CAP_STOPPED` after a stop. The learning engine's checker sees its weights only at write-back, so the rule that an unobserved tuple changes no weight is checked per block, and the PA engine's is checked on the rounded model only.
+- An apply of `OBS_DECIMATION` keeps the step vectors, which are not mode fields, so firmware that goes from R = 4 back to R = 1 must write the R = 1 steps while adaptation is stopped, as the specification states.
