@@ -131,14 +131,15 @@ module tdpd_learn_tb;
         n = $fscanf(fd, "%d %d", coef_re[b][s], coef_im[b][s]);
         scan(n, 2);
       end
-      // a seventh field is the observed flag, 1 when it is left out
+      // A seventh field is the observed flag, 1 when it is left out. The
+      // default goes after the line, because a $sscanf that runs out of
+      // text may return -1 rather than the count of fields read.
       for (int i = total; i < total + count[b]; i++) begin
         string line;
         next_line(fd, line);
-        seen[i] = 1;
-        n = $sscanf(line, "%d %d %d %d %d %d %d", u_i[i], u_q[i], yc_i[i], yc_q[i], z_i[i],
-                    z_q[i], seen[i]);
-        if (n != 7) scan(n, 6);
+        n = $sscanf({line, " 1"}, "%d %d %d %d %d %d %d", u_i[i], u_q[i], yc_i[i], yc_q[i],
+                    z_i[i], z_q[i], seen[i]);
+        scan(n, 7);
       end
       for (int s = 0; s < Slots; s++) begin
         n = $fscanf(fd, "%d %d", expect_re[b][s], expect_im[b][s]);

@@ -211,11 +211,12 @@ module tdpd_pachar_tb;
     real         per_sample;
 
     for (int n = 0; n < count; n++) begin
-      // a fifth field is the observed flag, 1 when it is left out
+      // A fifth field is the observed flag, 1 when it is left out. The
+      // default goes after the line, because a $sscanf that runs out of
+      // text may return -1 rather than the count of fields read.
       if ($fgets(line, file) == 0) $fatal(1, "case file: tuple line missing");
-      flag = 1;
-      code = $sscanf(line, "%d %d %d %d %d", a, b, c, d, flag);
-      if (code != 4 && code != 5) $fatal(1, "case file: tuple line");
+      code = $sscanf({line, " 1"}, "%d %d %d %d %d", a, b, c, d, flag);
+      if (code != 5) $fatal(1, "case file: tuple line");
       yr.push_back(16'(a));
       yi.push_back(16'(b));
       zr.push_back(16'(c));

@@ -447,6 +447,14 @@ module tdpd_regs_tb;
     cfg.drained = 1'b1;
     ctl.safe    = 1'b1;
 
+    // The random pass of test_config may leave bank 1 selected, so bank 0
+    // is applied first, as the checks below assume.
+    wr(20'h00408, 32'h0);
+    note(16'h0408, 32'h0);
+    repeat (EnvSpacing) @(negedge clk);
+    wr(20'h0000C, 32'h20);
+    repeat (EnvSpacing) @(negedge clk);
+
     // the group and its active copy end where the table ends
     rd(20'h00418, 0, 1'b1);
     rd(20'h0041C, 0, 1'b1);

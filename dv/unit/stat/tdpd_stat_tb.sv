@@ -230,13 +230,15 @@ module tdpd_stat_tb;
           rst_n <= 1'b1;
           next_cycle();
         end
-        // the tenth field, OBS_DECIMATION, is 0 when a case leaves it out
+        // The tenth field, OBS_DECIMATION, is 0 when a case leaves it out. The
+        // default goes after the line, because a $sscanf that runs out of
+        // text may return -1 rather than the count of fields read.
         "cfg": begin
           if ($fgets(line, op_file) == 0) $fatal(1, "operation cfg at %0d: no fields", now);
-          field[9] = '0;
-          fields = $sscanf(line, "%h %h %h %h %h %h %h %h %h %h", field[0], field[1], field[2],
-                           field[3], field[4], field[5], field[6], field[7], field[8], field[9]);
-          if (fields != 9 && fields != 10) begin
+          fields = $sscanf({line, " 0"}, "%h %h %h %h %h %h %h %h %h %h", field[0], field[1],
+                           field[2], field[3], field[4], field[5], field[6], field[7], field[8],
+                           field[9]);
+          if (fields != 10) begin
             $fatal(1, "operation cfg at %0d: %0d fields read", now, fields);
           end
           stat.power_window_log2 = field[0][3:0];
