@@ -136,9 +136,9 @@ The figures below were measured on this release by the make target named.
 | System NMSE against G times the input on the ET plant (supply from `m_axis_env`), order 13, memory 3, cold start, CFR with both peak-cancellation stages and the clip, phase and delay of G u fitted | -40 dB or better after 2^19 updates | -48.85 dB (-36.10 dB without the delay fit) | `make test` (`loop_learn_et`) |
 | The same, against the float twin with the same settings and ET plant | within 1.5 dB | -48.85 dB against the twin's -49.17 dB, 0.32 dB apart | `make test` (`loop_learn_et`) |
 | Adjacent-channel power improvement on the ET plant, CFR on | 15 dB or more | 17.03 dB | `make test` (`loop_learn_et`) |
-| System NMSE against G times the input with the observation at R = 4 (368.64 Msps), Wiener-Hammerstein PA, order 13, memory 3, both peak-cancellation stages and the clip, the step vectors of the specification, cold start, phase and delay of G u fitted | -40 dB or better after 2^19 updates | SUBNYQ_NMSE | `make test` (`loop_learn_subnyq`) |
-| The same, against the float twin with the same decimation | within 1.5 dB | SUBNYQ_TWIN | `make test` (`loop_learn_subnyq`) |
-| Adjacent-channel power improvement at R = 4, CFR with both peak-cancellation stages and the clip | 15 dB or more | SUBNYQ_ACPR | `make test` (`loop_learn_subnyq`) |
+| System NMSE against G times the input with the observation at R = 4 (368.64 Msps), Wiener-Hammerstein PA, order 13, memory 3, both peak-cancellation stages and the clip, the step vectors of the specification, cold start, phase and delay of G u fitted | -40 dB or better after 2^19 updates | -56.81 dB (-37.76 dB without the delay fit) | `make test` (`loop_learn_subnyq`) |
+| The same, against the float twin with the same decimation | within 1.5 dB | missed: -56.81 dB against the twin's -58.58 dB, 1.77 dB apart (listed in the known issues) | `make test` (`loop_learn_subnyq`) |
+| Adjacent-channel power improvement at R = 4, CFR with both peak-cancellation stages and the clip | 15 dB or more | 16.07 dB | `make test` (`loop_learn_subnyq`) |
 | Capture, beat rules, alignment, power check and statistics tap with the observation at R = 2, 4 and 8 | every result equal to the model, every abort and freeze with its specified reason | every case passes: capture at every phase of the first-beat window (`capture_decim_r2`, `_r4`, `_r8`), the window and mid-capture beat rules (`obs_first_beat_window`, `obs_beat_miss`), alignment at the lag limits and several fractions (`align_decim_r2`, `_r4`, `_r8`, `align_decim_edge`), a dead ADC and a silent observation at R = 1 and 4 (`obs_low_power`), a dead link (`obs_dead_link`), overrange (`obs_overrange_r4`), the observation energy (`capture_obs_energy`), the statistics tap (`stat_obs_tap_r4`), zero input and a full-scale tone (`learn_zero_tone_r4`), an apply of R while learning with the CFR drain only at the safe point (`obs_apply_learn`, `obs_apply_drain`) | `make test` |
 | Rollbacks and rechecks in a stationary plant, block and twin | none required (reported) | `loop_learn_wh` 1 and 0 (twin 0 and 0), `loop_learn_cfr` 1 and 2 (twin 1 and 0), `learn_arctan` 0 and 1 (twin 0 and 1) | `make test` (`loop_learn_wh`, `loop_learn_cfr`, `learn_arctan`) |
 | A set that really diverged | rolled back at its first verifying capture (case limit) | rolled back at its first verifying capture, with no recheck | `make test` (`loop_diverge`) |
@@ -242,7 +242,8 @@ Each line gives an issue and its reason.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
 - At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 and which is listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
 - The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
-- `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is SUBNYQ_ACPR_MARGIN dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
+- The closed loop at R = 4 (`loop_learn_subnyq`) ends 1.77 dB from its float twin (-56.81 dB against -58.58 dB), against the 1.5 dB allowed, and fails its post-check as a listed known issue. Its NMSE and adjacent-channel targets are met. The distance moved with the timing of the capture cycles: two builds whose supervisor took two more cycles per capture cycle gave 0.93 dB and 1.33 dB. The residual delay of -0.106 sample that the check's delay fit finds, against -0.046 sample in `loop_learn_wh`, points to the alignment's coarser delay at R = 4 as the limit; a second attempt would average the measured delay over captures or lengthen the correlation at R > 1.
+- `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is 1.07 dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
 - The testbench's observation path reseeds its noise at every settings switch, so the noise matches the model only in cases with one path segment, and its `valid_mode` and `drop` settings are not modelled. Its decimation and the file driver's decimated beats cannot be used in one case. Beats within R - 1 lines after a mid-stream settings change mix the old and new settings.
 - The capture checker learns the trigger edge from `CAP_START_CYCLE` and the trigger flag, which are registers rather than port signals, and its three missing-beat properties also accept `CAP_GAP`, and `CAP_STOPPED` after a stop. The learning engine's checker sees its weights only at write-back, so the rule that an unobserved tuple changes no weight is checked per block, and the PA engine's is checked on the rounded model only.
 - An apply of `OBS_DECIMATION` keeps the step vectors, which are not mode fields, so firmware that goes from R = 4 back to R = 1 must write the R = 1 steps while adaptation is stopped, as the specification states.
