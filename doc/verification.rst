@@ -3078,7 +3078,6 @@ Row    Proof                              Time
 =====  =================================  ========
 M04    ``m04_cfr_stage.eqy``              1,229 s
 M06    ``m06_cfr_stage.eqy``              1,217 s
-M27    ``m27_cap_seq.eqy``                247 s
 M36    ``m36_cfr_halfband.eqy``           171 s
 M39    ``m39_align_refine.eqy``           201 s
 M42    ``m42_stat.eqy``                   400 s
@@ -3161,7 +3160,7 @@ without running a test, which is the check to make after a merge.
 Results
 -------
 
-The table holds 54 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
+The table holds 53 rows. Row M37 (``tdpd_cfr_gen.sv``) left it because
 its line is gone, since the slot read of the generator takes its index
 modulo eight. Rows M23 and M24 (``tdpd_act_lane.sv``) left it for the same
 reason, because the lane adds the half steps of both roundings in its adder
@@ -3189,6 +3188,18 @@ supervisor checker's a_safe_is_idle, M58 fired the testbench's capture read
 checks and the alignment checker's a_req_in_capture, and M59 to M62 failed
 the output checks of their testbenches.
 
+The whole table was then run in ``.ci/run`` on the release 1.2 tree: 44
+killed, 6 proved equivalent, M05 and M14 waived, and M27 and M57 found
+their lines gone. M27's line of the capture sequencer went with its
+release 1.2 rework, and M57's line with the move of the supervisor's power
+check into the done cycle, so both rows left the table, and the proof of
+M27 with its row. One row was drawn in place of M57 in the same way, with
+seed 1212, the first after 1211 whose draw fell on a changed line. M63
+survived ``unit_align_decim``: it ties the issue input of the y reference
+interpolator high, which feeds only the valid and side outputs that the
+stream leaves open, and ``m63_align_stream.eqy`` proves the interpolator's
+samples unchanged on a wrapper that exposes them as the stream uses them.
+
 =====  ==================================  ========  ==============================================
 Row    File                                Kind      Result
 =====  ==================================  ========  ==============================================
@@ -3212,12 +3223,12 @@ M52    ``rtl/env/tdpd_env_delay.sv``       datapath  Killed by ``unit_env_mixed`
 M54    ``rtl/act/tdpd_act_sum.sv``         control   Proved equivalent (``m54_act_sum.eqy``)
 M55    ``rtl/act/tdpd_act_lane.sv``        datapath  Killed by ``unit_act``
 M56    ``rtl/act/tdpd_act_lane.sv``        datapath  Killed by ``unit_act``
-M57    ``rtl/sup/tdpd_sup_seq.sv``         control   Killed by ``unit_sup``
 M58    ``rtl/align/tdpd_align_plan.sv``    datapath  Killed by ``unit_align_decim``
 M59    ``rtl/align/tdpd_align_plan.sv``    control   Killed by ``unit_align_decim``
 M60    ``rtl/cap/tdpd_cap_seq.sv``         control   Killed by ``unit_cap``
 M61    ``rtl/pachar/tdpd_pachar_fwd.sv``   datapath  Killed by ``unit_pachar_observed4``
 M62    ``rtl/learn/tdpd_learn_grad.sv``    datapath  Killed by ``unit_learn_observed4``
+M63    ``rtl/align/tdpd_align_stream.sv``  control   Proved equivalent (``m63_align_stream.eqy``)
 =====  ==================================  ========  ==============================================
 
 M35 resets the flag that holds the cancellation sum at zero in the first

@@ -152,7 +152,7 @@ The figures below were measured on this release by the make target named.
 | Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | not measured on the present tree: a run restricted to six cores beside other work had passed every one of its 173 finished jobs (42 of 228 tests, 123 coverage runs, lint, elab and four of the six proofs) after 70 minutes, with 21,052 s of CPU time spent, when it was stopped at the end of the work on this tree. The loop cases now take about 2,100 to 2,300 s of CPU time each. The release 1.1 tree passed in 2,506 s of wall time and 18,938 s of CPU time; see the known issues | `.ci/run` |
 | Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | no run on two cores finished; at the CPU time of the present tree (more than 21,000 s) it cannot | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
-| Planted faults (deliberate test bugs), 54 rows | every row killed or proved equivalent, at most two waived | on the release 1.1 tree 39 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), none failed. Since then M23, M24 and M53 left the table (their lines are gone, or the fault does not build), M54 to M56 were drawn over the new actuator files, and M22, M30, M55 and M56 were killed and M54 proved equivalent in runs of their own, and M57 to M62 were drawn over the release 1.2 RTL changes and each killed by a failed check or assertion in a run of its own; the table was not run whole on the present tree | `make mutants` (in `.ci/run`) |
+| Planted faults (deliberate test bugs), 53 rows | every row killed or proved equivalent, at most two waived | in `.ci/run` on the release 1.2 tree: 44 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), and M27 and M57 left the table because their lines are gone; M63, drawn in place of M57 over the release 1.2 lines, proved equivalent in a run of its own | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+83.6 ps, +14.8 ps), `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_sup` (+521.1 ps, +20.0 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr`, `tdpd_coef` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
@@ -232,7 +232,7 @@ Each line gives an issue and its reason.
 - The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
 - Coverage leaves out `loop_learn_wh`, `loop_learn_cfr`, `loop_learn_et`, `loop_learn_subnyq`, `loop_pa_step`, `loop_diverge` and `learn_arctan` for their run time under Verilator, and the macro builds of the unit tests. The actuator's carry-save multiplier (`tdpd_act_mult`) is built without coverage, because its five lines are hit millions of times in every run and cost more than half of each coverage run's time ("Tamarisk-DPD verification", section "Line and branch coverage"). The decimated path at R = 4 is covered by the shorter R > 1 cases, because the R = 4 loop is left out. The cover points count only what a case reads back over APB or sees at the ports, and no top-level case saturates an engine pass, so that bin is excluded. There are no cover points for the PA model's order and memory, for step vectors or for the supervisor's recheck.
-- Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M27, M36, M39 and M42 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
+- Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M36, M39, M42, M54 and M63 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
 - The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
 - A start that arrives in the cycle of an engine's `done` leaves the block-done status bit set, as the specification states, and a manual alignment start that meets a running pass is ignored with no error or sticky flag.
 - The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the 1.5 dB limit holds for the seeds of the cases and is not guaranteed for every seed ("Tamarisk-DPD verification", section "Capture scatter and case settings").
