@@ -154,11 +154,11 @@ The figures below were measured on this release by the make target named.
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
 | Planted faults (deliberate test bugs), 53 rows | every row killed or proved equivalent, at most two waived | in `.ci/run` on the release 1.2 tree: 44 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), and M27 and M57 left the table because their lines are gone; M63, drawn in place of M57 over the release 1.2 lines, proved equivalent in a run of its own | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +41.6 ps at WC (`tdpd_cfr`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+83.6 ps, +14.8 ps), `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_sup` (+521.1 ps, +20.0 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr`, `tdpd_coef` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
-| Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL | `make pnr-NAME` |
+| Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL, and `tdpd_learn_grad` (+176.7 ps, +18.8 ps) and `tdpd_learn_input` (+822.4 ps, +18.4 ps) again on the release 1.2 RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the actuator and the learning engine flat, from the config and constraints of the units taken whole, the same corners | the same | not reached, one attempt each: `tdpd_act` (1,156,758 cells) stopped in global placement when the shared machine ran short of memory (9.3 GB in the placer, 898 s); `tdpd_learn` (785,168 cells) was placed, then failed hold at 24,575 endpoints after its clock tree of 599 to 618 ps latency, and hold repair stopped at its buffer limit with -563 ps left (1,549 s, 10.8 GB) | `make pnr-flat-tdpd_act`, `make pnr-flat-tdpd_learn` |
 | Layout of the body logic of the two units alone, the same corners, on the present RTL | the same | both met: `tdpd_act` +1,489.8 ps setup at WC and +16.0 ps hold at BC, `tdpd_learn` +144.3 ps and +19.7 ps | `make pnr-body-tdpd_act`, `make pnr-body-tdpd_learn` |
-| Routed netlists equal to their RTL | every proof passes, none undecided | 22 proved: the 9 units laid out whole (`tdpd_cap`, `tdpd_align`, `tdpd_pachar`, `tdpd_sup`, `tdpd_stat` and `tdpd_regs` against their release 1.2 RTL, the others against the RTL of release 1.1), `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine against their RTL before release 1.2, which changes `tdpd_learn_grad` and the body of `tdpd_learn` (see the known issues), the CFR generator and the other four sub-blocks against the RTL of release 1.0, which later releases do not change for them, and both body runs joined again to their sub-blocks as boxes against the RTL before release 1.2 | `make eq-routed-NAME`, `make eq-body-tdpd_act`, `make eq-body-tdpd_learn` |
+| Routed netlists equal to their RTL | every proof passes, none undecided | 22 proved: the 9 units laid out whole (`tdpd_cap`, `tdpd_align`, `tdpd_pachar`, `tdpd_sup`, `tdpd_stat` and `tdpd_regs` against their release 1.2 RTL, the others against the RTL of release 1.1), `tdpd_learn_grad` and `tdpd_learn_input` against their release 1.2 RTL, `tdpd_act_lane`, `tdpd_act_gain` and three more sub-blocks of the learning engine against their present RTL, the CFR generator and the other three sub-blocks against the RTL of release 1.0, which later releases do not change for them, and both body runs joined again to their sub-blocks as boxes against the RTL before release 1.2, which changes the learning engine's body (see the known issues) | `make eq-routed-NAME`, `make eq-body-tdpd_act`, `make eq-body-tdpd_learn` |
 | Synthesized netlist of the whole block, one top-level case | passes, latency 94 | `swap_short` passes on the 3,365,055-cell netlist of the release 1.2 RTL before the supervisor's last change: latency 94, 2670 output lines equal to the model, each swap at one edge, 670 APB transfers, the supply stream of the reset settings | `make gate` |
 | The same netlist with envelope tracking on | the codes of the model | `env_identity` passes on the 3,356,311-cell netlist of the tree before release 1.2: 6,000 output lines and every supply code equal to the model | `make gate GATE_CASE=env_identity` |
 | The same netlist started from unknown state | every control output known after reset | every control output known from the first reset edge on, with a reset of 16 edges and of one edge, on the netlist of the tree before release 1.2 | `make gate-reset` |
@@ -219,7 +219,7 @@ and the actuator and the learning engine by sub-block and body logic.
 Each line gives an issue and its reason.
 
 - The whole block meets 368.64 MHz by 15 ps by the synthesis estimate in its run on the release 1.2 RTL (one run, before the supervisor's last change), against 40 ps in two runs of the tree before it, short of the 60 ps of margin that the timing work aimed at against the scatter of runs on nearly the same RTL. The learning engine's own run met by 14 ps on the release 1.2 RTL, where the run of the tree before had missed by 39 ps on its 64-bit tap accumulators, so the figure moves by tens of picoseconds with small changes. By the ideal timer the worst paths are the learning engine's gradient mixing and array products (-379 ps). The timing work of release 1.1 had two rounds, so the miss of the margin is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
-- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1. Release 1.2 changes the learning engine's gradient sub-block (`tdpd_learn_grad`) and its body logic for the observed flag, and neither was laid out again or proved against the release 1.2 RTL.
+- The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1. Release 1.2 changes the learning engine's gradient and input sub-blocks for the observed flag, and both were laid out again and proved (`tdpd_learn_grad` +176.7 ps setup at WC and +18.8 ps hold at BC, `tdpd_learn_input` +822.4 ps and +18.4 ps), but its body logic, which release 1.2 also changes, was not laid out again or proved against the release 1.2 RTL.
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
