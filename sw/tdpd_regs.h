@@ -77,13 +77,16 @@
 #define TDPD_IRQ_STATUS_ENTRIES             4u
 #define TDPD_IRQ_STATUS_RESET               0u
 
-#define TDPD_IRQ_ENABLE(n)                  (0x030u + 4u * (n)) /* Enables of IRQ_STATUS n */
+#define TDPD_IRQ_ENABLE(n)                  (0x030u + 4u * (n)) /* Enables of IRQ_STATUS n, n = 0 to 2 */
 #define TDPD_IRQ_ENABLE0                    0x030u
 #define TDPD_IRQ_ENABLE1                    0x034u
 #define TDPD_IRQ_ENABLE2                    0x038u
-#define TDPD_IRQ_ENABLE3                    0x03Cu
-#define TDPD_IRQ_ENABLE_ENTRIES             4u
+#define TDPD_IRQ_ENABLE_ENTRIES             3u
 #define TDPD_IRQ_ENABLE_RESET               0u
+
+#define TDPD_IRQ_ENABLE3                    0x03Cu        /* Enables of IRQ_STATUS3, the byte of window 12 */
+#define TDPD_IRQ_ENABLE3_RESET              0u
+#define TDPD_IRQ_ENABLE3_MASK               0x0FFu
 
 #define TDPD_IRQ_PENDING                    0x040u        /* Windows with an enabled event pending */
 #define TDPD_IRQ_PENDING_RESET              0u

@@ -222,9 +222,9 @@ learning can take on part of the loop delay, and a delay measured afresh on
 every capture would measure that part away, so the delay the learning sees
 would drift from capture to capture.
 
-The delay hold is released by reset, by every configuration apply and by a
-correlation that fails for any reason, ``ALIGN_STOPPED`` included, exactly
-as the phase hold below. A successful
+The delay hold is released by reset, by every configuration apply, by a
+correlation that fails for any reason, ``ALIGN_STOPPED`` included, and by a
+correlation refused for its length, exactly as the phase hold below. A successful
 correlation updates d_a from its d_r as the table below gives, with
 s = ``ALIGN_DELAY_SHIFT`` (0 to 15) and D = d_r - d_a.
 
@@ -424,8 +424,8 @@ product with the programmed factor,
 and phi = arg(v) by the vectoring CORDIC below. The applied factor N is
 recomputed from phi only when the phase hold is released. The hold is
 released by reset, by every configuration apply, by a
-correlation that fails for any reason, ``ALIGN_STOPPED`` included, and by a
-delay jump of the delay hold. An apply that meets a running correlation
+correlation that fails for any reason, ``ALIGN_STOPPED`` included, by a
+correlation refused for its length and by a delay jump of the delay hold. An apply that meets a running correlation
 takes effect when the correlation ends, as the section "Delay hold" gives.
 A successful correlation with the hold released computes
 
@@ -550,8 +550,11 @@ With W = 4096 and a read port that accepts every request, a correlation with
 its checks, the refinement, the phase measurement and the tap evaluation
 ends within 80,000 cycles of ``start``, and a stream of B tuples takes B
 plus about 40 cycles. The correlation needs one accepted read every two
-cycles, so APB reads of the capture buffers can share the port without
-slowing it.
+cycles, so APB reads of the capture buffers share the port with it. An APB
+read that wins a buffer when a correlation pass issues its first requests
+delays that pass by one cycle, so APB reads can delay each of the 17 passes
+by one cycle and a correlation by at most 17 cycles, and the bound of 80,000
+cycles holds with them.
 
 Registers
 ---------

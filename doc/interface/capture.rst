@@ -99,6 +99,9 @@ The first window whose last edge has e_j - a > T_out (with T_out not zero)
 is not evaluated, and the capture aborts with the timeout reason. The mean
 power of the last evaluated window, whether it triggered or not, is shown
 in ``CAP_WINDOW_POWER``. The last edge of the triggering window is called e.
+The unit takes the trigger at edge e + 8. A stop that arrives after edge e
+and is sampled at edge e + 8 or earlier wins over the trigger, so the capture
+ends with ``CAP_STOPPED`` and ``CAP_STATUS.TRIGGERED`` clear.
 
 Buffer contents
 ---------------

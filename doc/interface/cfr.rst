@@ -50,9 +50,9 @@ generator count at the allocation edge, as Section "Peak allocation" gives.
 Within a stage, times are given relative to the load edge. The beat loaded
 into the stage's first register at edge e is called beat e. Its samples are
 x(n) for n = 4e + l, where l is the lane (sample 0 of the beat in bits
-[31:0] is lane 0). Every cycle enters the stream, so beats that are not
-valid contribute four zero samples, and samples from before a reset count as
-zero. The stage output sample y(n) of beat e leaves the stage's last
+[31:0] is lane 0). Every cycle enters the stream. A beat that is not valid
+enters stage A as four zero samples and stage B as stage A's output for it,
+and samples from before a reset count as zero. The stage output sample y(n) of beat e leaves the stage's last
 register into the next section at edge e + 33.
 
 Half-band interpolator

@@ -82,7 +82,7 @@ Offset  Name             Access  Reset       Function
 0x030   ``IRQ_ENABLE0``  RW      0           Enables of ``IRQ_STATUS0``
 0x034   ``IRQ_ENABLE1``  RW      0           Enables of ``IRQ_STATUS1``
 0x038   ``IRQ_ENABLE2``  RW      0           Enables of ``IRQ_STATUS2``
-0x03C   ``IRQ_ENABLE3``  RW      0           Enables of ``IRQ_STATUS3``
+0x03C   ``IRQ_ENABLE3``  RW      0           Enables of ``IRQ_STATUS3``, bits [7:0] only (the byte of window 12)
 0x040   ``IRQ_PENDING``  RO      0           Windows with an enabled event pending
 0x100   shadow           RW      see below   Shadow configuration, 0x100 to 0x1E0
 0x300   active           RO      see below   Active configuration, 0x300 to 0x3E0

@@ -474,7 +474,8 @@ phase (one edge later for a transfer whose setup phase falls in the first
 cycle after reset, as the Registers section gives). A write or command acts
 at that edge, and a register read returns the value held just before it. A
 read and an update of one register at the same edge therefore return the
-old value. Register reads complete with two wait states.
+old value. Register reads complete with two wait states, except the bin
+reads below.
 
 The carrier and out-of-band powers are 40 bits wide. A read of
 ``STAT_CARRIER_POWERc`` or ``STAT_OOB_POWER`` returns bits 31:0 and loads
@@ -484,7 +485,8 @@ the two reads form one value even when a publish falls between them.
 A read of ``STAT_SPECTRUM`` takes the bin result of the last published run,
 and zero before the first. From the start edge of a run's last snapshot plus
 1,500 until the publish edge the bins are being replaced, and a read taken in
-that interval waits and returns the new result.
+that interval waits and returns the new result. A read outside that
+interval completes with three wait states.
 
 In the stopped state a read or write of ``STAT_HIST`` or ``STAT_HIST_TOTAL``
 waits until every counted group has been added, up to eight cycles after a
@@ -492,8 +494,9 @@ stop, so a read returns the counts of every counted group and a preset is
 never overwritten by a late add. In any other state a read or write of
 ``STAT_HIST`` and a write of ``STAT_HIST_TOTAL`` complete with ``pslverr``
 high, and a read of ``STAT_HIST_TOTAL`` returns the value held just before its
-edge, which includes the groups sampled up to eight edges before it. Bin
-reads may add up to 300 wait states.
+edge, which includes the groups sampled up to eight edges before it. A
+``STAT_SPECTRUM`` read taken in the replacement interval and a ``STAT_HIST``
+read in the stopped state may add up to 300 wait states.
 
 Reset
 -----

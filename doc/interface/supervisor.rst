@@ -23,8 +23,9 @@ Value  Mode                    Cycle
                                learn cycles
 =====  ======================  ==========================================================
 
-The PA model is ready when the last PA characterization pass ended without
-saturation and its PA NMSE was below ``SUP_PA_NMSE_LIMIT``. A cold start, a
+The PA model is ready when the last pass of the PA characterization engine,
+in a characterize or a learn cycle, ended without saturation of that engine
+and its PA NMSE was below ``SUP_PA_NMSE_LIMIT``. A cold start, a
 rollback after a divergence and every configuration apply make the model
 not ready, so the PA is characterized again before learning resumes.
 
@@ -207,7 +208,9 @@ The supervisor reports the safe point on ``ctl.safe`` while it is stopped or
 idle, the active bank is the last good bank, no bank operation is held and
 no firmware swap waits. While an apply is pending at the safe point the
 supervisor stays idle, so ``ctl.safe`` stays high until the apply has taken
-effect and the CFR has drained. A stop or trip that arrives in the idle state
+effect and the CFR has drained, unless a firmware swap arrives, which takes
+it off the safe point until the swap has taken effect (Registers section,
+"Configuration apply", step 3). A stop or trip that arrives in the idle state
 at the safe point is handled without leaving it.
 
 With an apply pending, the current cycle verifies or rolls back the active
