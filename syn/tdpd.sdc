@@ -22,7 +22,8 @@ set_clock_uncertainty -setup $tdpd_setup_margin [get_clocks clk]
 # Port budgets
 # -----------------------------------------------------------------------------
 # Every data input and output gets a fifth of the period outside the block at
-# most, and a hold margin of 20 ps at least.
+# most. The minimum of 20 ps assumes that the logic outside adds at least 20 ps
+# at every data port, and hold timing takes it as a credit, not a margin.
 set port_max [expr {$clock_period / 5}]
 set port_min 20
 

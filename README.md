@@ -222,6 +222,7 @@ Each line gives an issue and its reason.
 - The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1. Release 1.2 changes the learning engine's gradient and input sub-blocks for the observed flag, and both were laid out again and proved (`tdpd_learn_grad` +176.7 ps setup at WC and +18.8 ps hold at BC, `tdpd_learn_input` +822.4 ps and +18.4 ps), but its body logic, which release 1.2 also changes, was not laid out again or proved against the release 1.2 RTL.
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
+- The minimum port delays of 20 ps in `syn/tdpd.sdc`, `syn/pnr/tdpd_pnr.sdc`, `syn/pnr/tdpd_block.sdc` and `syn/pnr/reset_timing.tcl` are a credit, not a hold margin. They assume that the logic outside the block adds at least 20 ps on every data port (the driver's clock-to-output delay and wire before an input, the receiver's own path after an output), and the block's hold timing takes that as a credit of 20 ps per port, because a positive minimum input delay lets the data arrive later and a positive minimum output delay lowers the hold requirement at the output. A margin would need a minimum input delay of 0 ps or less and a minimum output delay of -20 ps. The constraints are kept as they are, because the laid-out units were timed with them.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
 - `.ci/run` does not fit a machine of two cores and takes about twice its aim of half an hour on eight. On a clean clone of the release 1.2 tree with an empty `HOME`, on the eight cores of this machine with nothing else running, it took 3,746 s of wall time and 27,912 s of CPU time, with the four closed loops at 1,641 to 1,932 s of CPU each and the disk of `build/` at 14.7 GB at most. At that CPU time a two-core machine needs about 233 minutes, beyond the 120-minute limit, and no run restricted to two cores was made. That run failed three summaries, each mended afterwards: 33 unit coverage runs of the PA engine, the learning engine, the statistics unit and the register file stopped under Verilator, whose `$sscanf` returns -1 for a line shorter than its format and whose random values left the register test's envelope bank at 1 (the testbenches now read the optional fields and set the bank the same way in both simulators); `loop_learn_subnyq` missed its distance to the twin, now a listed known issue; and the rows M27 and M57 found their lines gone, which left the table, with M63 drawn in place of M57 and proved equivalent. The mended coverage runs, the unit tests that their re-preparation removed and M63 were run again in the same build folder, and coverage, the test summary and the planted-fault report then passed there; the whole of `.ci/run` was not run again on the final tree. The cuts made since release 1.1 are shared preparations, joined coverage builds, linked inputs, object files dropped after each build and the actuator's multiplier built without coverage, which halved the top-level coverage runs measured.
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
