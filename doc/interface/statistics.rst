@@ -495,8 +495,8 @@ never overwritten by a late add. In any other state a read or write of
 ``STAT_HIST`` and a write of ``STAT_HIST_TOTAL`` complete with ``pslverr``
 high, and a read of ``STAT_HIST_TOTAL`` returns the value held just before its
 edge, which includes the groups sampled up to eight edges before it. A
-``STAT_SPECTRUM`` read taken in the replacement interval and a ``STAT_HIST``
-read in the stopped state may add up to 300 wait states.
+``STAT_SPECTRUM`` read taken in the replacement interval may add up to 300
+wait states.
 
 Reset
 -----
