@@ -24,6 +24,14 @@ $(TEST_DIR)/%/prepared: FORCE
 	   echo FAIL > $@; \
 	 fi
 
+# $(call check_failure,LOG) writes the result line of a failed check command.
+# A command names its failed checks on the last line of its log, CHECK LABEL
+# FAIL NAME..., and the known-issues list can waive those checks by name. Any
+# other last line, that of a crash included, gives plain FAIL check.
+check_failure = echo FAIL check $$(tail -n 1 $(1) 2>/dev/null | awk '$$1 == "CHECK" && $$3 == "FAIL" { \
+                  for (i = 4; i <= NF; i++) if ($$i !~ /^[a-z][a-z0-9_]*$$/) exit; \
+                  for (i = 4; i <= NF; i++) printf " %s", $$i }')
+
 # $(call prepared,FOLDER) is true where the inputs of FOLDER were prepared
 prepared = test "$$(head -1 $(1)/prepared 2>/dev/null)" = PASS
 
@@ -43,10 +51,10 @@ link_prepared = { $(call prepared,$(1)) && \
 CHECK_TESTS := model_selftest twin_check regs_header table_pow table_rsqrt table_stat table_sup_log \
                table_env model_subnyquist_delay
 
-model_selftest_CHECK := $(PYTHON) dv/model/selftest.py
+model_selftest_CHECK         := $(PYTHON) dv/model/selftest.py
 model_subnyquist_delay_CHECK := $(PYTHON) dv/model/selftest_subnyquist.py --delay
-twin_check_CHECK     := $(PYTHON) dv/model/run_twin.py --check
-regs_header_CHECK    := $(PYTHON) sw/gen_regs.py --check
+twin_check_CHECK             := $(PYTHON) dv/model/run_twin.py --check
+regs_header_CHECK            := $(PYTHON) sw/gen_regs.py --check
 
 # $(call table_check,NAME,GENERATOR,OUTPUT OPTION,COMMITTED FILE) writes the
 # table again into the test folder and compares it byte for byte
@@ -67,7 +75,7 @@ $(CHECK_TESTS:%=$(TEST_DIR)/%/result): $(TEST_DIR)/%/result: FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
 	@if test -n '$(strip $($*_CHECK))' && { $($*_CHECK); } > $(@D)/check.log 2>&1; then \
-	   echo PASS > $@; else echo "FAIL check" > $@; fi
+	   echo PASS > $@; else $(call check_failure,$(@D)/check.log) > $@; fi
 	@echo "$*: $$(cat $@)"
 
 # -----------------------------------------------------------------------------
@@ -340,7 +348,7 @@ $(TEST_DIR)/unit_%/result: $(TEST_DIR)/unit_%/prepared FORCE
 	    && $(call unit_passed,$*,$(@D)/sim.log); then \
 	   echo PASS > $@; else echo "FAIL sim" > $@; fi
 	@$(if $(unit_$*_POST),if grep -q PASS $@; then \
-	   $(unit_$*_POST) > $(@D)/post.log 2>&1 || echo "FAIL check" > $@; fi)
+	   $(unit_$*_POST) > $(@D)/post.log 2>&1 || $(call check_failure,$(@D)/post.log) > $@; fi)
 	@echo "unit_$*: $$(cat $@)"
 
 # -----------------------------------------------------------------------------
@@ -402,7 +410,7 @@ $(TEST_DIR)/%/result: $(TEST_DIR)/%/prepared FORCE
 	      || ! grep -Eq '$(CASE_PASS)' $(@D)/sim.log; then \
 	   echo "FAIL sim" > $@; \
 	 elif ! $(PYTHON) dv/model/check_case.py $* $(@D) > $(@D)/check.log 2>&1; then \
-	   echo "FAIL check" > $@; \
+	   $(call check_failure,$(@D)/check.log) > $@; \
 	 else \
 	   echo PASS > $@; \
 	 fi

@@ -15,6 +15,12 @@ from tdpd_model.case import load_regimes  # noqa: E402
 from tdpd_model.stream import read_stream  # noqa: E402
 
 
+def unnamed_failure(case, message):
+    print("  %s" % message)
+    print("CHECK %s FAIL" % case)
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser(description="Post-check a case dump.")
     parser.add_argument("case")
@@ -23,15 +29,12 @@ def main():
 
     meta, arrays, regimes, windows = load_regimes(args.outdir)
     if meta["name"] != args.case:
-        print("CHECK %s FAIL folder holds case %s" % (args.case, meta["name"]))
-        return 1
+        return unnamed_failure(args.case, "folder holds case %s" % meta["name"])
     if not meta["checks"]:
-        print("CHECK %s FAIL the case lists no check" % args.case)
-        return 1
+        return unnamed_failure(args.case, "the case lists no check")
     dump_path = os.path.join(args.outdir, "dump.txt")
     if not os.path.exists(dump_path):
-        print("CHECK %s FAIL no dump %s" % (args.case, dump_path))
-        return 1
+        return unnamed_failure(args.case, "no dump %s" % dump_path)
 
     # the closed-loop checks read their own windows of a long dump
     if not set(meta["checks"]) <= loopcheck.CHECKS | learncheck.CHECKS | statcheck.CHECKS | envcheck.CHECKS:
@@ -40,7 +43,8 @@ def main():
     valid = arrays["valid"]
     data = arrays["data"]
 
-    failed = 0
+    failed = []
+    unknown = False
     for name in meta["checks"]:
         if name in loopcheck.CHECKS:
             ok, message = loopcheck.run(name, meta, arrays, args.outdir)
@@ -65,10 +69,19 @@ def main():
             ok, message = checks.check_dbc(dump, valid, data, regimes[0])
         else:
             ok, message = False, "unknown check"
+            unknown = True
         print("  %-8s %s %s" % (name, "pass" if ok else "FAIL", message))
-        failed += not ok
-    print("CHECK %s %s" % (args.case, "PASS" if failed == 0 else "FAIL %d" % failed))
-    return 0 if failed == 0 else 1
+        if not ok:
+            failed.append(name)
+
+    # The closing line names the failed checks, which the known-issues list
+    # can waive. A check that the checker does not know is left unnamed, so
+    # that no entry can waive it.
+    if unknown:
+        print("CHECK %s FAIL" % args.case)
+    else:
+        print("CHECK %s %s" % (args.case, " ".join(["FAIL"] + failed if failed else ["PASS"])))
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

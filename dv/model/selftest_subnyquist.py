@@ -262,7 +262,8 @@ def delay_checks(check, rng):
         check(errors.max() <= TOLERANCE,
               "R = %d: every measured delay within %d/64 sample of the path (worst %.2f/64, "
               "%d of %d beyond)" % (rate, TOLERANCE, errors.max(), int(np.sum(errors > TOLERANCE)),
-                                    errors.size))
+                                    errors.size),
+              "delay_r%d" % rate)
 
 
 def read_range_checks(check, rng):
@@ -378,16 +379,19 @@ def run(check):
 def main():
     failures = []
 
-    def check(condition, text):
+    def check(condition, text, name=None):
         print("  %s %s" % ("pass" if condition else "FAIL", text))
         if not condition:
-            failures.append(text)
+            failures.append(name)
 
+    # The delay checks close with the names of those that failed, so that the
+    # known-issues list can waive each on its own.
     if sys.argv[1:] == ["--delay"]:
         delay_checks(check, np.random.default_rng(9))
+        print("CHECK delay %s" % " ".join(["FAIL"] + failures if failures else ["PASS"]))
     else:
         run(check)
-    print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
+        print("SELFTEST %s" % ("PASS" if not failures else "FAIL %d" % len(failures)))
     return 1 if failures else 0
 
 

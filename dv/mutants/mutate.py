@@ -236,7 +236,7 @@ def test_verdict(folder, patterns):
         return "SURVIVED"
     if words == ["FAIL", "prep"]:
         return "PREP_FAILED"
-    if words == ["FAIL", "check"]:
+    if words[:2] == ["FAIL", "check"]:
         logs = [folder / name for name in ("check.log", "post.log") if (folder / name).exists()]
         if not logs or any(TRACEBACK in log.read_text(errors="replace") for log in logs):
             return "CHECK_ERROR"
