@@ -49,12 +49,13 @@ link_prepared = { $(call prepared,$(1)) && \
 # Each passes when its command exits with 0. make test and the goal ci start
 # these ahead of the design's tests, which do not wait for them.
 CHECK_TESTS := model_selftest twin_check regs_header table_pow table_rsqrt table_stat table_sup_log \
-               table_env model_subnyquist_delay
+               table_env model_subnyquist_delay summary_waivers
 
 model_selftest_CHECK         := $(PYTHON) dv/model/selftest.py
 model_subnyquist_delay_CHECK := $(PYTHON) dv/model/selftest_subnyquist.py --delay
 twin_check_CHECK             := $(PYTHON) dv/model/run_twin.py --check
 regs_header_CHECK            := $(PYTHON) sw/gen_regs.py --check
+summary_waivers_CHECK        := $(PYTHON) dv/summary_waivers.py
 
 # $(call table_check,NAME,GENERATOR,OUTPUT OPTION,COMMITTED FILE) writes the
 # table again into the test folder and compares it byte for byte
