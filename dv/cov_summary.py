@@ -225,12 +225,12 @@ def main():
         print("coverage: FAILED, cover point bins with no hit: " + ", ".join(missed))
         failed = True
     if below:
-        reason = known_issues(HERE / "known_issues.txt").get("coverage")
+        reason = known_issues(HERE / "known_issues.txt").get("coverage", {}).get("target")
         if reason is None:
             print("coverage: FAILED, below target in " + ", ".join(below))
             failed = True
         else:
-            print(f"known issue: coverage below target in {', '.join(below)}: {reason}")
+            print(f"known issue: coverage target, below it in {', '.join(below)}: {reason}")
     if failed:
         sys.exit(1)
 
