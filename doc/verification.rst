@@ -1025,14 +1025,19 @@ Test                        Check
                             ``tdpd_sup_log_table.sv``
 ``model_subnyquist_delay``  ``python3 dv/model/selftest_subnyquist.py --delay``, the
                             measured delay of a noiseless four-carrier OFDM observation
-                            at L = 16K, W = 4096 and every R within 3/64 sample of the
-                            path, as the full-rate alignment cases check it
+                            at L = 16K, W = 4096 within 3/64 sample of the path, as the
+                            full-rate alignment cases check it, in one check per
+                            decimation (``delay_r1``, ``delay_r2``, ``delay_r4`` and
+                            ``delay_r8``)
+``summary_waivers``         ``python3 dv/summary_waivers.py``, the verdicts of the test
+                            summary on results and a known-issues list that it writes
+                            into a temporary folder (section "Continuous integration")
 ==========================  ==========================================================
 
-``model_subnyquist_delay`` fails at R = 4 and 8, where the worst delay is
-4/64 sample off (``make selfcheck``), and it is a listed known issue. Each
-lag of the correlation sums only W / R products at R > 1, and the
-refinement inherits the scatter of that shorter sum.
+The checks ``delay_r4`` and ``delay_r8`` of ``model_subnyquist_delay`` fail,
+where the worst delay is 4/64 sample off (``make selfcheck``), and they are
+listed known issues. Each lag of the correlation sums only W / R products at
+R > 1, and the refinement inherits the scatter of that shorter sum.
 
 Transitions
 -----------
@@ -2115,9 +2120,9 @@ ACPR at the PA output before and after         -33.50 and -49.57 dB
 Adjacent-channel improvement                   16.07 dB                  15 dB or more
 =============================================  ========================  ================
 
-The case misses its distance to the twin and is listed in
-``dv/known_issues.txt``. The distance moves with the timing of the capture
-cycles: two builds whose supervisor took two more cycles per capture cycle
+The case misses its distance to the twin, and that check (``loop_twin``) is
+listed in ``dv/known_issues.txt``. The distance moves with the timing of the
+capture cycles: two builds whose supervisor took two more cycles per capture cycle
 for its power check measured 0.93 dB and 1.33 dB (-57.65 and -57.24 dB).
 The delay fit of the check finds a residual delay of -0.106 sample, and
 without it the NMSE is -37.76 dB, so the delay that the alignment measures
@@ -3431,14 +3436,44 @@ It took ``act_dbc_100m`` from about 12 s to 569 s of user time, so the
 profile of a shortened ``loop_learn_wh`` (1,500,000 cycles) was stopped
 after 5 minutes at 14,500 cycles a minute.
 
+Every test leaves a result file in its folder (``build/test/TEST/result``),
+whose first word is ``PASS`` or ``FAIL``. The lines that it can hold are
+listed in the table below.
+
+=========================  =====================================================
+Result                     Meaning
+=========================  =====================================================
+``PASS``                   The test passed
+``FAIL prep``              The generator of the test's inputs failed
+``FAIL sim``               The simulation did not build, stopped, fired an
+                           assertion or the cycle watchdog, or its log lacks the
+                           testbench's closing line
+``FAIL check NAME ...``    The named checks of the post-check or self-check
+                           failed
+``FAIL check``             A check without names failed, or the check command
+                           ended without its closing line
+=========================  =====================================================
+
+A check command names its failed checks on the last line of its log,
+``CHECK LABEL FAIL NAME ...``, and ``check_case.py`` gives the case as the
+label. Any other last line, such as that of a crash, gives plain ``FAIL
+check``. The post-check of a top-level case and ``model_subnyquist_delay``
+name their checks, and the other self-checks and the post-checks of unit
+tests give no names.
+
 The test summary, of ``make test`` and of the goal ``ci``, is given every
-test of the run by name. A test without a result file did not run and fails
-like a failed test. A test named in ``dv/known_issues.txt`` that fails is
-reported with its reason and does not fail the run. One that passes is
-reported, so that it can be taken off the list, and one that is no test of
-the run fails the summary. The entry ``coverage`` is the exception, because
-it holds the reason of a unit below the coverage target and the coverage
-summary reads it.
+test of the run by name. Each line of ``dv/known_issues.txt`` holds a test,
+one of its checks and the reason, and a test can have several lines. A
+listed test fails as listed, and does not fail the run, only when its result
+is ``FAIL check`` with names and every name is listed for that test. The
+summary then prints each waived check with its reason. Every other failure
+of a listed test fails the run as for any other test, whether it is ``FAIL
+prep``, ``FAIL sim``, plain ``FAIL check``, a failed check that is not listed
+or a missing result file, which means that the test did not run. A listed
+check that passes is reported, so that it can be taken off the list,
+and an entry whose test is not in the run fails the summary. The entry
+``coverage target`` is the exception, because it holds the reason of a unit
+below the coverage target and the coverage summary reads it.
 
 The set-up part of ``.ci/run``, ``make lint``, ``make elab``, ``unit_coef``
 and ``cfr_zero`` were run on a clean clone with an empty ``HOME``, once with

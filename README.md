@@ -72,7 +72,10 @@ The test command is `make test`, which starts the model self-check and the
 checks of the register header and the generated tables, then runs every
 unit testbench and every top-level case, the longest first, and closes with
 a line `tests: N passed, N failed`. A test without a result counts as
-failed. `make lint` runs Verilator and slang on both shipped builds
+failed. A failed check that `dv/known_issues.txt` lists for its test is
+reported with its reason and does not fail the run, but every other failure
+of that test does ("Tamarisk-DPD verification", section "Continuous
+integration"). `make lint` runs Verilator and slang on both shipped builds
 (behavioural RAMs and ASAP7 macros) and renders the documents, and `make
 elab` reads the design with the synthesis lint for latches, loops, and
 undriven or multiply driven nets. `make formal` runs the SymbiYosys proofs
@@ -240,9 +243,9 @@ Each line gives an issue and its reason.
 - The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
 - The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again. The APB checker `a_apb_access_held` fires when a reset of one cycle cuts an access phase, because the testbench master drops `psel` only after the reset edge, so `reset_cut_transfer` uses resets of two cycles.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
-- At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 and which is listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
+- At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 in one check per decimation, and its checks `delay_r4` and `delay_r8` are listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
 - The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
-- The closed loop at R = 4 (`loop_learn_subnyq`) ends 1.77 dB from its float twin (-56.81 dB against -58.58 dB), against the 1.5 dB allowed, and fails its post-check as a listed known issue. Its NMSE and adjacent-channel targets are met. The distance moved with the timing of the capture cycles: two builds whose supervisor took two more cycles per capture cycle gave 0.93 dB and 1.33 dB. The residual delay of -0.106 sample that the check's delay fit finds, against -0.046 sample in `loop_learn_wh`, points to the alignment's coarser delay at R = 4 as the limit; a second attempt would average the measured delay over captures or lengthen the correlation at R > 1.
+- The closed loop at R = 4 (`loop_learn_subnyq`) ends 1.77 dB from its float twin (-56.81 dB against -58.58 dB), against the 1.5 dB allowed, and its check of that distance (`loop_twin`) is a listed known issue. Its NMSE and adjacent-channel targets are met. The distance moved with the timing of the capture cycles: two builds whose supervisor took two more cycles per capture cycle gave 0.93 dB and 1.33 dB. The residual delay of -0.106 sample that the check's delay fit finds, against -0.046 sample in `loop_learn_wh`, points to the alignment's coarser delay at R = 4 as the limit; a second attempt would average the measured delay over captures or lengthen the correlation at R > 1.
 - `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is 1.07 dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
 - The testbench's observation path reseeds its noise at every settings switch, so the noise matches the model only in cases with one path segment, and its `valid_mode` and `drop` settings are not modelled. Its decimation and the file driver's decimated beats cannot be used in one case. Beats within R - 1 lines after a mid-stream settings change mix the old and new settings.
 - The capture checker learns the trigger edge from `CAP_START_CYCLE` and the trigger flag, which are registers rather than port signals, and its three missing-beat properties also accept `CAP_GAP`, and `CAP_STOPPED` after a stop. The learning engine's checker sees its weights only at write-back, so the rule that an unobserved tuple changes no weight is checked per block, and the PA engine's is checked on the rounded model only.
