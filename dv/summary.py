@@ -30,10 +30,15 @@ def failed_checks(words):
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: summary.py RESULT_DIR TEST...")
-    root = pathlib.Path(sys.argv[1])
-    expected = sorted(set(sys.argv[2:]))
+    # --part sums a part of the tests, whose list leaves out the tests of
+    # other entries
+    arguments = sys.argv[1:]
+    part = "--part" in arguments
+    arguments = [word for word in arguments if word != "--part"]
+    if len(arguments) < 2:
+        sys.exit("usage: summary.py [--part] RESULT_DIR TEST...")
+    root = pathlib.Path(arguments[0])
+    expected = sorted(set(arguments[1:]))
     known = known_issues(pathlib.Path(__file__).with_name("known_issues.txt"))
 
     # A listed test fails as listed only where every failed check is named
@@ -71,7 +76,7 @@ def main():
         if name in OTHER_SUMMARIES:
             for check in sorted(checks.keys() - OTHER_SUMMARIES[name]):
                 unknown.append(f"{name} {check} is no check of the {name} summary")
-        elif name not in expected:
+        elif name not in expected and not part:
             unknown.append(f"{name} is no test of this run")
     for entry in unknown:
         print(f"FAILED: known issue {entry}")

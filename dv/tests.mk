@@ -366,7 +366,7 @@ ENV_CASES := $(filter env_%,$(TOP_CASES))
 
 .PHONY: env
 env: case-list $(ENV_CASES:%=$(TEST_DIR)/%/result)
-	@$(PYTHON) dv/summary.py $(TEST_DIR) $(sort $(ENV_CASES))
+	@$(PYTHON) dv/summary.py --part $(TEST_DIR) $(sort $(ENV_CASES))
 
 # An empty list means that the generator did not start, which must not pass
 # as a run with no cases.
