@@ -49,9 +49,9 @@ take effect while a learning write-back is open. One of these four that
 arrives while the write-back port is open is held and the bank unit reports
 busy. The held operation takes effect at the end of the first cycle in which
 the write-back port is no longer open, and busy falls on the same edge.
-Confirm and baseline are never held. While the bank unit is busy, every
-further operation is ignored, so the supervisor issues an operation only
-while busy is low. When several operations arrive in one cycle, only the
+Confirm and baseline never wait for a write-back. While the bank unit is
+busy, every further operation is ignored, so the supervisor issues an
+operation only while busy is low. When several operations arrive in one cycle, only the
 first in the order rollback, commit, swap, copy, confirm, baseline is taken
 and the others are ignored. A copy into a shadow that is the last good bank
 is refused and flagged like a refused write.
@@ -60,11 +60,19 @@ When a configuration apply changes the actuator structure, the identity set
 is written into the shadow and the shadow becomes active on the edge after
 the apply edge, the first edge at which the bank unit sees the apply. The
 actuator takes the new structure one edge ahead of the set, so both reach
-the same output group (Actuator section). It becomes the last good bank, the
-last good NMSE becomes unknown, and an operation held at that edge or
-arriving in that cycle is dropped. The apply happens only at the safe point,
+the same output group (Actuator section). It becomes the last good bank and
+the last good NMSE becomes unknown. The apply happens only at the safe point,
 where the active bank is the last good bank and no write-back is in
 progress, so the bank written with the identity is never the last good bank.
+
+An operation held at the edge of the identity load, or arriving in the cycle
+that this edge ends, is not lost. It is held over that edge, with busy high
+for one cycle, and takes effect on the next edge on the bank roles that the
+structure change left. For example, when the ``COMMAND`` write of a firmware
+swap completes at the apply edge D, the identity set goes on air at edge
+D + 1 and the swap takes effect at edge D + 2. It puts the old active bank
+back on air as the last good bank with its NMSE unknown, as a swap that
+completes at edge D + 1 does.
 
 A bank is marked as learned when an open write-back to it closes with none
 of its slot writes refused. A close without an open write-back, or into a
@@ -149,7 +157,8 @@ new active bank and the old active bank as the shadow.
 
 A firmware swap takes effect on the first edge after the edge that completes
 its ``COMMAND`` write, unless a bank operation is held or a write-back is
-open (Supervisor section, "Commands"). A bank window transfer that starts
+open (Supervisor section, "Commands"), or the write completes at the apply
+edge of a structure change, which delays it by one edge. A bank window transfer that starts
 after that write has completed is taken on the swapped roles. While the swap
 waits, every slot write and copy is refused with the ``RUNNING`` flag, so
 none is taken on the roles before the swap.

@@ -59,11 +59,39 @@ A capture is armed by either of two sources.
 * The supervisor raises ``arm`` on the capture control interface for one
   cycle. The arm is taken at the edge that samples it if the unit is idle and
   is ignored otherwise.
-* Firmware writes one to ``CAP_CONTROL.ARM``. The write is taken if the unit
-  is idle, the active ``SUP_MODE`` is frozen (0) and the supervisor does not
-  arm at the same edge. Otherwise the write completes with ``pslverr`` high
-  and has no effect. Note that the check is on the mode alone, so a
-  firmware arm can also be taken while adaptation runs in frozen mode.
+* Firmware writes one to ``CAP_CONTROL.ARM``. The write is taken only if the
+  unit is idle, adaptation is stopped and the active ``SUP_MODE`` is frozen
+  (0). Otherwise it completes with ``pslverr`` high and has no effect.
+
+While adaptation runs, in any mode, the supervisor owns the capture unit and
+its buffers, so a firmware arm never meets an arm, a capture or a pass of the
+supervisor. A firmware capture that is still busy when adaptation starts is
+left to end, and the supervisor arms its own capture once the unit is idle.
+Its first capture then overwrites the buffers. The wait counts toward the
+supervisor's capture bound, and a halt of the supervisor before the firmware
+capture has ended stops it as it stops every busy unit (Supervisor section,
+"Timeouts and the safe state").
+
+The unit judges a write of ``CAP_CONTROL`` at edge k, the edge after the one
+that samples the setup phase of the transfer and two edges before the
+transfer completes, and a firmware arm that is taken is taken at that edge.
+A read of ``SUP_STATUS`` is judged at the same edge of
+its own transfer. Adaptation runs at edge k when the supervisor is out of
+its stopped state in the cycle that edge k ends, which is exactly when a
+read of ``SUP_STATUS`` judged at edge k returns ``RUNNING`` high. Let S be
+the edge that completes the ``COMMAND`` write of a start or cold start that
+is taken, and E the edge at which the supervisor next enters its stopped
+state, after a stop command or when the rollback limit stops learning.
+Adaptation runs at the edges S + 1 to E, and a firmware arm judged at one of
+them is refused. Adaptation keeps running through a freeze, a trip and the frozen
+idle state. Every edge at which the supervisor decides or issues an arm, and
+every edge at which one of its passes reads the buffers, lies in this span.
+
+In terms of transfers, a firmware arm written after the ``COMMAND`` write of
+a taken start is refused until a read of ``SUP_STATUS`` has returned
+``RUNNING`` low with no start written since. A firmware arm that completes
+before the ``COMMAND`` write of the start is taken under the other two
+conditions, and its capture is then the one left to end.
 
 The edge at which the arm is taken is called a. The unit is busy from the
 cycle after edge a until the capture ends. When it ends, the done signal is
@@ -253,6 +281,7 @@ Signal               Dir   Width  Function
 ===================  ====  =====  ===========================================
 ``arm``              in    1      Arm a capture (one-cycle pulse)
 ``stop``             in    1      Stop the capture
+``running``          in    1      Adaptation runs, so firmware may not arm
 ``busy``             out   1      A capture is armed or in progress
 ``done``             out   1      One-cycle pulse at the end of every capture
 ``reason``           out   3      Result reason
@@ -264,7 +293,8 @@ Signal               Dir   Width  Function
 ===================  ====  =====  ===========================================
 
 The done pulse follows every capture, including manual ones, so the
-supervisor must not arm while busy is high. ``energy`` and ``obs_first``
+supervisor must not arm while busy is high. The unit refuses a firmware arm
+in every cycle in which ``running`` or ``arm`` is high. ``energy`` and ``obs_first``
 belong to the result. ``decimation`` is the value of r copied
 at the arm and holds until the next arm, and it is 0 after reset. The
 alignment unit takes ``decimation`` and ``obs_first`` at the start of every
@@ -292,7 +322,9 @@ Offset  Name                     Access  Function
 ======  =======================  ======  ===============================================
 
 ``CAP_CONTROL`` acts on the bits of byte 0 only when ``pstrb[0]`` is set.
-When ``STOP`` and ``ARM`` are both written as one, only the stop acts. The
+When ``STOP`` and ``ARM`` are both written as one, only the stop acts. A
+write of ``ARM`` is taken or refused as Section "Arming" gives, and a refused
+arm completes with ``pslverr`` high. The
 fields of ``CAP_STATUS`` are given below.
 
 =======  ==============  ======================================================

@@ -35,7 +35,12 @@ A capture cycle starts from the idle state and takes the steps below in
 order. A step that waits on another unit has a bound, given in the Timeouts
 section.
 
-1. The capture is armed as soon as the capture unit is not busy.
+1. The capture is armed as soon as the capture unit is not busy. The arm
+   pulse reaches the unit one cycle after the supervisor decides it, and the
+   supervisor enters the capture state at the edge at which the unit takes
+   it. An arm that meets a busy unit is ignored, and the supervisor then
+   arms again once the unit is idle, so it never waits on a capture that it
+   did not arm.
 2. When the capture ends, its result is checked. A reason other than
    ``CAP_OK``, an overrange count above zero or a low observation power
    makes the capture unusable. The observation power is low when the
@@ -226,7 +231,8 @@ table below gives.
 Command           Effect
 ================  ==========================================================================
 Start             From the stopped state, starts adaptation in the configured mode and
-                  clears the freeze. Refused while running
+                  clears the freeze. From then until the supervisor is stopped again it
+                  owns the capture unit (Capture section, "Arming"). Refused while running
 Cold start        As start, and also pulses ``reset_model`` to both engines, makes the PA
                   model not ready, clears N_best, N_level and the consecutive count,
                   and makes the next usable capture a baseline
@@ -406,7 +412,7 @@ Offset  Name                   Access  Reset         Function
 ======  =====================  ======  ============  ===============================================
 0x00    ``SUP_STATUS``         RO/W1C  0x00002200    State, reasons and sticky flags
 0x04    ``SUP_PASS_TIMEOUT``   RW      0x00100000    Bound of an engine pass in cycles
-0x08    ``SUP_CYCLES``         RO      0             Capture cycles started (arms)
+0x08    ``SUP_CYCLES``         RO      0             Capture cycles started (arms taken)
 0x0C    ``SUP_ACCEPTED``       RO      0             Sets confirmed
 0x10    ``SUP_COMMITS``        RO      0             Learned sets committed
 0x14    ``SUP_ROLLBACKS``      RO      0             Rollbacks issued
