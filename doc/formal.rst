@@ -99,16 +99,19 @@ a_swap_takes_whole_shadow     When the tag changes, every output slot equals tha
                               structure change
 a_swap_not_in_writeback       The tag never changes on an edge at which the write-back was open
 a_busy_ends_with_writeback    A held operation is released on the first edge with the
-                              write-back closed
-a_busy_needs_writeback        Busy rises only while the write-back is open
+                              write-back closed, or one edge later when a structure change
+                              meets that edge
+a_busy_needs_writeback        Busy rises only while the write-back is open or at a structure
+                              change, which holds an operation of its cycle
 ============================  ==================================================================
 
 The invariant a_inv_held_op, that the unit's held operation register holds
 the reference's held operation, is proved with them and makes the induction
 close. The set and its tag change on one edge with no write in flight, so no
 output group mixes two sets. The cover task reaches a learned commit, a held
-operation that is released with a swap, and a structure change, within
-three cycles of reset.
+operation that is released with a swap, a structure change, and an
+operation held over a structure change that changes the active bank one
+edge later, within three cycles of reset.
 
 What is left out
 ----------------

@@ -2869,6 +2869,8 @@ a_last_good_bank0_stable,     ``tdpd_coef_chk``     The reference's last good ba
 a_last_good_bank1_stable
 a_no_write_at_swap            ``tdpd_coef_chk``     A bank write other than the identity load of a
                                                     structure change leaves the tag unchanged
+a_structure_keeps_operation   ``tdpd_coef_chk``     An operation that meets the identity load of a
+                                                    structure change is held over it, not dropped
 a_safe_is_idle                ``tdpd_sup_chk``      At the safe point no unit that the supervisor
                                                     started is busy or was started in the cycle
                                                     before, no usable capture waits for its evaluate

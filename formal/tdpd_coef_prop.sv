@@ -150,6 +150,7 @@ module tdpd_coef_prop
   logic  open_q;
   logic  busy_q;
   logic  structure_q;
+  logic  structure_q2;
   coef_t out_q;
   coef_t shadow_q;
   coef_t last_good_set_q;
@@ -161,6 +162,7 @@ module tdpd_coef_prop
     open_q          <= wb_open;
     busy_q          <= bankctl.busy;
     structure_q     <= apply && structure_change;
+    structure_q2    <= structure_q;
     out_q           <= out_slot;
     shadow_q        <= shadow_slot;
     last_good_set_q <= last_good_slot;
@@ -208,6 +210,11 @@ module tdpd_coef_prop
 
   always_comb begin
     c_structure_swap : cover (step && structure_q && (coef.tag != tag_q));
+  end
+
+  always_comb begin
+    c_operation_after_structure :
+    cover (step && structure_q2 && busy_q && !bankctl.busy && (coef.tag != tag_q));
   end
 
 `ifdef PROVE_EXCLUSIVITY
@@ -280,11 +287,12 @@ module tdpd_coef_prop
   // Held operations
   // ---------------------------------------------------------------------------
   always_comb begin
-    a_busy_ends_with_writeback : assert (!step || !busy_q || open_q || !bankctl.busy);
+    a_busy_ends_with_writeback :
+    assert (!step || !busy_q || open_q || structure_q || !bankctl.busy);
   end
 
   always_comb begin
-    a_busy_needs_writeback : assert (!step || busy_q || !bankctl.busy || open_q);
+    a_busy_needs_writeback : assert (!step || busy_q || !bankctl.busy || open_q || structure_q);
   end
 `endif
 

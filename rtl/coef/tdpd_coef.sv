@@ -79,6 +79,7 @@ module tdpd_coef
   logic                      nmse_known_q;
   logic      [    Banks-1:0] learned_q;
   op_e                       held_q;
+  logic      [NmseWidth-1:0] held_nmse_q;
   flags_t                    flags_q;
   logic                      wb_clean_q;
 
@@ -119,12 +120,15 @@ module tdpd_coef
   end
 
   // A bank-changing operation waits for the write-back to close, and anything
-  // arriving meanwhile is dropped. The structure change wins over all of them.
+  // arriving meanwhile is dropped. The structure change goes first and holds
+  // an operation of its cycle for one edge, so that none is lost.
   always_comb begin
     op_exec = OP_NONE;
     held_d  = held_q;
     if (structure) begin
-      held_d = OP_NONE;
+      if (!busy) begin
+        held_d = op_new;
+      end
     end else if (busy) begin
       if (!bankwr.open) begin
         op_exec = held_q;
@@ -144,6 +148,10 @@ module tdpd_coef
   logic                 last_good_d;
   logic [NmseWidth-1:0] nmse_d;
   logic                 nmse_known_d;
+  logic [NmseWidth-1:0] op_nmse;
+
+  // only a confirm or baseline held over a structure change uses the kept value
+  assign op_nmse = busy ? held_nmse_q : bankctl.nmse;
 
   always_comb begin
     active_d     = active_q;
@@ -171,11 +179,11 @@ module tdpd_coef
         end
         OP_CONFIRM: begin
           last_good_d  = active_q;
-          nmse_d       = bankctl.nmse;
+          nmse_d       = op_nmse;
           nmse_known_d = 1'b1;
         end
         OP_BASELINE: begin
-          nmse_d       = bankctl.nmse;
+          nmse_d       = op_nmse;
           nmse_known_d = 1'b1;
         end
         default: begin
@@ -400,6 +408,7 @@ module tdpd_coef
       nmse_known_q   <= 1'b0;
       learned_q      <= '0;
       held_q         <= OP_NONE;
+      held_nmse_q    <= NmseUnknown;
       flags_q        <= '0;
       wb_clean_q     <= 1'b1;
       bankwr.refused <= 1'b0;
@@ -411,6 +420,9 @@ module tdpd_coef
       nmse_known_q <= nmse_known_d;
       learned_q    <= learned_d;
       held_q       <= held_d;
+      if (!busy) begin
+        held_nmse_q <= bankctl.nmse;
+      end
       if (flags_clear) begin
         flags_q <= (flags_q & ~flags_t'(win_wdata_q[$bits(flags_t)-1:0])) | flags_set;
       end else begin

@@ -121,10 +121,15 @@ module tdpd_coef_chk
 
   // held operation runs once the write-back closes
   a_busy_only_in_writeback :
-  assert property (busy && !wb_open |=> !busy);
+  assert property (busy && !wb_open && !structure_now |=> !busy);
 
   a_busy_needs_writeback :
-  assert property (!$past(busy) && busy |-> $past(wb_open));
+  assert property (!$past(busy) && busy |-> $past(wb_open) || $past(structure_now));
+
+  // no operation is lost at a structure change
+  a_structure_keeps_operation :
+  assert property (structure_now && !busy && (rollback || commit || swap || copy || confirm ||
+      baseline) |=> busy);
 
   // environment: a structure change only comes at the safe point
   a_structure_at_safe_point :

@@ -56,7 +56,7 @@ module tdpd_coef_ref (
     end
   end
 
-  // held until the write-back port closes
+  // held until the write-back port closes, or over a structure change
   always_comb begin
     ref_exec        = REF_NONE;
     ref_held_d      = ref_held_q;
@@ -64,7 +64,9 @@ module tdpd_coef_ref (
     ref_last_good_d = ref_last_good_q;
 
     if (structure_now) begin
-      ref_held_d = REF_NONE;
+      if (ref_held_q == REF_NONE) begin
+        ref_held_d = ref_new;
+      end
     end else if (ref_held_q != REF_NONE) begin
       if (!wb_open) begin
         ref_exec   = ref_held_q;

@@ -21,6 +21,7 @@ module tdpd_coef_model (
   logic         m_known;
   logic  [ 1:0] m_learned;
   op_e          m_held;
+  logic  [15:0] m_held_nmse;
   logic  [ 3:0] m_flags;
   logic         m_wb_clean;
   logic  [ 7:0] exp_events;
@@ -33,6 +34,7 @@ module tdpd_coef_model (
   int           count_wb_refused = 0;
   int           count_win_refused = 0;
   int           count_structure = 0;
+  int           count_structure_held = 0;
   int           count_learned_close = 0;
 
   initial foreach (count_op[i]) count_op[i] = 0;
@@ -50,6 +52,7 @@ module tdpd_coef_model (
     m_known     = 1'b0;
     m_learned   = '0;
     m_held      = OP_NONE;
+    m_held_nmse = NmseUnknown;
     m_flags     = '0;
     m_wb_clean  = 1'b1;
     exp_events  = '0;
@@ -77,6 +80,7 @@ module tdpd_coef_model (
     logic refused;
     logic close_ok;
     logic old_active;
+    logic [15:0] op_nmse;
 
     op_new     = pulse_op();
     structure  = cfg.apply && cfg.structure_change;
@@ -86,9 +90,16 @@ module tdpd_coef_model (
     exec       = OP_NONE;
     exp_events = '0;
 
+    // an operation that meets the identity load is held over it
+    op_nmse = (m_held != OP_NONE) ? m_held_nmse : bankctl.nmse;
     if (structure) begin
-      if (m_held != OP_NONE || op_new != OP_NONE) count_dropped++;
-      m_held = OP_NONE;
+      if (m_held != OP_NONE) begin
+        if (op_new != OP_NONE) count_dropped++;
+      end else if (op_new != OP_NONE) begin
+        m_held      = op_new;
+        m_held_nmse = bankctl.nmse;
+        count_structure_held++;
+      end
     end else if (m_held != OP_NONE) begin
       if (op_new != OP_NONE) count_dropped++;
       if (!bankwr.open) begin
@@ -159,12 +170,12 @@ module tdpd_coef_model (
         end
         OP_CONFIRM: begin
           m_last_good = m_active;
-          m_nmse = bankctl.nmse;
+          m_nmse = op_nmse;
           m_known = 1'b1;
           exp_events[3] = 1'b1;
         end
         OP_BASELINE: begin
-          m_nmse  = bankctl.nmse;
+          m_nmse  = op_nmse;
           m_known = 1'b1;
         end
         default: begin

@@ -349,7 +349,56 @@ module tdpd_coef_tb;
     win_read(AddrStatus, rdata);
     expect_value("status after structure change", {rdata[31:16], 10'h0, rdata[5:0]}, {
                  16'h7FFF, 10'h0, 4'b0001, model.m_active, model.m_active});
+    structure_operations();
     check_banks("directed", 2 * Slots);
+  endtask
+
+  // Operations that meet the identity load are held over it and taken one
+  // edge later on the roles that it leaves.
+  task automatic structure_operations();
+    logic [31:0] rdata;
+    logic        old_tag;
+
+    // a swap in the cycle of the load puts the old set back on air
+    old_tag = coef.tag;
+    cfg.apply = 1'b1;
+    cfg.structure_change = 1'b1;
+    command(OP_SWAP);
+    tick("structure change with a swap");
+    expect_value("identity on air at the load", {31'h0, coef.tag}, {31'h0, ~old_tag});
+    expect_value("swap held over the load", {31'h0, bankctl.busy}, 32'h1);
+    tick("held swap");
+    expect_value("old set on air one edge later", {31'h0, coef.tag}, {31'h0, old_tag});
+    expect_value("swap released", {31'h0, bankctl.busy}, 32'h0);
+    win_read(AddrStatus, rdata);
+    expect_value("status after the held swap", {rdata[31:16], 10'h0, rdata[5:0]}, {
+                 16'h7FFF, 10'h0, 4'b0001, old_tag, old_tag});
+
+    // a confirm in that cycle confirms the identity set with its own NMSE
+    old_tag = coef.tag;
+    cfg.apply = 1'b1;
+    cfg.structure_change = 1'b1;
+    command(OP_CONFIRM, 16'hE123);
+    tick("structure change with a confirm");
+    bankctl.nmse = 16'h0BAD;
+    tick("held confirm");
+    win_read(AddrStatus, rdata);
+    expect_value("status after the held confirm", {rdata[31:16], 10'h0, rdata[5:0]}, {
+                 16'hE123, 10'h0, 4'b1001, ~old_tag, ~old_tag});
+
+    // a commit in that cycle puts the old set on air unverified
+    old_tag = coef.tag;
+    cfg.apply = 1'b1;
+    cfg.structure_change = 1'b1;
+    command(OP_COMMIT);
+    tick("structure change with a commit");
+    tick("held commit");
+    win_read(AddrStatus, rdata);
+    expect_value("status after the held commit", {rdata[31:16], 10'h0, rdata[5:0]}, {
+                 16'h7FFF, 10'h0, 4'b0000, ~old_tag, old_tag});
+    command(OP_ROLLBACK);
+    tick("rollback after the held commit");
+    idle(1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -407,6 +456,7 @@ module tdpd_coef_tb;
           if (model.m_active == model.m_last_good) begin
             cfg.apply = 1'b1;
             cfg.structure_change = $urandom_range(0, 1);
+            if ($urandom_range(0, 2) == 0) command(op_e'($urandom_range(1, 6)), 16'($urandom));
             tick("apply");
           end
         end
@@ -463,13 +513,14 @@ module tdpd_coef_tb;
     $display("coverage: held %0d dropped %0d beats %0d refused beats %0d window refusals %0d",
              model.count_held, model.count_dropped, model.count_wb_beats, model.count_wb_refused,
              model.count_win_refused);
-    $display("coverage: structure changes %0d learned closes %0d cycles %0d",
-             model.count_structure, model.count_learned_close, cycles);
+    $display("coverage: structure changes %0d held over one %0d learned closes %0d cycles %0d",
+             model.count_structure, model.count_structure_held, model.count_learned_close, cycles);
     if (model.count_op[int'(OP_SWAP)] < 10 || model.count_op[int'(OP_COMMIT)] < 10 ||
         model.count_op[int'(OP_ROLLBACK)] < 10 || model.count_op[int'(OP_COPY)] < 10 ||
         model.count_op[int'(OP_CONFIRM)] < 10 || model.count_op[int'(OP_BASELINE)] < 10 ||
         model.count_held < 10 || model.count_dropped < 5 || model.count_wb_refused < 10 ||
-        model.count_win_refused < 10 || model.count_structure < 5 || model.count_learned_close < 5) begin
+        model.count_win_refused < 10 || model.count_structure < 5 || model.count_structure_held < 5 ||
+        model.count_learned_close < 5) begin
       $error("a scenario was not reached often enough");
       errors++;
     end
