@@ -2871,6 +2871,9 @@ a_no_write_at_swap            ``tdpd_coef_chk``     A bank write other than the 
                                                     structure change leaves the tag unchanged
 a_structure_keeps_operation   ``tdpd_coef_chk``     An operation that meets the identity load of a
                                                     structure change is held over it, not dropped
+a_supervisor_arms_idle        ``tdpd_cap_chk``      The supervisor's arm always meets an idle unit
+a_owned_while_running         ``tdpd_cap_chk``      A capture that starts while adaptation runs was
+                                                    armed by the supervisor
 a_safe_is_idle                ``tdpd_sup_chk``      At the safe point no unit that the supervisor
                                                     started is busy or was started in the cycle
                                                     before, no usable capture waits for its evaluate

@@ -78,7 +78,9 @@ module tdpd_cap
   assign manual_stop = control_write && win.wdata[StopBit];
   assign manual_arm = control_write && win.wdata[ArmBit] && !win.wdata[StopBit];
 
-  assign manual_refused = manual_arm && (busy || capctl.arm || cfg.cfg.sup.mode != MODE_FROZEN);
+  // The supervisor owns the unit while adaptation runs, in every mode.
+  assign manual_refused = manual_arm && (busy || capctl.running || capctl.arm ||
+      cfg.cfg.sup.mode != MODE_FROZEN);
   assign start = !busy && (capctl.arm || manual_arm && !manual_refused);
 
   // ---------------------------------------------------------------------------

@@ -7,6 +7,7 @@ interface tdpd_capctl_if;
 
   logic                             arm;
   logic                             stop;
+  logic                             running;
   logic                             busy;
   logic                             done;
   cap_reason_e                      reason;
@@ -19,6 +20,7 @@ interface tdpd_capctl_if;
   modport sup(
       output arm,
       output stop,
+      output running,
       input busy,
       input done,
       input reason,
@@ -32,6 +34,7 @@ interface tdpd_capctl_if;
   modport cap(
       input arm,
       input stop,
+      input running,
       output busy,
       output done,
       output reason,

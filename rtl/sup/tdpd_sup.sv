@@ -480,6 +480,7 @@ module tdpd_sup
   assign bankctl.confirm     = confirm_d;
   assign bankctl.baseline    = baseline_d;
   assign bankctl.nmse        = nmse;
+  assign capctl.running      = running;
   assign alignctl.pass       = pass_q;
   assign alignctl.cap_length = cap_length_q;
 

@@ -8,6 +8,8 @@ module tdpd_cap_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic                             busy,
+    input logic                             sup_arm,
+    input logic                             running,
     input logic                             done,
     input cap_reason_e                      reason,
     input logic        [    CapAddrWidth:0] length,
@@ -55,6 +57,17 @@ module tdpd_cap_chk
   endclocking
 
   default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Arming
+  // ---------------------------------------------------------------------------
+  // environment: the supervisor arms only an idle unit
+  a_supervisor_arms_idle :
+  assert property (sup_arm |-> !busy);
+
+  // while adaptation runs only the supervisor starts a capture
+  a_owned_while_running :
+  assert property (!busy ##1 busy && $past(running) |-> $past(sup_arm));
 
   // ---------------------------------------------------------------------------
   // Engine read port
@@ -383,6 +396,8 @@ bind tdpd_cap tdpd_cap_chk u_cap_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .busy             (busy),
+    .sup_arm          (capctl.arm),
+    .running          (capctl.running),
     .done             (done),
     .reason           (reason),
     .length           (length),

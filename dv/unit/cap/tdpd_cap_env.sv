@@ -555,6 +555,13 @@ module tdpd_cap_env;
     cfg.cfg.cap.obs_decimation    = DecimWidth'(c.decimation);
   endtask
 
+  // A firmware arm is taken only by an idle unit, with adaptation stopped, in
+  // frozen mode and with no supervisor arm at the same edge.
+  function automatic bit arm_refused(input bit unit_busy, input bit running, input bit sup_arm,
+                                     input adapt_mode_e mode);
+    return unit_busy || running || sup_arm || mode != MODE_FROZEN;
+  endfunction
+
   // arms by the supervisor port, or by the control register when manual
   task automatic arm(inout capture_t c, input bit manual);
     set_config(c);
@@ -769,6 +776,7 @@ module tdpd_cap_env;
     cfg.drain_req        = 1'b0;
     capctl.arm           = 1'b0;
     capctl.stop          = 1'b0;
+    capctl.running       = 1'b0;
     caprd.req_valid      = 1'b0;
     caprd.req_buf        = BUF_U;
     caprd.req_word       = '0;

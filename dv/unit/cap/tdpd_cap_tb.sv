@@ -193,7 +193,7 @@ module tdpd_cap_tb;
 
     // manual arm only while frozen
     env.cfg.cfg.sup.mode = MODE_LEARN;
-    env.reg_write(RegControl, 32'h1, 1'b1);
+    env.reg_write(RegControl, 32'h1, env.arm_refused(1'b0, 1'b0, 1'b0, MODE_LEARN));
     env.cfg.cfg.sup.mode = MODE_FROZEN;
 
     // reads and arms during a capture
@@ -203,7 +203,7 @@ module tdpd_cap_tb;
     repeat (3) @(negedge env.clk);
     env.window_access(3, 1'b0, 16'h0000, '0, 4'h0, rdata, err, latency);
     env.check(err && latency == 1 && rdata == '0, "read during capture not refused");
-    env.reg_write(RegControl, 32'h1, 1'b1);
+    env.reg_write(RegControl, 32'h1, env.arm_refused(1'b1, 1'b0, 1'b0, MODE_FROZEN));
     env.reg_read(RegStatus, rdata);
     env.check(rdata[0] == 1'b1, "busy bit");
     env.check(env.caprd.req_ready == 1'b0, "engine ready while busy");
@@ -211,6 +211,83 @@ module tdpd_cap_tb;
     env.wait_done(100);
     env.check(env.done_reason == CAP_STOPPED, "stop after refusals");
     env.reg_write(RegControl, 32'h2, 1'b0);
+  endtask
+
+  // While adaptation runs the supervisor owns the unit, so firmware arms are
+  // refused in every mode and the buffers keep the supervisor's capture.
+  task automatic test_ownership();
+    capture_t        c;
+    logic     [31:0] status;
+    int              count;
+
+    // an idle unit refuses a firmware arm in every mode while adaptation runs
+    env.capctl.running = 1'b1;
+    for (int m = 0; m < 3; m++) begin
+      env.cfg.cfg.sup.mode = adapt_mode_e'(m);
+      count = env.done_count;
+      env.reg_write(RegControl, 32'h1, env.arm_refused(1'b0, 1'b1, 1'b0, adapt_mode_e'(m)));
+      repeat (4) @(negedge env.clk);
+      env.reg_read(RegStatus, status);
+      env.check(status[0] == 1'b0 && env.done_count == count, $sformatf(
+                "firmware arm taken in mode %0d while adaptation runs", m));
+    end
+    env.cfg.cfg.sup.mode = MODE_FROZEN;
+
+    // the supervisor arms while running, and a firmware arm during its capture
+    // or after its end is refused
+    c = default_capture();
+    c.length_k = 1;
+    fork
+      env.run_capture(c, 1'b0, "supervisor capture while running", 1'b1);
+      begin
+        repeat (20) @(negedge env.clk);
+        env.reg_write(RegControl, 32'h1, env.arm_refused(1'b1, 1'b1, 1'b0, MODE_FROZEN));
+      end
+    join
+    count = env.done_count;
+    env.reg_write(RegControl, 32'h1, env.arm_refused(1'b0, 1'b1, 1'b0, MODE_FROZEN));
+    repeat (300) @(negedge env.clk);
+    env.reg_read(RegStatus, status);
+    env.check(status[0] == 1'b0 && status[2] == 1'b1 && status[8] == 1'b0 &&
+              env.done_count == count, $sformatf(
+              "supervisor capture not kept after a refused arm, status %h", status));
+    env.check_window_samples(1024, env.obs_known, 32);
+
+    // with adaptation stopped, a firmware capture is taken again
+    env.capctl.running = 1'b0;
+    c = default_capture();
+    c.length_k = 1;
+    env.run_capture(c, 1'b1, "firmware capture after adaptation stops", 1'b1);
+    env.reg_read(RegStatus, status);
+    env.check(status[8] == 1'b1, "firmware capture not marked manual");
+
+    // a firmware capture that is busy when adaptation starts is left to end
+    c = default_capture();
+    c.length_k = 1;
+    fork
+      env.run_capture(c, 1'b1, "firmware capture across a start", 1'b1);
+      begin
+        repeat (10) @(negedge env.clk);
+        env.capctl.running <= 1'b1;
+      end
+    join
+    env.reg_read(RegStatus, status);
+    env.check(status[8] == 1'b1, "firmware capture across a start not marked manual");
+
+    // the supervisor's first arm after it is taken and overwrites the buffers
+    c = default_capture();
+    c.length_k = 2;
+    env.run_capture(c, 1'b0, "supervisor capture after the firmware capture", 1'b1);
+    env.capctl.running = 1'b0;
+
+    // a firmware arm at the edge of a supervisor arm is refused
+    c = default_capture();
+    fork
+      env.run_capture(c, 1'b0, "supervisor arm at the edge of a firmware arm", 1'b0);
+      env.reg_write(RegControl, 32'h1, env.arm_refused(1'b0, 1'b0, 1'b1, MODE_FROZEN));
+    join
+    env.reg_read(RegStatus, status);
+    env.check(status[8] == 1'b0, "firmware arm taken with a supervisor arm");
   endtask
 
   // reset while writing, then accesses in the first cycle after reset
@@ -521,6 +598,7 @@ module tdpd_cap_tb;
     test_overrange();
     test_arbitration();
     test_refusals();
+    test_ownership();
     test_reset();
     test_idle_reset();
     test_random(6);
