@@ -134,7 +134,9 @@ the commands, the configuration and both register windows freely. The
 interface rules assumed are listed below.
 
 * A unit is busy only from the cycle after its start pulse, and is idle
-  after reset. A capture started by firmware is therefore not modelled.
+  after reset. A firmware capture that is still busy when adaptation
+  starts, the only one that the supervisor can meet, is therefore not
+  modelled.
 * A unit pulses ``done`` only as a started pass ends, in the cycle in which
   ``busy`` falls.
 * A unit is idle at most 256 cycles after a stop pulse.
@@ -186,7 +188,8 @@ The proof needs the strengthening invariants below, which are proved with
 the properties.
 
 * Each unit is busy, or is being started, only in the states of its own
-  pass, in the halt and in the unit wait.
+  pass, in the halt and in the unit wait. The capture is also started from
+  the arm state, whose pulse reaches an idle unit.
 * A unit whose ``done`` has been recorded in the current pass is idle.
 * A unit that is busy in the unit wait was stopped no later than the wait
   began, so its stop age plus the wait timer is at least 256.

@@ -393,7 +393,9 @@ module tdpd_sup_prop
   logic [Units-1:0] unit_done_seen;
 
   // states in which each unit may run or just have been started
-  assign unit_allowed[UnitCapture] = state inside {ST_CAPTURE, ST_HALT, ST_HALT_WAIT};
+  // the arm pulse is sent from the arm state and taken by an idle unit
+  assign unit_allowed[UnitCapture] = (state inside {ST_CAPTURE, ST_HALT, ST_HALT_WAIT}) ||
+      ((state == ST_ARM) && !cap_busy);
   assign unit_allowed[UnitAlign] =
       state inside {ST_ALIGN, ST_CHAR, ST_LEARN, ST_HALT, ST_HALT_WAIT};
   assign unit_allowed[UnitPachar] = state inside {ST_CHAR, ST_LEARN, ST_HALT, ST_HALT_WAIT};

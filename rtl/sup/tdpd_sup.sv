@@ -181,6 +181,7 @@ module tdpd_sup
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
+  logic     arm_taken;
   logic     halt_stop;
   logic     halt_trip;
   logic     unusable;
@@ -206,6 +207,9 @@ module tdpd_sup
   logic     confirm_d;
   logic     baseline_d;
 
+  // the arm pulse meets an idle capture unit
+  assign arm_taken = capctl.arm && !capctl.busy;
+
   tdpd_sup_seq u_seq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -227,6 +231,7 @@ module tdpd_sup
       .bank_busy         (bankctl.busy),
       .verified          (bankctl.verified),
       .cap_busy          (capctl.busy),
+      .arm_sent          (capctl.arm),
       .cap_done          (capctl.done),
       .cap_reason        (capctl.reason),
       .overrange_count   (capctl.overrange_count),
@@ -509,7 +514,7 @@ module tdpd_sup
       .recheck         (recheck),
       .start_refused   (start_refused),
       .swap_refused    (swap_refused),
-      .cycle_started   (arm_d),
+      .cycle_started   (arm_taken),
       .committed       (commit_d),
       .rolled_back     (rollback_d),
       .froze           (freeze_set),

@@ -28,6 +28,7 @@ module tdpd_sup_seq
     input  logic                   bank_busy,
     input  logic                   verified,
     input  logic                   cap_busy,
+    input  logic                   arm_sent,
     input  logic                   cap_done,
     input  cap_reason_e            cap_reason,
     input  logic            [15:0] overrange_count,
@@ -232,10 +233,16 @@ module tdpd_sup_seq
           end
         end
 
+        // The arm pulse reaches the capture unit one cycle after the decision.
+        // The capture state is entered only if the unit takes it, so a busy
+        // unit that ignores it is armed again once idle.
         ST_ARM: begin
-          if (!cap_busy) begin
-            arm_d   = 1'b1;
-            state_d = ST_CAPTURE;
+          if (arm_sent) begin
+            if (!cap_busy) begin
+              state_d = ST_CAPTURE;
+            end
+          end else if (!cap_busy) begin
+            arm_d = 1'b1;
           end
         end
 

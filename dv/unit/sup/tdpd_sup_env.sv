@@ -48,6 +48,8 @@ module tdpd_sup_env;
   int                 char_delay = 80;
   int                 learn_delay = 120;
   logic               cap_hang = 1'b0;
+  logic               cap_foreign = 1'b0;
+  logic               foreign_busy = 1'b0;
   logic               align_hang = 1'b0;
   logic               pachar_hang = 1'b0;
   logic               learn_hang = 1'b0;
@@ -87,7 +89,7 @@ module tdpd_sup_env;
   tdpd_sup_unit_model u_cap (
       .clk    (clk),
       .rst_n  (rst_n),
-      .start  (capctl.arm),
+      .start  ((capctl.arm && !capctl.busy) || cap_foreign),
       .stop   (capctl.stop),
       .delay  (cap_delay),
       .hang   (cap_hang),
@@ -394,6 +396,13 @@ module tdpd_sup_env;
 
       // a half-written shadow is never put on air
       if (set_of[bankctl.active] < 0) fail("half-written set is active");
+      // a capture started by another source is the only one an arm may meet
+      if (cap_foreign) begin
+        foreign_busy <= 1'b1;
+      end else if (capctl.done) begin
+        foreign_busy <= 1'b0;
+      end
+      if (capctl.arm && capctl.busy && !foreign_busy) fail("arm sent to a busy capture unit");
       // captures only at unity gain
       if (capctl.arm && !gain.at_unity) fail("capture armed below unity gain");
       // a learn pass always runs both engines with the stream
@@ -583,6 +592,7 @@ module tdpd_sup_env;
     cfg.cfg.cap.timeout           <= 32'd0;
     cfg.cfg.cap.length_k          <= 5'd16;
     cap_hang       = 1'b0;
+    cap_foreign    = 1'b0;
     align_hang     = 1'b0;
     pachar_hang    = 1'b0;
     learn_hang     = 1'b0;

@@ -290,6 +290,40 @@ module tdpd_sup_tb;
     if (data[StTripped] || data[StFrozen]) env.fail("status after clear trip");
   endtask
 
+  // A capture started by another source at the edge that ends the arm
+  // decision makes the unit ignore the arm pulse. The supervisor stays in the
+  // arm state, counts no cycle and arms again once the unit is idle.
+  task automatic test_foreign_capture();
+    int          starts;
+    int          aligns;
+    logic [31:0] data;
+    $display("test: capture started elsewhere at the arm decision");
+    env.reset_all(MODE_FROZEN);
+    env.pulse(CMD_START);
+    @(negedge env.clk);
+    while (!env.dut.arm_d) @(negedge env.clk);
+    starts = env.cap_starts;
+    aligns = env.align_starts;
+    env.cap_foreign = 1'b1;
+    @(negedge env.clk);
+    env.cap_foreign = 1'b0;
+    if (!(env.capctl.arm && env.capctl.busy)) env.fail("arm pulse did not meet the busy unit");
+    while (env.capctl.busy) begin
+      if (env.dut.state_q != StateArm) env.fail("capture state entered on an ignored arm");
+      @(negedge env.clk);
+    end
+    repeat (4) @(negedge env.clk);
+    if (env.dut.state_q != StateCapture) env.fail("no arm after the other capture ended");
+    if (env.cap_starts != starts + 2) env.fail("the supervisor did not start its own capture");
+    if (env.align_starts != aligns) env.fail("the other capture was evaluated");
+    env.read(AddrCycles, data);
+    if (data != 32'd1) env.fail($sformatf("SUP_CYCLES %0d after one taken arm", data));
+    env.wait_cycles(2000);
+    if (env.align_starts == aligns) env.fail("own capture not evaluated");
+    env.pulse(CMD_STOP);
+    env.wait_state(StateStopped, 5000, "stop");
+  endtask
+
   task automatic test_stop_unverified();
     $display("test: stop with an unverified set");
     env.reset_all(MODE_LEARN);
@@ -671,6 +705,7 @@ module tdpd_sup_tb;
     test_saturation();
     test_trip();
     test_stop_unverified();
+    test_foreign_capture();
     test_timeouts();
     test_held_commit_trip();
     test_reset_mid_cycle();

@@ -47,6 +47,7 @@ package tdpd_sup_tb_pkg;
   // ---------------------------------------------------------------------------
   localparam logic [4:0] StateStopped  = 5'd0;
   localparam logic [4:0] StateIdle     = 5'd1;
+  localparam logic [4:0] StateArm      = 5'd2;
   localparam logic [4:0] StateCapture  = 5'd3;
   localparam logic [4:0] StateEvaluate = 5'd5;
   localparam logic [4:0] StateLearn    = 5'd13;
