@@ -99,16 +99,19 @@ a_swap_takes_whole_shadow     When the tag changes, every output slot equals tha
                               structure change
 a_swap_not_in_writeback       The tag never changes on an edge at which the write-back was open
 a_busy_ends_with_writeback    A held operation is released on the first edge with the
-                              write-back closed
-a_busy_needs_writeback        Busy rises only while the write-back is open
+                              write-back closed, or one edge later when a structure change
+                              meets that edge
+a_busy_needs_writeback        Busy rises only while the write-back is open or at a structure
+                              change, which holds an operation of its cycle
 ============================  ==================================================================
 
 The invariant a_inv_held_op, that the unit's held operation register holds
 the reference's held operation, is proved with them and makes the induction
 close. The set and its tag change on one edge with no write in flight, so no
 output group mixes two sets. The cover task reaches a learned commit, a held
-operation that is released with a swap, and a structure change, within
-three cycles of reset.
+operation that is released with a swap, a structure change, and an
+operation held over a structure change that changes the active bank one
+edge later, within three cycles of reset.
 
 What is left out
 ----------------
@@ -131,7 +134,9 @@ the commands, the configuration and both register windows freely. The
 interface rules assumed are listed below.
 
 * A unit is busy only from the cycle after its start pulse, and is idle
-  after reset. A capture started by firmware is therefore not modelled.
+  after reset. A firmware capture that is still busy when adaptation
+  starts, the only one that the supervisor can meet, is therefore not
+  modelled.
 * A unit pulses ``done`` only as a started pass ends, in the cycle in which
   ``busy`` falls.
 * A unit is idle at most 256 cycles after a stop pulse.
@@ -183,7 +188,8 @@ The proof needs the strengthening invariants below, which are proved with
 the properties.
 
 * Each unit is busy, or is being started, only in the states of its own
-  pass, in the halt and in the unit wait.
+  pass, in the halt and in the unit wait. The capture is also started from
+  the arm state, whose pulse reaches an idle unit.
 * A unit whose ``done`` has been recorded in the current pass is idle.
 * A unit that is busy in the unit wait was stopped no later than the wait
   began, so its stop age plus the wait timer is at least 256.
