@@ -45,9 +45,17 @@ class Banks:
         self.active = self.shadow
         self.last_good = self.active
 
-    def structure_change(self):
+    def structure_change(self, held=()):
+        """Identity load of a structure change, then the operations that met it.
+
+        An operation held at the edge of the load, or arriving in its cycle,
+        is taken one edge later on the roles that the load left. held names
+        them in order ("swap", "copy").
+        """
         self.sets[self.shadow] = identity_set()
         self.swap()
+        for operation in held:
+            getattr(self, operation)()
 
     def copy(self):
         if self.shadow == self.last_good:

@@ -13,6 +13,16 @@ OBS_EXTRA = 4
 FIRST_BEAT_EDGE = 7
 DONE_AFTER_TRIGGER = 95
 DONE_AFTER_LAST_BEAT = 4
+MODE_FROZEN = 0
+
+
+def firmware_arm_taken(busy, running, mode):
+    """Outcome of a firmware write of one to CAP_CONTROL.ARM.
+
+    While adaptation runs the supervisor owns the unit in every mode, so the
+    write is refused then, as it is on a busy unit or outside frozen mode.
+    """
+    return not busy and not running and mode == MODE_FROZEN
 
 
 def rate(decimation):

@@ -147,7 +147,7 @@ class Case(CommandFile):
         self.write(regmap.CLIP_LEVEL, cfg.clip_level)
         self.shadow_cfr = cfg
 
-    def _commit_apply(self):
+    def _commit_apply(self, held=()):
         structure = self.shadow_act != self.active_act
         before = self.env_regime()
         self.active_act = self.shadow_act
@@ -155,7 +155,10 @@ class Case(CommandFile):
         self.env_replaced = self.active_env.bank if self.shadow_env.bank != self.active_env.bank else None
         self.active_env = self.shadow_env
         if structure:
-            self.banks.structure_change()
+            self.banks.structure_change(held)
+        else:
+            for operation in held:
+                getattr(self.banks, operation)()
         after = self.env_regime()
         if self.env_checked and not self.streaming and after != before:
             self.env_idle_clamped += idle_transition_clamped(before, after)

@@ -144,6 +144,9 @@ class ObsCase:
         self.cap_decimation = 0
         self.cap_obs_first = 0
         self.adc = [(0, 0, 0)]
+        # adaptation as the firmware arm rule sees it
+        self.running = False
+        self.sup_mode = capture.MODE_FROZEN
 
     # -------------------------------------------------------------------------
     # command helpers
@@ -310,6 +313,8 @@ class ObsCase:
     def arm(self, line, busy_reads=False, stop_after=None, exact=True):
         """Arm at transmit line `line`, wait for the end and check the result."""
         cfg = self.cap_active
+        assert capture.firmware_arm_taken(False, self.running, self.sup_mode), \
+            "a firmware arm is refused while adaptation runs or outside frozen mode"
         self.at(line)
         following = [i for i, segment in enumerate(self.segments) if segment.start > line]
         if following:
@@ -391,6 +396,31 @@ class ObsCase:
         self.figures["capture %d" % len(self.figures)] = figure
         return result
 
+    def supervised_capture(self, arm_edges):
+        """The supervisor's capture, armed at one of arm_edges, into the model buffers.
+
+        The trigger must not depend on which of the edges takes the arm, so
+        the edges lie in a quiet stretch ahead of a signal segment.
+        """
+        cfg = self.cap_active
+        assert obs.trigger_is_robust(self.streams, arm_edges, cfg), \
+            "trigger depends on the arm edge"
+        result = capture.capture(self.streams, arm_edges[0], cfg)
+        assert result.reason == obs.CAP_OK, "the supervisor's capture must be usable"
+        for key, values in (("u", result.u), ("y", result.y), ("obs", result.obs)):
+            self.buffers[key][:values.size] = values
+            self.known[key][:values.size] = True
+        self.cap_length = result.length
+        self.cap_decimation = result.decimation
+        self.cap_obs_first = result.obs_first
+        self.last_capture = result
+        self.now = max(self.now, result.end_edge)
+        trigger_line = result.trigger_edge - obs.CFR_DELAY
+        self.figures["capture %d" % len(self.figures)] = (
+            "supervisor L=%d overrange=%d trigger line %d done edge %d"
+            % (result.length, result.overrange, trigger_line, result.end_edge))
+        return result
+
     def read_obs_result(self, result, robust):
         """CAP_STATUS.DECIMATION, and E_obs and n_0 when the trigger edge is certain."""
         self.read(CAP_STATUS, result.decimation << CAP_DECIMATION_SHIFT, CAP_DECIMATION_MASK)
@@ -467,7 +497,11 @@ class ObsCase:
             self.in_pass = False
         self.poll(ALIGN_STATUS, 0x2, 0x3, self.align_budget(max(length, 1024)))
         self.now += self.align_budget(max(length, 1024))
+        result = self.evaluate(length, cfg)
+        return self.read_align(result, length, check_sums)
 
+    def evaluate(self, length, cfg):
+        """Model of an evaluate pass over the buffers as the model holds them."""
         decimation = self.cap_decimation
         written = {"u": length, "y": length, "obs": capture.sample_count(length, decimation)}
         if align.length_valid(length):
@@ -480,10 +514,14 @@ class ObsCase:
         self.apply_in_pass = False
         assert not result.undecided, \
             "the update of a pass that meets an apply depends on when it reads the holds"
-        corr = result.correlation
         self.last_align = result
+        return result
 
-        status = 0x2 | (result.reason << 4) | (1 << 16)
+    def read_align(self, result, length, check_sums=True, manual=True):
+        """Status, events and results of the last pass, against the model."""
+        decimation = self.cap_decimation
+        corr = result.correlation
+        status = 0x2 | (result.reason << 4) | (int(manual) << 16)
         status |= 0x4 if result.fail else 0
         status |= self.hold_bits()
         mask = self.status_mask()
