@@ -341,6 +341,12 @@ Case                        Checks
 ``reset_cut_transfer``      A bank slot write cut by reset at each of its edges, global
                             writes, a start and an apply cut in their access phase, and a
                             unit read cut in its wait states, none with an effect
+``capture_arm_start``       Frozen mode, transmit idle: a firmware arm judged two edges
+                            after a start refused while the supervisor's arm is taken, a
+                            stop write that ends the supervisor's capture and freezes, an
+                            arm refused in the frozen idle state, an arm taken after the
+                            stop, and a start while that capture waits, after whose end
+                            the supervisor arms its own
 ==========================  ==============================================================
 
 The stream of ``reset_traffic`` carries zero beats, so the output is zero and
@@ -568,6 +574,13 @@ refuses a case in which the trigger depends on it. ``CAP_WINDOW_POWER`` is
 checked only when it does not depend on the arm edge either, and
 ``CAP_START_CYCLE`` is not checked, because it counts from reset.
 
+The cases ``capture_arm_pass`` and ``capture_arm_rearm`` also run the
+supervisor in frozen mode. Each of its captures is armed in a quiet stretch,
+so the model takes the trigger from the stream alone, and the expected NMSE
+is formed from the sums of the model's evaluate pass over those buffers. The
+model refuses a firmware arm while adaptation runs, as the Capture section
+gives.
+
 The generator also checks each measured delay against the delay applied
 to the path, within 3/64 sample. The check uses a four-carrier OFDM signal
 of 393 MHz total bandwidth. A single 98 MHz carrier over a window of 1024
@@ -599,6 +612,16 @@ Case                    Checks
 ``capture_reset``       Reset in mid-capture, accesses in the first cycle after reset,
                         capture and alignment afterwards
 ``capture_window``      Power window of 1024 samples, outcome and length only
+``capture_arm_pass``    Frozen mode: a firmware arm 100 edges into the supervisor's
+                        evaluate pass is refused while the input stays active, and the
+                        NMSE, the baseline and the alignment results are those of the
+                        supervisor's capture. After a stop a firmware capture is read
+                        back in full
+``capture_arm_rearm``   Frozen mode: a firmware capture busy at a start ends first and
+                        the supervisor then arms its own. After each of four evaluate
+                        passes twelve firmware arms, shifted by one more edge at each
+                        pass, meet the supervisor's next arm and are refused, with the
+                        NMSE of every capture
 ``align_lag_edges``     Lags -256 and +256 at L = 8K and W = 4096
 ``align_lag_257``       Lags -257 and +257 fail with ``ALIGN_EDGE``
 ``align_sweep_0`` to    Fifteen fractional delays from -256 to +256, each against the
@@ -1088,6 +1111,11 @@ Case                       Purpose
 ``sup_swap_reference``     Frozen mode with a best NMSE held: a swap with a cold
                            start in one write, and a swap and a start in two writes,
                            each followed by a baseline of the swapped-in set
+``bank_swap_structure``    A firmware swap that completes one edge before, at and
+                           one edge after the apply edge of a structure change, the
+                           second at reset edges 14 and 16. Every swap takes effect
+                           with no refusal, the bank status and both banks read
+                           back, and the last set on air with the new structure
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the

@@ -47,7 +47,7 @@ The table below lists what is built and tested in this release.
 |---|---|---|
 | `tdpd_cfr` | Input register, two peak-cancellation stages (half-band interpolation by two, peak search across beat edges, one allocation per beat to up to eight pulse generators, each with its own copy of the stage's 256-tap pulse table, drain before an apply), hard clip with a reciprocal square-root table | `unit_cfr*`, `unit_halfband`, `cfr_*` cases |
 | `tdpd_act` | Four-lane GMP of order 1 to 13, memory 0 to 7, lagging and leading cross terms, interpolated power table with 22-bit rows, output saturation count, output gain ramp | `unit_act*`, `act_*` cases |
-| `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `swap_atomic`, `swap_short`, proofs |
+| `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `bank_swap_structure`, `swap_atomic`, `swap_short`, proofs |
 | `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, observation energy, shared read port, ASAP7 fakeram mapping; at R > 1 one beat every R cycles, the first in a window of R cycles, J = L / R + 4 ADC samples written and n_0 reported, and an abort on a missing or extra beat | `unit_cap`, `unit_cap_macros`, `capture_*` and `obs_*` cases |
 | `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, delay hold across captures, Farrow interpolator, phase measurement, normalization, evaluate sums; at R > 1 correlation over the observed positions, u and y moved to the observation instants by two reference interpolators, and the observed flag on each tuple | `unit_align*`, `align_*` cases |
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes, no update for a tuple without observation | `unit_pachar_*`, `loop_char_*` |
