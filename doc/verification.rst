@@ -1111,11 +1111,16 @@ Case                       Purpose
 ``sup_swap_reference``     Frozen mode with a best NMSE held: a swap with a cold
                            start in one write, and a swap and a start in two writes,
                            each followed by a baseline of the swapped-in set
-``bank_swap_structure``    A firmware swap that completes one edge before, at and
-                           one edge after the apply edge of a structure change, the
-                           second at reset edges 14 and 16. Every swap takes effect
-                           with no refusal, the bank status and both banks read
-                           back, and the last set on air with the new structure
+``bank_swap_structure``    A firmware swap that completes at the apply edge of a
+                           structure change, from reset (apply at edge 14, swap at
+                           edge 16) and with sets loaded, and one edge after it.
+                           Every swap takes effect after the identity load with no
+                           refusal, with the bank status, both banks and the last
+                           set on air with the new structure
+``bank_swap_early``        The same with the swap one edge before the apply edge D,
+                           which an empty apply less than 20 edges ahead delays
+                           beyond X + 2. The swap takes effect first and the
+                           identity load follows on the new roles
 =========================  ==========================================================
 
 Every stream carries random data on the beats without ``tvalid``, which the

@@ -164,9 +164,10 @@ class Case(CommandFile):
             self.env_idle_clamped += idle_transition_clamped(before, after)
         return structure
 
-    def apply(self, wait=True):
+    def apply(self, wait=True, held=()):
+        """Apply command. held names the bank operations that meet its identity load."""
         self.write(regmap.COMMAND, regmap.CMD_APPLY)
-        structure = self._commit_apply()
+        structure = self._commit_apply(held)
         if wait:
             self.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING)
             self.check_bank_status()

@@ -43,65 +43,79 @@ def expect_swapped(case):
 
 
 def swap_at_structure(name, seed):
-    """A firmware swap one edge before, at and one edge after the apply edge D.
+    """A firmware swap that completes at the apply edge D and one edge after it.
 
     The first run is the input at reset edges: the apply completes at edge 14
     (X) and the swap at edge 16, which is D = X + 2. The others load sets of
     their own first, so the bank contents show the order of the two commands.
-    A swap at D - 1 needs D later than X + 2, so its apply follows an empty
-    apply by fewer than 20 edges, which puts D at the earlier D + 20.
     """
-    case = Case(name, seed, "firmware swaps around the apply edge of a structure change")
+    case = Case(name, seed, "firmware swaps at and after the apply edge of a structure change")
     rng = case.rng
 
     case.comment("from reset: order at edge 2, apply at edge 14, swap at edge 16 = D")
     write_order(case, 3)
     case.wait(10)
-    case.write(regmap.COMMAND, regmap.CMD_APPLY)
+    case.apply(wait=False, held=("swap",))
     case.write(regmap.COMMAND, regmap.CMD_SWAP)
-    case._commit_apply(held=("swap",))
-    expect_swapped(case)
-
-    case.comment("swap at D - 1, after an empty apply at X - 4")
-    prepare(case, coefsets.random_small(rng), coefsets.random_small(rng))
-    case.write(regmap.COMMAND, regmap.CMD_APPLY)
-    case._commit_apply()
-    case.wait(2)
-    write_order(case, 4)
-    case.write(regmap.COMMAND, regmap.CMD_APPLY)
-    case.wait(13)
-    case.write(regmap.COMMAND, regmap.CMD_SWAP)
-    case.banks.swap()
-    case._commit_apply()
     expect_swapped(case)
 
     case.comment("swap at D, the transfer after the apply")
     prepare(case, coefsets.random_small(rng), coefsets.random_small(rng))
     write_order(case, 5)
-    case.write(regmap.COMMAND, regmap.CMD_APPLY)
+    case.apply(wait=False, held=("swap",))
     case.write(regmap.COMMAND, regmap.CMD_SWAP)
-    case._commit_apply(held=("swap",))
     expect_swapped(case)
 
     case.comment("swap at D + 1")
     prepare(case, coefsets.random_small(rng), coefsets.random_small(rng))
     write_order(case, 6)
-    case.write(regmap.COMMAND, regmap.CMD_APPLY)
+    case.apply(wait=False)
     case.wait(1)
     case.write(regmap.COMMAND, regmap.CMD_SWAP)
-    case._commit_apply()
     case.banks.swap()
     expect_swapped(case)
 
+    on_air(case)
+    return case
+
+
+def swap_before_structure(name, seed):
+    """A firmware swap that completes one edge before the apply edge D.
+
+    The swap needs D later than X + 2, so its apply follows an empty apply by
+    fewer than 20 edges, which puts D at the earlier apply edge plus 20. The
+    swap takes effect first and the identity load follows on the new roles.
+    """
+    case = Case(name, seed, "firmware swap one edge before the apply edge of a structure change")
+    rng = case.rng
+
+    case.comment("swap at D - 1, after an empty apply at X - 4")
+    prepare(case, coefsets.random_small(rng), coefsets.random_small(rng))
+    case.apply(wait=False)
+    case.wait(2)
+    write_order(case, 4)
+    # the swap written below takes effect ahead of the identity load
+    case.banks.swap()
+    case.apply(wait=False)
+    case.wait(13)
+    case.write(regmap.COMMAND, regmap.CMD_SWAP)
+    expect_swapped(case)
+
+    on_air(case)
+    return case
+
+
+def on_air(case):
     case.comment("the set on air after the last swap")
     lines = 3000
     valid = np.ones(lines, bool)
-    case.start_stream(valid, stimulus.ofdm_lines(rng, lines, -12.0))
+    case.start_stream(valid, stimulus.ofdm_lines(case.rng, lines, -12.0))
     case.end_stream()
-    return case
 
 
 CASES = {
     "bank_swap_structure": Entry(swap_at_structure, 4101,
-                                 "firmware swaps around the apply edge of a structure change"),
+                                 "firmware swaps at and after a structure change's apply edge"),
+    "bank_swap_early": Entry(swap_before_structure, 4102,
+                             "firmware swap one edge before a structure change's apply edge"),
 }

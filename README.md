@@ -246,4 +246,5 @@ Each line gives an issue and its reason.
 - `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is 1.07 dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
 - The testbench's observation path reseeds its noise at every settings switch, so the noise matches the model only in cases with one path segment, and its `valid_mode` and `drop` settings are not modelled. Its decimation and the file driver's decimated beats cannot be used in one case. Beats within R - 1 lines after a mid-stream settings change mix the old and new settings.
 - The capture checker learns the trigger edge from `CAP_START_CYCLE` and the trigger flag, which are registers rather than port signals, and its three missing-beat properties also accept `CAP_GAP`, and `CAP_STOPPED` after a stop. The learning engine's checker sees its weights only at write-back, so the rule that an unobserved tuple changes no weight is checked per block, and the PA engine's is checked on the rounded model only.
+- `bank_swap_early` fails on a checker property, `a_safe_held_for_apply`, and is listed in `dv/known_issues.txt`. A firmware swap that completes one edge before the apply edge of a structure change, while the apply waits for its 20-edge spacing, takes the supervisor off the safe point, as the specification gives for a waiting swap, but the property holds the safe point until the apply has taken effect. The swap and the identity load both take effect in the specified order, and every register read and output line of the case passes.
 - An apply of `OBS_DECIMATION` keeps the step vectors, which are not mode fields, so firmware that goes from R = 4 back to R = 1 must write the R = 1 steps while adaptation is stopped, as the specification states.
