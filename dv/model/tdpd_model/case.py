@@ -147,7 +147,7 @@ class Case(CommandFile):
         self.write(regmap.CLIP_LEVEL, cfg.clip_level)
         self.shadow_cfr = cfg
 
-    def _commit_apply(self):
+    def _commit_apply(self, held=()):
         structure = self.shadow_act != self.active_act
         before = self.env_regime()
         self.active_act = self.shadow_act
@@ -155,15 +155,19 @@ class Case(CommandFile):
         self.env_replaced = self.active_env.bank if self.shadow_env.bank != self.active_env.bank else None
         self.active_env = self.shadow_env
         if structure:
-            self.banks.structure_change()
+            self.banks.structure_change(held)
+        else:
+            for operation in held:
+                getattr(self.banks, operation)()
         after = self.env_regime()
         if self.env_checked and not self.streaming and after != before:
             self.env_idle_clamped += idle_transition_clamped(before, after)
         return structure
 
-    def apply(self, wait=True):
+    def apply(self, wait=True, held=()):
+        """Apply command. held names the bank operations that meet its identity load."""
         self.write(regmap.COMMAND, regmap.CMD_APPLY)
-        structure = self._commit_apply()
+        structure = self._commit_apply(held)
         if wait:
             self.poll(regmap.STATUS, 0, regmap.STATUS_APPLY_PENDING)
             self.check_bank_status()

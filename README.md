@@ -47,7 +47,7 @@ The table below lists what is built and tested in this release.
 |---|---|---|
 | `tdpd_cfr` | Input register, two peak-cancellation stages (half-band interpolation by two, peak search across beat edges, one allocation per beat to up to eight pulse generators, each with its own copy of the stage's 256-tap pulse table, drain before an apply), hard clip with a reciprocal square-root table | `unit_cfr*`, `unit_halfband`, `cfr_*` cases |
 | `tdpd_act` | Four-lane GMP of order 1 to 13, memory 0 to 7, lagging and leading cross terms, interpolated power table with 22-bit rows, output saturation count, output gain ramp | `unit_act*`, `act_*` cases |
-| `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `swap_atomic`, `swap_short`, proofs |
+| `tdpd_coef` | Two banks, shadow-only writes, last good bank and write protection, copy, swap, commit, confirm, rollback, identity on a structure change | `unit_coef`, `bank_refusals`, `bank_swap_structure`, `swap_atomic`, `swap_short`, proofs |
 | `tdpd_cap` | Power-window triggered capture of u, y and the observation, aborts, overrange count, observation energy, shared read port, ASAP7 fakeram mapping; at R > 1 one beat every R cycles, the first in a window of R cycles, J = L / R + 4 ADC samples written and n_0 reported, and an abort on a missing or extra beat | `unit_cap`, `unit_cap_macros`, `capture_*` and `obs_*` cases |
 | `tdpd_align` | Correlation over plus or minus 257 lags, parabola and refinement by balanced interpolated correlations to 1/64 sample, delay hold across captures, Farrow interpolator, phase measurement, normalization, evaluate sums; at R > 1 correlation over the observed positions, u and y moved to the observation instants by two reference interpolators, and the observed flag on each tuple | `unit_align*`, `align_*` cases |
 | `tdpd_pachar` | Strict complex LMS PA model of order 1 to 13 and memory 0 to 7 on eight lanes, no update for a tuple without observation | `unit_pachar_*`, `loop_char_*` |
@@ -250,4 +250,5 @@ Each line gives an issue and its reason.
 - `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is 1.07 dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
 - The testbench's observation path reseeds its noise at every settings switch, so the noise matches the model only in cases with one path segment, and its `valid_mode` and `drop` settings are not modelled. Its decimation and the file driver's decimated beats cannot be used in one case. Beats within R - 1 lines after a mid-stream settings change mix the old and new settings.
 - The capture checker learns the trigger edge from `CAP_START_CYCLE` and the trigger flag, which are registers rather than port signals, and its three missing-beat properties also accept `CAP_GAP`, and `CAP_STOPPED` after a stop. The learning engine's checker sees its weights only at write-back, so the rule that an unobserved tuple changes no weight is checked per block, and the PA engine's is checked on the rounded model only.
+- `bank_swap_early` fails on a checker property, `a_safe_held_for_apply`, and is listed in `dv/known_issues.txt`. A firmware swap that completes one edge before the apply edge of a structure change, while the apply waits for its 20-edge spacing, takes the supervisor off the safe point, as the specification gives for a waiting swap, but the property holds the safe point until the apply has taken effect. The swap and the identity load both take effect in the specified order, and every register read and output line of the case passes.
 - An apply of `OBS_DECIMATION` keeps the step vectors, which are not mode fields, so firmware that goes from R = 4 back to R = 1 must write the R = 1 steps while adaptation is stopped, as the specification states.
