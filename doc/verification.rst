@@ -194,6 +194,9 @@ Command                        Action
                                ``log``. A later ``obsrecord`` sets a new end.
 ``write_strb_err A D S``       APB write of data D to address A with ``pstrb`` = S
                                that must complete with ``pslverr``.
+``read_noise V``               With V = 1 every later read drives ``pwdata`` with a
+                               new pseudo-random word in each cycle of its transfer.
+                               V = 0 restores zero, the default.
 ``env_expect FILE P``          Compare ``m_axis_env`` with FILE from transmit output
                                line -P on. Line i of the file holds ``V DATA`` (16
                                hexadecimal digits, lane 3 first) or ``X`` for the
@@ -244,9 +247,10 @@ Every edge                                  ``pready`` is high only in an access
                                             transfer
 Completing edge                             ``pslverr`` is known, and so is ``prdata`` of
                                             a read
-Every edge                                  ``paddr``, ``pwrite``, ``pstrb`` and
-                                            ``pwdata`` are held through a transfer, and
-                                            every access phase follows a setup phase
+Every edge                                  ``paddr``, ``pwrite`` and ``pstrb`` are held
+                                            through a transfer and ``pwdata`` through a
+                                            write, and every access phase follows a
+                                            setup phase
 Every edge                                  ``m_axis_env_tvalid`` equals ``rst_n`` as
                                             sampled on the edge before, and
                                             ``m_axis_env`` is known
@@ -341,6 +345,9 @@ Case                        Checks
 ``reset_cut_transfer``      A bank slot write cut by reset at each of its edges, global
                             writes, a start and an apply cut in their access phase, and a
                             unit read cut in its wait states, none with an effect
+``reg_read_noise``          The five status registers read at reset and after a swap and
+                            a manual arm, with ``pwdata`` changing in every cycle of each
+                            read
 ==========================  ==============================================================
 
 The stream of ``reset_traffic`` carries zero beats, so the output is zero and

@@ -606,6 +606,9 @@ module tdpd_tb;
       good = parse_args(words, "d", hex, dec, name);
       if (good && int'(master.waits) != dec[0])
         fail($sformatf("%s: last transfer had %0d wait states", where_text(), master.waits));
+    end else if (word == "read_noise") begin
+      good = parse_args(words, "d", hex, dec, name) && dec[0] <= 1;
+      if (good) master.noise = dec[0][0];
     end else if (word == "irq") begin
       good = parse_args(words, "d", hex, dec, name) && dec[0] <= 1;
       if (good && irq !== dec[0][0]) fail($sformatf("%s: irq is %b", where_text(), irq));

@@ -11,8 +11,10 @@ package tdpd_tb_apb_pkg;
   class tdpd_tb_apb_master;
     virtual tdpd_tb_apb_if        vif;
     tdpd_tb_rng                   rng;
+    tdpd_tb_rng                   noise_rng;
     int unsigned                  idle_max;
     int unsigned                  timeout;
+    bit                           noise;
 
     // outcome of the last transfer
     logic                  [31:0] rdata;
@@ -25,6 +27,8 @@ package tdpd_tb_apb_pkg;
                  input int unsigned limit);
       vif       = bus;
       rng       = new(seed);
+      noise_rng = new(~seed);
+      noise     = 1'b0;
       idle_max  = idle;
       timeout   = limit;
       rdata     = '0;
@@ -37,6 +41,12 @@ package tdpd_tb_apb_pkg;
     static function string kind(input bit write);
       if (write) return "write";
       return "read";
+    endfunction
+
+    // A read leaves pwdata free, and with noise set it changes in every cycle.
+    function logic [31:0] read_wdata();
+      if (noise) return noise_rng.next();
+      return 32'h0;
     endfunction
 
     function void release_bus();
@@ -62,7 +72,7 @@ package tdpd_tb_apb_pkg;
       vif.penable <= 1'b0;
       vif.pwrite  <= write;
       vif.paddr   <= addr;
-      vif.pwdata  <= write ? data : 32'h0;
+      vif.pwdata  <= write ? data : read_wdata();
       vif.pstrb   <= write ? strb : 4'h0;
       vif.pprot   <= 3'b000;
       @(posedge vif.clk);
@@ -74,6 +84,7 @@ package tdpd_tb_apb_pkg;
       // access
       vif.penable <= 1'b1;
       forever begin
+        if (!write) vif.pwdata <= read_wdata();
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
           drop_for_reset();

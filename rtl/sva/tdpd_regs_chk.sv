@@ -43,16 +43,17 @@ module tdpd_regs_chk
   a_apb_setup_then_access :
   assert property (psel && !penable |=> psel && penable);
 
+  // pwdata is free in a read, and pstrb is held low through one
   a_apb_access_held :
   assert property (psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
   ) && $stable(
-      pwdata
-  ) && $stable(
       pstrb
-  ));
+  ) && (!pwrite || $stable(
+      pwdata
+  )));
 
   a_apb_access_ends :
   assert property (psel && penable && pready |=> !penable);
