@@ -243,8 +243,9 @@ Every edge                                  ``m_axis_tx_tdata`` is zero when
                                             ``m_axis_tx_tvalid`` is low and known when it
                                             is high
 Every edge                                  ``pready`` is high only in an access phase,
-                                            ``pslverr`` only on the edge that completes a
-                                            transfer
+                                            and at an edge that samples ``rst_n`` high
+                                            ``pslverr`` is high only if the edge
+                                            completes a transfer
 Completing edge                             ``pslverr`` is known, and so is ``prdata`` of
                                             a read
 Every edge                                  ``paddr``, ``pwrite`` and ``pstrb`` are held
@@ -343,8 +344,14 @@ Case                        Checks
                             identity load of a structure change, taken one edge late on
                             the new roles
 ``reset_cut_transfer``      A bank slot write cut by reset at each of its edges, global
-                            writes, a start and an apply cut in their access phase, and a
-                            unit read cut in its wait states, none with an effect
+                            writes, a start and an apply cut in their access phase, a read
+                            of every unit window, of ``STATUS`` and two reads with
+                            ``pslverr`` cut at each edge, none with an effect, mostly by
+                            resets of one edge
+``reset_one_edge``          Resets of one edge under stream traffic, from R = 4 applied,
+                            both banks written and swapped back, a shaping table written and
+                            a capture held before its trigger, with reads of the reset values
+                            from the first cycle after reset
 ``reg_read_noise``          The five status registers read at reset and after a swap and
                             a manual arm, with ``pwdata`` changing in every cycle of each
                             read
@@ -2853,6 +2860,19 @@ Checker               Reference state                             Kept from
 ``tdpd_align_chk``    Block open on the aligned stream            Accepted start, taken tuples and a tuple
                                                                   withdrawn at a stop
 ====================  ==========================================  ==========================================
+
+The disable condition of a checker reads ``rst_n`` as it is after the edge,
+so an attempt that starts at the last edge of a reset is not disabled, and
+``$past`` at the first edge after reset reads the state from before it. A
+property that compares values of two edges therefore also requires
+``rst_n`` at the earlier edge, in its antecedent as ``rst_n`` or
+``$past(rst_n)``, and so holds after a reset of one edge, the shortest
+reset of the Ports section. The APB rules that hold ``pslverr`` and
+``prdata`` against ``pready`` take ``rst_n`` as well, because ``pready`` is
+gated by ``rst_n`` at a reset edge while the other two are still registered
+values. The statistics checker does the same with a registered copy of
+``rst_n`` in its disable condition and antecedents.
+``reset_cut_transfer`` and ``reset_one_edge`` apply such resets.
 
 Properties from interface behaviour
 -----------------------------------

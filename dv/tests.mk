@@ -368,7 +368,7 @@ case-list:
 STATIC_CASES := $(patsubst dv/tests/cases/%/cmd.txt,%,$(wildcard dv/tests/cases/*/cmd.txt))
 
 # static cases run again from a random start state of the whole design
-RANDOM_START_CASES := reset_traffic reset_first_access reg_reset_values
+RANDOM_START_CASES := reset_traffic reset_first_access reg_reset_values reset_one_edge
 
 top: case-list $(TOP_CASES:%=$(TEST_DIR)/%/result) $(STATIC_CASES:%=$(TEST_DIR)/static_%/result) \
      $(RANDOM_START_CASES:%=$(TEST_DIR)/random_start_%/result)

@@ -41,7 +41,8 @@ module tdpd_tb_apb_chk
       // slave side
       if (pready === 1'b1 && !access)
         fail($sformatf("pready high outside an access phase (psel %b penable %b)", psel, penable));
-      if (pslverr === 1'b1 && !done) fail("pslverr high outside the completing access cycle");
+      if (pslverr === 1'b1 && !done && rst_n === 1'b1)
+        fail("pslverr high outside the completing access cycle");
       if (rst_n === 1'b1 && access && $isunknown(pready)) fail($sformatf("pready is %b", pready));
       if (done && $isunknown(pslverr)) fail($sformatf("pslverr is %b", pslverr));
       if (done && !pwrite && $isunknown(prdata)) fail($sformatf("prdata is %08h", prdata));

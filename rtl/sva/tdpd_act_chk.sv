@@ -39,6 +39,8 @@ module tdpd_act_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   // cycles since reset, up to the pipeline depth
@@ -128,11 +130,11 @@ module tdpd_act_chk
   // The actuator delays the structure by one edge on the assumption that the
   // bank unit swaps in the identity set on the edge after a structure change.
   a_structure_change_swaps_bank :
-  assert property (settled && $changed(structure) |=> $changed(bank_tag));
+  assert property (rst_n && settled && $changed(structure) |=> $changed(bank_tag));
 
   // window
   a_ack_follows_request :
-  assert property (win_req |=> win_ack);
+  assert property (rst_n && win_req |=> win_ack);
 
   a_ack_needs_request :
   assert property (##1 win_ack |-> $past(win_req));
@@ -141,7 +143,7 @@ module tdpd_act_chk
   assert property (!win_ack |-> !win_err && win_rdata == '0);
 
   a_sat_count_rises :
-  assert property (##1 !$past(sat_clear) |-> sat_count >= $past(sat_count));
+  assert property (##1 $past(rst_n) && !$past(sat_clear) |-> sat_count >= $past(sat_count));
 
   // no unknown outputs out of reset
   a_outputs_known :

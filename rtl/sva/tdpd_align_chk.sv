@@ -122,8 +122,12 @@ module tdpd_align_chk
   assign req_held = req_valid && !req_ready && !flush;
   assign request  = {req_buf, req_word};
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) req_held |=> req_valid && $stable(request));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && req_held |=> req_valid && $stable(
+      request
+  ));
 
   a_rsp_requested :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_expected);
@@ -157,7 +161,9 @@ module tdpd_align_chk
   assign tuple = {stream_u, stream_yc, stream_z, stream_first, stream_last, stream_observed};
 
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) held |=> stream_valid && $stable(tuple));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && held |=> stream_valid && $stable(
+      tuple
+  ));
 
   // A block begins after a start, after its last tuple is taken and after a
   // held tuple is withdrawn at a stop.
@@ -275,7 +281,7 @@ module tdpd_align_chk
 
   a_hold_after_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-    solve_finish && !stop && !apply && !apply_seen |=> hold && delay_hold);
+    rst_n && solve_finish && !stop && !apply && !apply_seen |=> hold && delay_hold);
 
   a_apply_releases_holds :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -54,16 +54,18 @@ module tdpd_cap_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   // ---------------------------------------------------------------------------
   // Engine read port
   // ---------------------------------------------------------------------------
   a_request_held :
-  assert property (req_valid && !req_ready |=> req_valid);
+  assert property (rst_n && req_valid && !req_ready |=> req_valid);
 
   a_request_stable :
-  assert property (req_valid && !req_ready |=> $stable(req_buf) && $stable(req_word));
+  assert property (rst_n && req_valid && !req_ready |=> $stable(req_buf) && $stable(req_word));
 
   a_response_latency :
   assert property (req_valid && req_ready |-> ##3 rsp_valid);
@@ -110,11 +112,12 @@ module tdpd_cap_chk
     // a read is answered four cycles after the request, five when it waits
     // for an engine read, and a refused access in the next cycle
     a_window_read_answer :
-    assert property (window_req[b] && !window_write[b] && !busy |->
+    assert property (rst_n && window_req[b] && !window_write[b] && !busy |->
                      ##[4:5] window_ack[b] && !window_err[b]);
 
     a_window_refused_answer :
-    assert property (window_req[b] && (window_write[b] || busy) |=> window_ack[b] && window_err[b]);
+    assert property (rst_n && window_req[b] && (window_write[b] || busy) |=> window_ack[b] &&
+                     window_err[b]);
   end
 
   // writes of one capture fill each buffer in word order
@@ -165,7 +168,7 @@ module tdpd_cap_chk
   assert property (done && reason != CAP_OK |-> length == '0);
 
   a_register_ack :
-  assert property (register_req |=> register_ack);
+  assert property (rst_n && register_req |=> register_ack);
 
   // no engine read is taken in reset or in the first cycle after it
   a_no_take_in_reset :
@@ -344,13 +347,13 @@ module tdpd_cap_chk
   endsequence
 
   a_obs_no_first_beat :
-  assert property (no_first_beat |-> s_miss_reported);
+  assert property (rst_n && no_first_beat |-> s_miss_reported);
 
   a_obs_due_beat_missing :
-  assert property (due_beat_missing |-> s_miss_reported);
+  assert property (rst_n && due_beat_missing |-> s_miss_reported);
 
   a_obs_extra_beat :
-  assert property (extra_beat |-> s_miss_reported);
+  assert property (rst_n && extra_beat |-> s_miss_reported);
 
   a_obs_ok_every_beat :
   assert property (done && reason == CAP_OK && track_q.tracking |-> track_q.complete);
@@ -375,7 +378,7 @@ module tdpd_cap_chk
   assert property (arm_seen |-> decimation == cfg_decimation_q);
 
   a_decimation_held :
-  assert property (!arm_seen |-> $stable(decimation));
+  assert property ($past(rst_n) && !arm_seen |-> $stable(decimation));
 
 endmodule
 

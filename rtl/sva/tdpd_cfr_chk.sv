@@ -33,6 +33,8 @@ module tdpd_cfr_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   // edges since reset, saturating at the latency
@@ -90,7 +92,7 @@ module tdpd_cfr_chk
   // window
   // counters answer after one cycle and pulse tables after two
   a_ack_follows_request :
-  assert property (win_req |=> ##[0:1] win_ack);
+  assert property (rst_n && win_req |=> ##[0:1] win_ack);
 
   a_ack_only_after_request :
   assert property (win_ack |-> $past(win_req) || $past(win_req, 2));

@@ -32,6 +32,8 @@ module tdpd_coef_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   function automatic coef_set_t identity_set();
@@ -91,27 +93,41 @@ module tdpd_coef_chk
   assert property (!bank_write[ref_last_good_q]);
 
   a_active_set_stable :
-  assert property (##1 $stable(tag) |-> $stable(coef_out));
+  assert property (##1 $past(rst_n) && $stable(tag) |-> $stable(coef_out));
 
   a_last_good_bank0_stable :
-  assert property (##1 (ref_last_good_q == 1'b0) && $stable(ref_last_good_q) |-> $stable(bank0));
+  assert property (##1 $past(
+      rst_n
+  ) && (ref_last_good_q == 1'b0) && $stable(
+      ref_last_good_q
+  ) |-> $stable(
+      bank0
+  ));
 
   a_last_good_bank1_stable :
-  assert property (##1 (ref_last_good_q == 1'b1) && $stable(ref_last_good_q) |-> $stable(bank1));
+  assert property (##1 $past(
+      rst_n
+  ) && (ref_last_good_q == 1'b1) && $stable(
+      ref_last_good_q
+  ) |-> $stable(
+      bank1
+  ));
 
   // swap atomicity
   a_no_write_at_swap :
-  assert property (bank_write != '0 && !structure_now |=> $stable(tag));
+  assert property (rst_n && bank_write != '0 && !structure_now |=> $stable(tag));
 
   a_swap_not_in_writeback :
-  assert property (##1 $changed(tag) |-> !$past(wb_open));
+  assert property (##1 $past(rst_n) && $changed(tag) |-> !$past(wb_open));
 
   // bank 0 with the identity set from the first cycle after reset
   a_reset_set :
   assert property ($past(!rst_n) |-> !tag && coef_out == identity_set());
 
   a_swap_takes_whole_shadow :
-  assert property (##1 $changed(
+  assert property (##1 $past(
+      rst_n
+  ) && $changed(
       tag
   ) |-> coef_out == ($past(
       structure_now

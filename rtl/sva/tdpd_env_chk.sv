@@ -48,6 +48,8 @@ module tdpd_env_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   // the path and its look-ahead make up the transmit latency from the clip input
@@ -147,22 +149,24 @@ module tdpd_env_chk
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     a_protected_bank_stable :
-    assert property (protected_bank[b] |=> $stable(tables[b]));
+    assert property (rst_n && protected_bank[b] |=> $stable(tables[b]));
 
     a_table_changes_by_write :
-    assert property (!(win_req && win_write && mapped && addressed_bank == 1'(b)) |=> $stable(
+    assert property (rst_n && !(win_req && win_write && mapped && addressed_bank == 1'(b)) |=>
+                     $stable(
         tables[b]
     ));
   end
 
   a_refused_write_errs :
-  assert property (win_req && win_write && mapped && protected_bank[addressed_bank] |=> win_err);
+  assert property (rst_n && win_req && win_write && mapped && protected_bank[addressed_bank] |=>
+                   win_err);
 
   a_accepted_write_completes :
   assert property (win_req && win_write && mapped && !protected_bank[addressed_bank] |=> !win_err);
 
   a_unmapped_errs :
-  assert property (win_req && !mapped |=> win_err);
+  assert property (rst_n && win_req && !mapped |=> win_err);
 
   // ---------------------------------------------------------------------------
   // Settings travel with the groups
@@ -221,7 +225,7 @@ module tdpd_env_chk
   // Window
   // ---------------------------------------------------------------------------
   a_ack_follows_request :
-  assert property (win_req |=> win_ack);
+  assert property (rst_n && win_req |=> win_ack);
 
   a_ack_only_after_request :
   assert property (win_ack |-> $past(win_req));

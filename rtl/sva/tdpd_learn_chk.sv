@@ -47,6 +47,8 @@ module tdpd_learn_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   logic                             take;
@@ -124,7 +126,9 @@ module tdpd_learn_chk
 
   // aligned stream
   a_tuple_held :
-  assert property (valid && take_learn && !take && busy && !stop |=> valid && $stable(tuple))
+  assert property (rst_n && valid && take_learn && !take && busy && !stop |=> valid && $stable(
+      tuple
+  ))
   else fail("a_tuple_held");
 
   a_no_take_idle :
@@ -178,7 +182,7 @@ module tdpd_learn_chk
   else fail("a_close_or_abort");
 
   a_open_holds :
-  assert property (open && !close && !abort |=> open)
+  assert property (rst_n && open && !close && !abort |=> open)
   else fail("a_open_holds");
 
   a_close_ends_open :
@@ -233,7 +237,7 @@ module tdpd_learn_chk
 
   // block
   a_start_raises_busy :
-  assert property (start && !busy |=> busy)
+  assert property (rst_n && start && !busy |=> busy)
   else fail("a_start_raises_busy");
 
   a_idle_not_busy :
@@ -261,15 +265,15 @@ module tdpd_learn_chk
   else fail("a_done_after_frame");
 
   a_close_then_done :
-  assert property (close && !(stop && busy) |=> done)
+  assert property (rst_n && close && !(stop && busy) |=> done)
   else fail("a_close_then_done");
 
   a_abort_then_done :
-  assert property (abort && !stop_seen && !(stop && busy) |=> done)
+  assert property (rst_n && abort && !stop_seen && !(stop && busy) |=> done)
   else fail("a_abort_then_done");
 
   a_done_ends_busy :
-  assert property (busy ##1 !busy && !stop_seen |-> done)
+  assert property (rst_n && busy ##1 !busy && !stop_seen |-> done)
   else fail("a_done_ends_busy");
 
   // stop
@@ -282,7 +286,7 @@ module tdpd_learn_chk
   else fail("a_stop_no_beat");
 
   a_stop_aborts_open :
-  assert property (stop && busy && beat |=> abort)
+  assert property (rst_n && stop && busy && beat |=> abort)
   else fail("a_stop_aborts_open");
 
   // flags
@@ -291,7 +295,7 @@ module tdpd_learn_chk
   else fail("a_saturated_cleared_at_start");
 
   a_saturated_held :
-  assert property (saturated && !(start && !busy) |=> saturated)
+  assert property (rst_n && saturated && !(start && !busy) |=> saturated)
   else fail("a_saturated_held");
 
   a_kept_cleared_at_start :

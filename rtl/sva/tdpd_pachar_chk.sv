@@ -43,6 +43,8 @@ module tdpd_pachar_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   logic take;
@@ -89,7 +91,7 @@ module tdpd_pachar_chk
   // The stream withdraws a tuple held at a stop two cycles after the pulse,
   // so the cycle after the stop is the only exempt one.
   a_tuple_held :
-  assert property (valid && take_pachar && !take && !stop_q |=> valid && $stable(yc));
+  assert property (rst_n && valid && take_pachar && !take && !stop_q |=> valid && $stable(yc));
 
   a_no_take_idle :
   assert property (take |-> busy);
@@ -109,7 +111,7 @@ module tdpd_pachar_chk
 
   // block
   a_start_raises_busy :
-  assert property (start && !busy |=> busy);
+  assert property (rst_n && start && !busy |=> busy);
 
   a_done_once :
   assert property (done |-> started && !busy);
@@ -121,7 +123,7 @@ module tdpd_pachar_chk
   assert property (done |-> !stop_seen);
 
   a_done_ends_busy :
-  assert property (busy ##1 !busy && !stop_seen |-> done);
+  assert property (rst_n && busy ##1 !busy && !stop_seen |-> done);
 
   // model
   a_update_while_busy :
@@ -142,7 +144,7 @@ module tdpd_pachar_chk
 
   // register window
   a_window_answer :
-  assert property (win_req |-> ##2 win_ack);
+  assert property (rst_n && win_req |-> ##2 win_ack);
 
   a_window_ack_requested :
   assert property (win_ack |-> $past(win_req, 2));
@@ -206,7 +208,7 @@ module tdpd_pachar_chk
 
   // the write of an unobserved sample leaves every coefficient as it was
   a_unobserved_no_change :
-  assert property (round_write && !sample_observed |=> $stable(model));
+  assert property (rst_n && round_write && !sample_observed |=> $stable(model));
 
   // ---------------------------------------------------------------------------
   // Window events and status

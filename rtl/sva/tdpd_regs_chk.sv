@@ -32,6 +32,8 @@ module tdpd_regs_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   // ---------------------------------------------------------------------------
@@ -41,11 +43,11 @@ module tdpd_regs_chk
   assert property (penable |-> psel);
 
   a_apb_setup_then_access :
-  assert property (psel && !penable |=> psel && penable);
+  assert property (rst_n && psel && !penable |=> psel && penable);
 
   // pwdata is free in a read, and pstrb is held low through one
   a_apb_access_held :
-  assert property (psel && penable && !pready |=> psel && penable && $stable(
+  assert property (rst_n && psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -65,13 +67,13 @@ module tdpd_regs_chk
   assert property (pready |-> psel && penable);
 
   a_apb_error_with_ready :
-  assert property (pslverr |-> pready);
+  assert property (rst_n && pslverr |-> pready);
 
   a_apb_ready_one_cycle :
   assert property (pready |=> !pready);
 
   a_apb_read_data_idle :
-  assert property (!pready |-> prdata == '0);
+  assert property (rst_n && !pready |-> prdata == '0);
 
   // ---------------------------------------------------------------------------
   // Window handshake
@@ -130,7 +132,7 @@ module tdpd_regs_chk
   assign decimation_low_byte = pwrite && pstrb[0] && paddr == DecimationShadow;
 
   a_decimation_at_apply :
-  assert property (!$stable(obs_decimation) |-> apply);
+  assert property ($past(rst_n) && !$stable(obs_decimation) |-> apply);
 
   a_decimation_read_range :
   assert property (decimation_done && !pwrite && !pslverr |-> prdata <= MaxDecimation);

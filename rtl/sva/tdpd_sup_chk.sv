@@ -75,6 +75,8 @@ module tdpd_sup_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   logic any_bank;
@@ -263,7 +265,7 @@ module tdpd_sup_chk
   assert property (accepted_event || rollback_event |-> verdicts_q == '0);
 
   a_accept_confirms :
-  assert property (accepted_event == $past(confirm));
+  assert property ($past(rst_n) |-> accepted_event == $past(confirm));
 
   // a measured set that reaches the next arm without a verdict was held
   a_hold_once :

@@ -238,7 +238,7 @@ Each line gives an issue and its reason.
 - The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the 1.5 dB limit holds for the seeds of the cases and is not guaranteed for every seed ("Tamarisk-DPD verification", section "Capture scatter and case settings").
 - Some checker properties still restate a line of their unit: the supervisor's recheck flag checks (`a_recheck_from_hold`, `a_recheck_cleared`) and its recovery path checks, which are also the recovery proof's (`a_halt_next`, `a_halt_wait_next`, `a_rollback_next`, `a_bank_wait_next`, `a_wait_ends_on_expiry`, `a_halt_wait_timer`, `a_bank_wait_timer`), the PA engine's `a_window_write_idle`, the statistics unit's `a_hist_clear_state` and the alignment unit's `a_refine_lag`. `a_output_is_active_bank` takes the bank index from the checker's own reference but the bank contents from the unit's storage, and the exclusivity proof still states its properties on the unit's index registers. The PA engine's status properties run only in top-level cases, because its unit testbench reads the status only while the unit is idle. `a_safe_is_idle` assumes the NMSE latency of the specification (eight cycles after a pass) and counts only passes that the supervisor started.
 - The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
-- The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again. The APB checker `a_apb_access_held` fires when a reset of one cycle cuts an access phase, because the testbench master drops `psel` only after the reset edge, so `reset_cut_transfer` uses resets of two cycles.
+- The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
 - At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 and which is listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
 - The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
