@@ -352,6 +352,9 @@ Case                        Checks
                             both banks written and swapped back, a shaping table written and
                             a capture held before its trigger, with reads of the reset values
                             from the first cycle after reset
+``apply_swap_wait``         A firmware swap completed while an apply waits for the 20-edge
+                            spacing after the apply before it, the swap first, then the
+                            apply, with the bank and apply status after both
 ``reg_read_noise``          The five status registers read at reset and after a swap and
                             a manual arm, with ``pwdata`` changing in every cycle of each
                             read
@@ -2847,9 +2850,10 @@ Checker               Reference state                             Kept from
                                                                   rules of the bank operations
 ``tdpd_sup_chk``      Active set verified, firmware swap          Bank operation pulses, ``cmd_swap``,
                       waiting, capture result waiting for its     unit starts, ``busy`` and ``done``,
-                      evaluate pass, cycles since a pass ended,   stops, trips and the window's events
-                      set measured or held without a verdict,
-                      verdicts of the capture cycle
+                      evaluate pass, cycles since a pass ended,   stops, trips, the window's events,
+                      set measured or held without a verdict,     ``safe`` and the apply-pending bit
+                      verdicts of the capture cycle, apply
+                      pending since the safe point
 ``tdpd_learn_chk``    Block running, last tuple taken             Accepted start, ``done``, stop and the
                                                                   tuples taken from the aligned stream
 ``tdpd_pachar_chk``   Last tuple taken, block done since the      Accepted start, ``done``, stop, taken
@@ -2906,6 +2910,10 @@ a_safe_is_verified            ``tdpd_sup_chk``      At the safe point no commit 
                                                     last confirm, rollback, swap or structure change,
                                                     no bank operation is held and no firmware swap
                                                     waits
+a_safe_held_for_apply         ``tdpd_sup_chk``      Once an apply is pending at the safe point, no
+                                                    unit is started until it takes effect, also
+                                                    while a waiting firmware swap keeps the
+                                                    supervisor off the safe point
 a_one_verdict                 ``tdpd_sup_chk``      A capture cycle raises at most one ``ACCEPTED`` or
                                                     ``ROLLED_BACK`` event before the next arm or commit
 a_accept_confirms             ``tdpd_sup_chk``      The ``ACCEPTED`` event follows a confirm, and every
@@ -2978,6 +2986,8 @@ a_no_write_at_swap            A commit also copies the active bank into the     
                               shadow
 a_safe_is_idle                The unit wait of the halt path ends at once       ``unit_sup``
 a_safe_is_verified            ``ctl.safe`` is formed without ``verified``       ``unit_sup``
+a_safe_held_for_apply         The idle state starts a capture cycle while an    ``command_combinations``
+                              apply waits at the safe point
 a_one_verdict                 A set is rejected whether or not it is            ``unit_sup``
                               acceptable
 a_accept_confirms             The ``ACCEPTED`` event also pulses for a held     ``unit_sup``

@@ -211,8 +211,20 @@ module tdpd_sup_chk
   a_safe_is_verified :
   assert property (safe |-> set_verified_q && !busy && !swap_wait_q);
 
+  // An apply pending at the safe point keeps the supervisor idle until it is
+  // taken. A firmware swap that waits may take it off the safe point meanwhile.
+  logic apply_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_held_q <= 1'b0;
+    end else begin
+      apply_held_q <= apply_pending && (apply_held_q || safe);
+    end
+  end
+
   a_safe_held_for_apply :
-  assert property (safe && apply_pending |=> safe || !apply_pending);
+  assert property (apply_held_q |-> !(arm || align_start || pachar_start || learn_start));
 
   a_no_start_at_safe_point :
   assert property (safe |-> !(arm || align_start || pachar_start || learn_start));
