@@ -194,6 +194,9 @@ Command                        Action
                                ``log``. A later ``obsrecord`` sets a new end.
 ``write_strb_err A D S``       APB write of data D to address A with ``pstrb`` = S
                                that must complete with ``pslverr``.
+``read_noise V``               With V = 1 every later read drives ``pwdata`` with a
+                               new pseudo-random word in each cycle of its transfer.
+                               V = 0 restores zero, the default.
 ``env_expect FILE P``          Compare ``m_axis_env`` with FILE from transmit output
                                line -P on. Line i of the file holds ``V DATA`` (16
                                hexadecimal digits, lane 3 first) or ``X`` for the
@@ -240,13 +243,15 @@ Every edge                                  ``m_axis_tx_tdata`` is zero when
                                             ``m_axis_tx_tvalid`` is low and known when it
                                             is high
 Every edge                                  ``pready`` is high only in an access phase,
-                                            ``pslverr`` only on the edge that completes a
-                                            transfer
+                                            and at an edge that samples ``rst_n`` high
+                                            ``pslverr`` is high only if the edge
+                                            completes a transfer
 Completing edge                             ``pslverr`` is known, and so is ``prdata`` of
                                             a read
-Every edge                                  ``paddr``, ``pwrite``, ``pstrb`` and
-                                            ``pwdata`` are held through a transfer, and
-                                            every access phase follows a setup phase
+Every edge                                  ``paddr``, ``pwrite`` and ``pstrb`` are held
+                                            through a transfer and ``pwdata`` through a
+                                            write, and every access phase follows a
+                                            setup phase
 Every edge                                  ``m_axis_env_tvalid`` equals ``rst_n`` as
                                             sampled on the edge before, and
                                             ``m_axis_env`` is known
@@ -339,14 +344,26 @@ Case                        Checks
                             identity load of a structure change, taken one edge late on
                             the new roles
 ``reset_cut_transfer``      A bank slot write cut by reset at each of its edges, global
-                            writes, a start and an apply cut in their access phase, and a
-                            unit read cut in its wait states, none with an effect
+                            writes, a start and an apply cut in their access phase, a read
+                            of every unit window, of ``STATUS`` and two reads with
+                            ``pslverr`` cut at each edge, none with an effect, mostly by
+                            resets of one edge
 ``capture_arm_start``       Frozen mode, transmit idle: a firmware arm judged two edges
                             after a start refused while the supervisor's arm is taken, a
                             stop write that ends the supervisor's capture and freezes, an
                             arm refused in the frozen idle state, an arm taken after the
                             stop, and a start while that capture waits, after whose end
                             the supervisor arms its own
+``reset_one_edge``          Resets of one edge under stream traffic, from R = 4 applied,
+                            both banks written and swapped back, a shaping table written and
+                            a capture held before its trigger, with reads of the reset values
+                            from the first cycle after reset
+``apply_swap_wait``         A firmware swap completed while an apply waits for the 20-edge
+                            spacing after the apply before it, the swap first, then the
+                            apply, with the bank and apply status after both
+``reg_read_noise``          The five status registers read at reset and after a swap and
+                            a manual arm, with ``pwdata`` changing in every cycle of each
+                            read
 ==========================  ==============================================================
 
 The stream of ``reset_traffic`` carries zero beats, so the output is zero and
@@ -2871,9 +2888,10 @@ Checker               Reference state                             Kept from
                                                                   rules of the bank operations
 ``tdpd_sup_chk``      Active set verified, firmware swap          Bank operation pulses, ``cmd_swap``,
                       waiting, capture result waiting for its     unit starts, ``busy`` and ``done``,
-                      evaluate pass, cycles since a pass ended,   stops, trips and the window's events
-                      set measured or held without a verdict,
-                      verdicts of the capture cycle
+                      evaluate pass, cycles since a pass ended,   stops, trips, the window's events,
+                      set measured or held without a verdict,     ``safe`` and the apply-pending bit
+                      verdicts of the capture cycle, apply
+                      pending since the safe point
 ``tdpd_learn_chk``    Block running, last tuple taken             Accepted start, ``done``, stop and the
                                                                   tuples taken from the aligned stream
 ``tdpd_pachar_chk``   Last tuple taken, block done since the      Accepted start, ``done``, stop, taken
@@ -2884,6 +2902,19 @@ Checker               Reference state                             Kept from
 ``tdpd_align_chk``    Block open on the aligned stream            Accepted start, taken tuples and a tuple
                                                                   withdrawn at a stop
 ====================  ==========================================  ==========================================
+
+The disable condition of a checker reads ``rst_n`` as it is after the edge,
+so an attempt that starts at the last edge of a reset is not disabled, and
+``$past`` at the first edge after reset reads the state from before it. A
+property that compares values of two edges therefore also requires
+``rst_n`` at the earlier edge, in its antecedent as ``rst_n`` or
+``$past(rst_n)``, and so holds after a reset of one edge, the shortest
+reset of the Ports section. The APB rules that hold ``pslverr`` and
+``prdata`` against ``pready`` take ``rst_n`` as well, because ``pready`` is
+gated by ``rst_n`` at a reset edge while the other two are still registered
+values. The statistics checker does the same with a registered copy of
+``rst_n`` in its disable condition and antecedents.
+``reset_cut_transfer`` and ``reset_one_edge`` apply such resets.
 
 Properties from interface behaviour
 -----------------------------------
@@ -2922,6 +2953,10 @@ a_safe_is_verified            ``tdpd_sup_chk``      At the safe point no commit 
                                                     last confirm, rollback, swap or structure change,
                                                     no bank operation is held and no firmware swap
                                                     waits
+a_safe_held_for_apply         ``tdpd_sup_chk``      Once an apply is pending at the safe point, no
+                                                    unit is started until it takes effect, also
+                                                    while a waiting firmware swap keeps the
+                                                    supervisor off the safe point
 a_one_verdict                 ``tdpd_sup_chk``      A capture cycle raises at most one ``ACCEPTED`` or
                                                     ``ROLLED_BACK`` event before the next arm or commit
 a_accept_confirms             ``tdpd_sup_chk``      The ``ACCEPTED`` event follows a confirm, and every
@@ -2994,6 +3029,8 @@ a_no_write_at_swap            A commit also copies the active bank into the     
                               shadow
 a_safe_is_idle                The unit wait of the halt path ends at once       ``unit_sup``
 a_safe_is_verified            ``ctl.safe`` is formed without ``verified``       ``unit_sup``
+a_safe_held_for_apply         The idle state starts a capture cycle while an    ``command_combinations``
+                              apply waits at the safe point
 a_one_verdict                 A set is rejected whether or not it is            ``unit_sup``
                               acceptable
 a_accept_confirms             The ``ACCEPTED`` event also pulses for a held     ``unit_sup``

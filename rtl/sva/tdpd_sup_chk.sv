@@ -75,6 +75,8 @@ module tdpd_sup_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // An attempt at the last reset edge is not disabled, and $past at the next
+  // edge reads the state before reset, so checks across an edge take rst_n.
   default disable iff (!rst_n);
 
   logic any_bank;
@@ -209,8 +211,20 @@ module tdpd_sup_chk
   a_safe_is_verified :
   assert property (safe |-> set_verified_q && !busy && !swap_wait_q);
 
+  // An apply pending at the safe point keeps the supervisor idle until it is
+  // taken. A firmware swap that waits may take it off the safe point meanwhile.
+  logic apply_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_held_q <= 1'b0;
+    end else begin
+      apply_held_q <= apply_pending && (apply_held_q || safe);
+    end
+  end
+
   a_safe_held_for_apply :
-  assert property (safe && apply_pending |=> safe || !apply_pending);
+  assert property (apply_held_q |-> !(arm || align_start || pachar_start || learn_start));
 
   a_no_start_at_safe_point :
   assert property (safe |-> !(arm || align_start || pachar_start || learn_start));
@@ -263,7 +277,7 @@ module tdpd_sup_chk
   assert property (accepted_event || rollback_event |-> verdicts_q == '0);
 
   a_accept_confirms :
-  assert property (accepted_event == $past(confirm));
+  assert property ($past(rst_n) |-> accepted_event == $past(confirm));
 
   // a measured set that reaches the next arm without a verdict was held
   a_hold_once :
