@@ -9,7 +9,7 @@ import numpy as np
 from . import ofdm, regmap
 from .actuator import actuate, identity_set
 from .cfr import cfr_front
-from .loopcheck import LoopModel, dump_lines, dump_map, nmse_against, window_signals
+from .loopcheck import LoopModel, Measure, dump_lines, dump_map, window_signals
 from .stream import LANES
 
 CHUNK = 1 << 17
@@ -150,17 +150,19 @@ def check_twin(dump, meta, arrays):
     signals = window_signals(dump, LoopModel(meta, arrays), loop["after"])
     if signals is None:
         return False, "final window not known and valid in the dump"
-    fixed, _, gain = nmse_against(*signals)
-    message = "NMSE against G u %.2f dB (|G| = 1, phase fitted), target %.1f dB" % (
-        fixed, loop["nmse_target"])
+    block = Measure.of([signals])
+    message = ("NMSE against G u %.2f dB on the definition (G of the plant, nothing fitted), "
+               "target %.1f dB" % (block.definition, loop["nmse_target"]))
+    diagnosis = "; diagnosis: %s" % block.diagnosis()
     try:
         reference = twin_result(meta)
     except Exception as error:  # a twin that cannot run fails the check
-        return False, message + "; float twin did not run: %r" % (error,)
-    ok = fixed <= loop["nmse_target"] and abs(fixed - reference) <= loop["twin_margin"]
-    message += "; float twin %.2f dB after %d updates, difference %.2f dB (within %.1f dB)" % (
-        reference, loop["updates"], fixed - reference, loop["twin_margin"])
-    return ok, message
+        return False, message + "; float twin did not run: %r" % (error,) + diagnosis
+    difference = block.definition - reference
+    ok = block.definition <= loop["nmse_target"] and abs(difference) <= loop["twin_margin"]
+    message += ("; float twin %.2f dB on the definition after %d updates, difference %.2f dB "
+                "(within %.1f dB)" % (reference, loop["updates"], difference, loop["twin_margin"]))
+    return ok, message + diagnosis
 
 
 # -----------------------------------------------------------------------------

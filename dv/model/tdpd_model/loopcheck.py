@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -143,25 +144,33 @@ def window_signals(dump, model, span, gain=1.0, phase=0.0):
 
 
 def nmse_against(u, d):
-    """NMSE of d against G u, |G| = 1 with the phase fitted, and with G fitted in full."""
+    """NMSE of d against G u on the definition, with the phase of G fitted, and with G fitted.
+
+    d is the PA output over the plant's G. That G is real (10 for the
+    arctangent PA, 15 for the Wiener-Hammerstein and the tracked PA), so a
+    phase of G u is no term of the definition. The block adopts the phase
+    that its alignment measures at the first correlation, and the fitted
+    phase shows how far that turns the output. Returns the three NMSEs in dB
+    and the fitted G over the plant's G.
+    """
     cross = np.vdot(u, d)
     power = np.vdot(u, u).real
     rotated = np.exp(1j * np.angle(cross)) * u
     fitted = cross / power * u
-    return (db(np.sum(np.abs(d - rotated) ** 2) / power),
+    return (db(np.sum(np.abs(d - u) ** 2) / power),
+            db(np.sum(np.abs(d - rotated) ** 2) / power),
             db(np.sum(np.abs(d - fitted) ** 2) / power),
             cross / power)
 
 
 def aligned_nmse(segments):
-    """NMSE of d against G u with |G| = 1, the phase and a delay of u fitted.
+    """NMSE of d against G u with |G| = 1, the phase and a delay of u fitted, for diagnosis.
 
-    A delay between the PA output and G u is linear and no distortion, and
-    the loop takes on whatever delay its alignment measures, so the delay
-    is searched over plus or minus one sample, first in 1/64 and then in
-    1/1024 sample, with u shifted by the observation path's interpolator.
-    Each segment is a pair (u, d), and its ends are left out by the
-    interpolator's length. Returns the NMSE in dB and the delay in samples.
+    The delay is searched over plus or minus one sample, first in 1/64 and
+    then in 1/1024 sample, with u shifted by the observation path's
+    interpolator. Each segment is a pair (u, d), and its ends are left out
+    by the interpolator's length. Returns the NMSE in dB and the delay in
+    samples.
     """
     from .plant import DELAY_TAPS, ObservationPath
 
@@ -180,6 +189,32 @@ def aligned_nmse(segments):
     coarse = min(np.arange(-64, 65) / 64.0, key=figure)
     fine = min(coarse + np.arange(-16, 17) / 1024.0, key=figure)
     return db(figure(fine)), float(fine)
+
+
+@dataclass
+class Measure:
+    """NMSE of a set against G u on the definition, and the fitted figures beside it."""
+
+    definition: float
+    phase_fitted: float
+    gain_fitted: float
+    gain: complex
+    aligned: float
+    delay: float
+
+    @classmethod
+    def of(cls, segments):
+        u = np.concatenate([pair[0] for pair in segments])
+        d = np.concatenate([pair[1] for pair in segments])
+        definition, phase_fitted, gain_fitted, gain = nmse_against(u, d)
+        aligned, delay = aligned_nmse(segments)
+        return cls(definition, phase_fitted, gain_fitted, gain, aligned, delay)
+
+    def diagnosis(self):
+        return ("%.2f dB with the phase of G fitted (%+.2f deg), %.2f dB with G fitted "
+                "(%.4f of G), %.2f dB with the phase and a delay fitted (%+.4f sample)"
+                % (self.phase_fitted, np.degrees(np.angle(self.gain)), self.gain_fitted,
+                   abs(self.gain), self.aligned, self.delay))
 
 
 def acpr(signal):
@@ -216,16 +251,23 @@ def check_clean(dump, meta):
     return True, "%d lines known and valid" % lines
 
 
+@dataclass
+class TwinResult:
+    measure: Measure
+    updates: int
+    last_block: float
+    rollbacks: int
+
+
 def twin_figure(meta):
-    """NMSE against G u of the float twin after the same number of updates.
+    """The float twin's set after the same number of updates, measured as the block is.
 
     The twin runs its own loop on its own capture blocks of the same kind of
     stimulus, with the structure, steps, block length, PA limit, divergence
     margin, rollback limit, clip level, RMS, SNR and observation decimation
     of the case, and with the bank rounded to 18 bits as the actuator reads
-    it. Its final set is then
-    measured over fresh blocks that hold at least as many samples as the
-    measurement window of the case.
+    it. Its final set is then measured over fresh blocks that hold at least
+    as many samples as the measurement window of the case.
     """
     from . import plant, twin
 
@@ -265,39 +307,55 @@ def twin_figure(meta):
         cap = twin.capture(runner.stimulus, runner.final_set, structure, runner.pa, runner.path,
                            loop["block"])
         segments.append((cap.u, cap.d))
-    measured, _ = aligned_nmse(segments)
-    return measured, final.updates, final.true_nmse, sum(
-        record.verdict == "rolled back" for record in runner.records)
+    rollbacks = sum(record.verdict == "rolled back" for record in runner.records)
+    return TwinResult(Measure.of(segments), final.updates, final.true_nmse, rollbacks)
 
 
-def check_nmse(dump, meta, arrays, twin_nmse=None, outdir=None):
+# The block's figures serve loop_nmse and loop_twin, so each case measures
+# its final window once.
+_measured = {}
+
+
+def block_measure(dump, meta, arrays, outdir):
+    key = (meta["name"], outdir)
+    if key not in _measured:
+        model = LoopModel(meta, arrays, outdir)
+        signals = window_signals(dump, model, meta["loop"]["after"])
+        _measured[key] = None if signals is None else Measure.of([signals])
+    return _measured[key]
+
+
+def check_nmse(dump, meta, arrays, outdir=None):
+    """The block's NMSE against G u on the definition, within the case's target."""
     loop = meta["loop"]
-    model = LoopModel(meta, arrays, outdir)
-    signals = window_signals(dump, model, loop["after"])
-    if signals is None:
+    block = block_measure(dump, meta, arrays, outdir)
+    if block is None:
         return False, "final window not known and valid in the dump"
-    fixed, fitted, gain = nmse_against(*signals)
-    aligned, delay = aligned_nmse([signals])
-    message = ("NMSE against G u %.2f dB (|G| = 1, phase and delay fitted, delay %+.4f sample), "
-               "target %.1f dB; without the delay fit %.2f dB (|G| = 1), %.2f dB with G fitted "
-               "(|G| %.4f, %.2f deg)"
-               % (aligned, delay, loop["nmse_target"], fixed, fitted, abs(gain),
-                  np.degrees(np.angle(gain))))
-    ok = aligned <= loop["nmse_target"]
-    if twin_nmse is None:
-        try:
-            twin_nmse, updates, last_block, rollbacks = twin_figure(meta)
-        except Exception as error:  # a twin that cannot run fails the check
-            return False, message + "; float twin did not run: %r" % (error,)
-        detail = " (%.2f dB in its verifying block, %d rollbacks)" % (last_block, rollbacks)
-    else:
-        updates = loop["updates"]
-        detail = ""
-    ok = ok and abs(aligned - twin_nmse) <= loop["twin_margin"]
-    message += ("; float twin %.2f dB after %d updates%s, difference %.2f dB "
-                "(within %.1f dB required)" % (twin_nmse, updates, detail, aligned - twin_nmse,
-                                               loop["twin_margin"]))
-    return ok, message
+    return (block.definition <= loop["nmse_target"],
+            "NMSE against G u %.2f dB on the definition (G of the plant, nothing fitted), "
+            "target %.1f dB; diagnosis: %s"
+            % (block.definition, loop["nmse_target"], block.diagnosis()))
+
+
+def check_twin(dump, meta, arrays, outdir=None):
+    """The block's NMSE on the definition within the case's margin of the float twin's."""
+    loop = meta["loop"]
+    block = block_measure(dump, meta, arrays, outdir)
+    if block is None:
+        return False, "final window not known and valid in the dump"
+    try:
+        twin = twin_figure(meta)
+    except Exception as error:  # a twin that cannot run fails the check
+        return False, "NMSE against G u %.2f dB; float twin did not run: %r" % (
+            block.definition, error)
+    difference = block.definition - twin.measure.definition
+    return (abs(difference) <= loop["twin_margin"],
+            "NMSE against G u on the definition %.2f dB, float twin %.2f dB after %d updates "
+            "(%.2f dB in its verifying block, %d rollbacks), difference %.2f dB (within %.1f dB "
+            "required); diagnosis, block: %s; twin: %s"
+            % (block.definition, twin.measure.definition, twin.updates, twin.last_block,
+               twin.rollbacks, difference, loop["twin_margin"], block.diagnosis(),
+               twin.measure.diagnosis()))
 
 
 def check_acpr(dump, meta, arrays, outdir=None):
@@ -324,11 +382,12 @@ def check_recovery(dump, meta, arrays):
     after = window_signals(dump, model, loop["after"], loop["pa_gain"], loop["pa_phase"])
     if before is None or after is None:
         return False, "a measurement window is not known and valid in the dump"
-    start, _, _ = nmse_against(*before)
-    end, _, _ = nmse_against(*after)
-    return (end <= loop["recovered_nmse"],
-            "NMSE against G u %.2f dB before learning, %.2f dB after the step and the "
-            "resumed learning (%.1f dB or better required)" % (start, end, loop["recovered_nmse"]))
+    start = nmse_against(*before)[0]
+    end = Measure.of([after])
+    return (end.definition <= loop["recovered_nmse"],
+            "NMSE against G u on the definition %.2f dB before learning, %.2f dB after the step "
+            "and the resumed learning (%.1f dB or better required); diagnosis, after: %s"
+            % (start, end.definition, loop["recovered_nmse"], end.diagnosis()))
 
 
 def check_pa_energy(meta, outdir):
@@ -352,7 +411,8 @@ def check_pa_energy(meta, outdir):
                 % (err, energy["err_bound"], ref, energy["ref_least"], nmse, energy["limit_db"]))
 
 
-CHECKS = {"loop_clean", "loop_nmse", "loop_acpr", "loop_recovery", "loop_pa_energy"}
+CHECKS = {"loop_clean", "loop_nmse", "loop_twin", "loop_acpr", "loop_recovery",
+          "loop_pa_energy"}
 
 
 def run(name, meta, arrays, outdir):
@@ -364,7 +424,9 @@ def run(name, meta, arrays, outdir):
     if dump is None:
         return False, "no dump"
     if name == "loop_nmse":
-        return check_nmse(dump, meta, arrays, outdir=outdir)
+        return check_nmse(dump, meta, arrays, outdir)
+    if name == "loop_twin":
+        return check_twin(dump, meta, arrays, outdir)
     if name == "loop_acpr":
         return check_acpr(dump, meta, arrays, outdir)
     if name == "loop_recovery":

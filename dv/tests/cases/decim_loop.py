@@ -113,7 +113,7 @@ def build_learn_subnyq(name, seed):
     case.finish(start + 2 * BLOCK)
 
     case.max_cycles = lines + 3 * learn
-    case.checks = ["loop_clean", "loop_nmse", "loop_acpr"]
+    case.checks = ["loop_clean", "loop_nmse", "loop_twin", "loop_acpr"]
     case.loop = learn_loop(settings, "wh", measure, list(R4_LEARN_STEPS), True)
     case.loop.update({"decimation": 1 << R4, "sample_phase": SAMPLE_PHASE, "lag": PATH_LAG})
     case.figures["cycle bounds (verify, char, learn, budget)"] = [verify, char, learn, budget]

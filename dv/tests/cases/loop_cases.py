@@ -719,7 +719,7 @@ def stop_verified(case, verify, recheck=False):
     return (3 if recheck else 2) * verify + 6000
 
 
-LEARN_CHECKS = ["loop_clean", "loop_nmse", "loop_acpr", "stat_oob", "stat_oob_fall"]
+LEARN_CHECKS = ["loop_clean", "loop_nmse", "loop_twin", "loop_acpr", "stat_oob", "stat_oob_fall"]
 
 
 def learn_to_commits(case, start, budget, verify, measure, recheck=False):
