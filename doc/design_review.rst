@@ -222,7 +222,7 @@ test or run that covers it.
      - At R = 4 a block carries a quarter of the errors, so 2^19 processed samples hold 2^17 errors, and the target assumed learning as fast as at R = 1 with the same steps.
      - medium
      - At R > 1 the step exponents are lowered by up to log2 R. The vectors for R = 4 were chosen in the float twin, which showed the delayed update stable at them, and the specification states them with the R = 4 target.
-     - Float twin at R = 4 (seeds 16, 1, 2 and 3), ``twin_check`` (decimated loop), ``loop_learn_subnyq`` (closed loop at R = 4, which meets -40 dB and the adjacent-channel target but is 1.77 dB from the twin, a listed known issue)
+     - Float twin at R = 4 (seeds 16, 1, 2 and 3), ``twin_check`` (decimated loop), ``loop_learn_subnyq`` (closed loop at R = 4, which meets the adjacent-channel target but reaches -37.62 dB against G u, 20.87 dB from the twin, a listed known issue)
    * - SN-5
      - A dead or silent observation failed the alignment before the evaluate pass measured its power, so the low-power freeze reason never appeared and firmware could not tell a dead receiver from a wrong delay, at every R.
      - low

@@ -1210,13 +1210,12 @@ Check               Pass condition
 ==================  ========================================================================
 ``loop_clean``      Every dump line of the stream is known, well formed and valid
 ``loop_nmse``       The dump of the final window, passed through the float64 PA model of
-                    the testbench, is within -40 dB of G u, with \|G\| = 1 (the gain of
-                    ``ALIGN_NORM`` and of the path), the phase fitted and a delay of u
-                    fitted within plus or minus one sample, and within 1.5 dB of the
-                    float twin run with the same structure, steps, CFR, RMS, SNR,
-                    block, PA limit, divergence margin, rollback limit and number of
-                    updates, with its bank rounded to 18 bits, and measured the same
-                    way over 17 fresh blocks (at least the 2^18 samples of the window)
+                    the testbench, has an NMSE against G u of -40 dB or better
+``loop_twin``       The NMSE of ``loop_nmse`` is within 1.5 dB of that of the float twin
+                    run with the same structure, steps, CFR, RMS, SNR, block, PA limit,
+                    divergence margin, rollback limit and number of updates, with its
+                    bank rounded to 18 bits, measured the same way over 17 fresh blocks
+                    (at least the 2^18 samples of the window)
 ``loop_acpr``       The worse adjacent 100 MHz channel against the carrier at the PA
                     output, from SciPy Welch (Hann, 4096 points), improves by at least
                     15 dB from the window before the cold start to the final window
@@ -1224,17 +1223,30 @@ Check               Pass condition
                     float model's blocks times the PA NMSE limit, and E_ref is at least
                     0.8 times that least value, so the PA NMSE is below the limit from
                     the window alone
-``loop_recovery``   The final window after the PA step is within -30 dB of G u
+``loop_recovery``   The final window after the PA step has an NMSE against G u of -30 dB
+                    or better, with the G of the PA before the step
 ==================  ========================================================================
 
-The NMSE of ``loop_nmse`` fits the delay of G u as well as its phase. A
-pure delay between the PA output and G u is linear and no distortion, and
-the loop linearizes toward whatever delay its alignment holds, which
-includes the apparent delay of the PA's own linear sections. Without the
-fit a delay of 1/64 sample alone limits the NMSE of a 100 MHz carrier to
-about -54 dB, and one of 3/64 to about -45 dB. The delay is searched in
-1/64 and then 1/1024 sample with the observation path's interpolator, and
-the report also gives the figure without the fit.
+The NMSE against G u is that of the thesis "An FPGA Implementation of
+Adaptive Linearization of Power Amplifiers" (Chapter 1), the sum of
+\|d - G u\|^2 over the sum of \|G u\|^2, where d is the PA output with
+the predistorter running and u the actuator input. G is the ideal gain of
+the plant model, 15 for the Wiener-Hammerstein PA and the tracked PA and 10
+for the arctangent PA, and it is real, as the thesis gives it (Chapter 3).
+Nothing else is fitted, neither a delay nor the magnitude or phase of G. A
+phase of G u is therefore a fit and not a term of the definition. The
+alignment unit replaces the phase of ``ALIGN_NORM`` by the phase that it
+measures at its first correlation, and the loop learns toward G u turned
+by that phase and delayed by the residual error of the delay that it
+measures.
+
+For diagnosis, each message also gives the NMSE with the phase of G fitted,
+with G fitted in magnitude and phase, and with the phase and a delay of u
+fitted, together with the fitted phase, gain and delay. The delay is
+searched over plus or minus one sample in 1/64 and then 1/1024 sample with
+the observation path's interpolator, and the ends of each block are left
+out. A delay of 1/64 sample alone limits the NMSE of a 100 MHz carrier to
+about -54 dB, and one of 3/64 to about -45 dB.
 
 A learn case needs ``+max_cycles`` from ``max_cycles`` of its ``case.json``
 (about 21.3 million cycles for ``loop_learn_wh``), because the default
@@ -1254,22 +1266,22 @@ Case                     Figure
 ``loop_char_arctan``     Passes. Float LMS PA NMSE per block -20.8, -34.3 and -37.9 dB
 ``loop_char_wh``         Passes. Float LMS PA NMSE per block -25.5, -38.1 and -40.3 dB
 ``loop_unusable``        Passes, in 1.47 million cycles
-``loop_learn_wh``        Passes. All 34 commits fit the budget, in 39 capture cycles
-                         with 1 rollback and no recheck. The window after the stop
-                         is at -44.90 dB against G u with the phase fitted and at
-                         -57.27 dB with the delay fitted as well (-0.046 sample).
-                         The float twin gives -57.25 dB after 539,104 updates with
-                         no rollback. The ACPR improves from -33.21 to -48.58 dBc
-                         (15.37 dB), and the out-of-band estimate of the
-                         observation tap falls by 23.94 dB
-``loop_learn_cfr``       Passes. All 34 commits fit the budget, in 41 capture cycles
-                         with 1 rollback and 2 rechecks. -44.88 dB against G u,
-                         -57.50 dB with the delay fitted (-0.046 sample), 0.30 dB
-                         from the twin (-57.80 dB, 1 rollback). The ACPR improves
-                         from -33.50 to -49.75 dBc (16.25 dB), and the out-of-band
-                         estimate falls by 23.27 dB
-``loop_pa_step``         Passes. -13.86 dB before learning, -33.11 dB after the step
-                         and the resumed learning (19 minutes)
+``loop_learn_wh``        Fails ``loop_twin``, a listed known issue. All 34 commits fit
+                         the budget, in 39 capture cycles with 1 rollback and no
+                         recheck. The window after the stop is at -44.87 dB against
+                         G u, and the float twin at -56.80 dB after 539,104 updates
+                         with no rollback, 11.93 dB apart. The ACPR improves from
+                         -33.21 to -48.58 dBc (15.37 dB), and the out-of-band
+                         estimate of the observation tap falls by 23.94 dB
+``loop_learn_cfr``       Fails ``loop_twin``, a listed known issue. All 34 commits fit
+                         the budget, in 41 capture cycles with 1 rollback and 2
+                         rechecks. -44.68 dB against G u, 12.48 dB from the twin
+                         (-57.16 dB, 1 rollback). The ACPR improves from -33.50 to
+                         -49.75 dBc (16.25 dB), and the out-of-band estimate falls
+                         by 23.27 dB
+``loop_pa_step``         Passes. -13.86 dB against G u before learning, -33.08 dB
+                         after the step and the resumed learning (-33.11 dB with the
+                         phase of G fitted, +0.10 degrees)
 ``loop_diverge``         Passes. The set committed across the step is rolled back by
                          its first verifying capture, with no recheck. 8 capture
                          cycles, 3 sets accepted, 1 rollback (11 minutes). A copy of
@@ -1277,9 +1289,29 @@ Case                     Figure
                          rollback event, because the set is accepted
 =======================  ===============================================================
 
-The figures are those of the make targets ``$(BUILD)/test/NAME/result``,
-run five at a time on the shared machine, where ``loop_learn_wh`` and
-``loop_learn_cfr`` took 24 and 26 minutes with four other cases running.
+The figures are those of the make targets ``$(BUILD)/test/NAME/result``.
+``loop_learn_wh`` and ``loop_learn_cfr`` were simulated in 28 and 30
+minutes, beside the other two closed loops on the shared machine.
+The figures of the closed loops against G u and their diagnosis are listed
+below, all in dB. The block's residual delay is -0.046 sample in both
+cases, against +0.002 and +0.001 sample for the twins.
+
+======================  ==========  ==========  ==========  ==============  ==============
+Case                    Block       Twin        Difference  Block, phase    Block and
+                                                            fitted          twin, phase
+                                                                            and delay
+                                                                            fitted
+======================  ==========  ==========  ==========  ==============  ==============
+``loop_learn_wh``       -44.87      -56.80      11.93       -44.90          -57.27, -57.25
+``loop_learn_cfr``      -44.68      -57.16      12.48       -44.88          -57.50, -57.80
+======================  ==========  ==========  ==========  ==============  ==============
+
+Both blocks meet -40 dB and miss the twin. The block learns toward G u
+delayed by the residual error of the delay that its alignment measures,
+which alone limits a 100 MHz carrier to about -45 dB, while the twin's
+observation has its delay exactly. The phase that the alignment adopts,
++0.03 and +0.07 degrees, costs 0.03 and 0.20 dB.
+
 The capture cycles, acceptances, rollbacks and rechecks are read from the
 counters that the cases log after the stop. The rollbacks and rechecks of
 the block and of the float twin of each case's check are listed below.
@@ -1370,9 +1402,9 @@ bit-exact envelope model (``env_expect``), and the post-checks compute the
 PA output from the dumped transmit output and the codes that ``envrecord``
 logged for both measurement windows and their 256 lines of pre-roll. A
 window without every code fails. The targets are those of the closed
-loop: NMSE against G u of -40 dB or better (phase and delay fitted) and
-within 1.5 dB of the float twin, and an adjacent-channel improvement of
-15 dB or more.
+loop: NMSE against G u of -40 dB or better, with G = 15 and nothing
+fitted, within 1.5 dB of the float twin, and an adjacent-channel
+improvement of 15 dB or more.
 
 The post-checks take the plant from ``dv/model/tdpd_model/etplant.py``, so
 the unit test ``unit_et_plant`` holds the testbench's modulator and tracked
@@ -1413,8 +1445,9 @@ other learn cases. Raising order 1 as well, or every order, adds
 rollbacks and ends worse.
 
 The figures of ``loop_learn_et`` are listed in the table below. They come
-from its make target ``$(BUILD)/test/loop_learn_et/result``, which passed
-in 13 minutes with at most one other simulation beside it.
+from its make target ``$(BUILD)/test/loop_learn_et/result``, which fails
+``loop_nmse`` and ``loop_twin`` as listed known issues and was simulated in
+28 minutes beside the other three closed loops.
 
 ======================================  ====================================================
 Figure                                  Value
@@ -1423,9 +1456,12 @@ Supply stream                           100,248 lines equal to the bit-exact mod
 Capture cycles to the stop              50, with 30 sets accepted, 4 rollbacks and 6
                                         rechecks. The float twin of the check rolled back 3
                                         times
-NMSE against G u, phase and delay       -48.85 dB at a delay of -0.126 sample. The float
-fitted                                  twin gives -49.17 dB, 0.32 dB apart
-NMSE against G u, phase fitted          -36.10 dB, with the phase of G at 14.35 degrees
+NMSE against G u                        -12.03 dB. The float twin gives -49.14 dB, 37.11 dB
+                                        apart
+Diagnosis, phase of G fitted            -36.10 dB at +14.35 degrees. The twin gives -49.15 dB
+                                        at 0.00 degrees
+Diagnosis, phase and delay fitted       -48.85 dB at a delay of -0.126 sample. The twin
+                                        gives -49.17 dB at -0.002 sample, 0.32 dB apart
 Adjacent-channel power at the PA        -31.79 dBc before learning and -48.83 dBc after,
 output                                  an improvement of 17.03 dB. The CFR output is at
                                         -50.48 dBc
@@ -1433,9 +1469,13 @@ Out-of-band estimate of the             -31.01 dB before learning and -51.81 dB 
 observation tap                         fall of 20.81 dB
 ======================================  ====================================================
 
-The loop settles at a delay of 0.126 sample against G u, so without the
-delay fit the NMSE is limited to about -36 dB, as the paragraph on
-``loop_nmse`` explains.
+The block misses both NMSE targets. The alignment adopts the phase of the
+observation that it measures at its first correlation, and through the
+tracked PA, whose phase turns with the supply, that phase is +14.35
+degrees. G is real, so the loop learns toward G u turned by 14.35 degrees,
+which limits the NMSE to about -12 dB. The twin has no phase measurement
+and learns the turn away. Without the turn the residual delay of -0.126
+sample limits the block to about -36 dB.
 
 Capture scatter and case settings
 ---------------------------------
@@ -1493,10 +1533,10 @@ Correlation window           4096 samples  The fraction of the captures of a con
 
 The chain also limits the margin of the comparison with the twin. On
 observation seeds 16 to 18 with peak cancellation, the twin with the chain
-in its loop ended 0.38 to 2.21 dB worse than the twin with exact alignment
-(-55.59, -56.24 and -57.42 dB against -57.80 dB). The 1.5 dB limit of
-``loop_nmse`` therefore holds for the seeds of the cases and is not
-guaranteed for every seed.
+in its loop ended 0.38 to 2.21 dB worse than the twin with exact alignment,
+with the phase and delay fitted (-55.59, -56.24 and -57.42 dB against
+-57.80 dB). The chain alone can therefore take the block beyond the 1.5 dB
+of ``loop_twin`` on some seeds.
 
 Learning through mode changes
 -----------------------------
@@ -1571,10 +1611,11 @@ Check               Pass condition
                     edges of every such span, no group has some lanes of magnitude
                     4,096 or more equal to the input and others not, which would be a
                     group formed from two sets
-``learn_twin``      The final window is within -30 dB of G u (\|G\| = 1, phase fitted),
-                    and within 1.5 dB of the float twin with the same structure,
-                    steps, block, clip, RMS, SNR, PA limit, margin, rollback limit and
-                    number of updates
+``learn_twin``      The final window has an NMSE against G u of -30 dB or better, with
+                    G = 10 and nothing fitted as in "Closed loop", and within 1.5 dB of
+                    that of the float twin with the same structure, steps, block,
+                    clip, RMS, SNR, PA limit, margin, rollback limit and number of
+                    updates
 ``learn_sets``      Every output line equals, in all four lanes, the model's output of
                     the identity set, then of the active bank's set, then of the
                     shadow's, then of the active bank's again, as read back, each
@@ -1595,10 +1636,15 @@ Case                    Lines         Run time     Result
                                                    group
 ``learn_zero_tone``     2,547,457     4.3 min      Passes
 ``learn_obs_faults``    1,927,159     3.9 min      Passes
-``learn_arctan``        5,869,238     5.6 min      Passes. -34.64 dB against G u, float twin
-                                                   -34.97 dB after 79,280 updates. No
-                                                   rollback and one recheck in the block
-                                                   and in the twin
+``learn_arctan``        5,869,238     5.6 min      Fails ``learn_twin``, a listed known
+                                                   issue. -23.06 dB against G u, float
+                                                   twin -34.97 dB after 79,280 updates,
+                                                   11.92 dB apart. With the phase of G
+                                                   fitted the block is at -34.64 dB
+                                                   (+3.90 degrees, the phase that the
+                                                   alignment adopts at its first
+                                                   correlation). No rollback and one
+                                                   recheck in the block and in the twin
 ``learn_set_change``    610,086       1.5 min      Passes. Switches at lines 429,457 (identity
                                                    to the first set), 538,994 (to the second)
                                                    and 544,025 (back to the first), every lane
@@ -1625,7 +1671,7 @@ passes them through the float GMP with the active set (saturated to the
 system NMSE sum \|u - z\|^2 / sum \|u\|^2 as the evaluate pass does. The
 twin also forms the NMSE against the noiseless PA output divided by G, the
 definition of the thesis "An FPGA Implementation of Adaptive
-Linearization of Power Amplifiers" (Chapter 3), and reports that figure as the
+Linearization of Power Amplifiers" (Chapter 1), and reports that figure as the
 result. A warm-up of 64 samples ahead of every block settles the PA filters
 and the actuator memory and is then dropped. The delay of the observation
 is known, so no alignment is modelled. The option ``--fraction-errors``
@@ -1660,7 +1706,8 @@ the bit-exact alignment model, one unit that keeps its holds from capture
 to capture, and the learning pass and the verdict take the unit's
 interpolated observation and evaluate sums, as in the block. The run also
 reports the final set with the phase and delay fitted over 17 fresh blocks,
-as ``loop_nmse`` does, and the refined delays of its captures.
+as the diagnosis of ``loop_twin`` gives it, and the refined delays of its
+captures.
 ``python3 dv/model/run_scatter.py`` learns a set with the twin and measures
 it on 40 fresh captures through the same chain, each with its fraction
 error, system NMSE, block power and peak.
@@ -1849,8 +1896,8 @@ evaluate pass and the verdict sum \|u - z\|^2 and \|u\|^2 over the
 observed tuples. The NMSE against G u is taken over every sample of the
 block with u as sent, as at R = 1. At R = 1 the twin takes none of these
 steps. ``run_twin.py --pa wh`` ends at -54.43 dB as in the results above,
-and the twins of ``loop_learn_wh`` and ``loop_learn_cfr`` end at -57.25 and
--57.80 dB as their figures give.
+and the twins of ``loop_learn_wh`` and ``loop_learn_cfr`` end at -56.80 and
+-57.16 dB against G u, as in "Closed loop".
 
 The step vectors for R = 4 were chosen for the release target, which is the
 target of ``loop_learn_cfr``: the Wiener-Hammerstein PA at order 13 and
@@ -2102,28 +2149,34 @@ Results
 Every case of the two tables above passes its ``make build/test/NAME/result``
 target except ``loop_learn_subnyq``, and so do ``loop_unusable``,
 ``learn_obs_faults`` and ``learn_zero_tone`` with their changed
-expectations. The figures of ``loop_learn_subnyq`` on the final tree, from
-its run in ``.ci/run``, are listed in the table below.
+expectations. The figures of ``loop_learn_subnyq`` are listed in the table
+below. It was simulated in 33 minutes beside the other three closed loops,
+in 42 capture cycles with 32 sets accepted, 2 rollbacks and 1 recheck.
 
 =============================================  ========================  ================
 Figure                                         Measured                  Target
 =============================================  ========================  ================
-NMSE against G u after 539,104 updates         -56.81 dB                 -40 dB or better
-Float twin at R = 4, phase 1, fraction 16/64   -58.58 dB, no rollback
-Difference to the float twin                   1.77 dB                   1.5 dB or less
+NMSE against G u after 539,104 updates         missed: -37.62 dB         -40 dB or better
+Float twin at R = 4, phase 1, fraction 16/64   -58.49 dB, no rollback
+Difference to the float twin                   missed: 20.87 dB          1.5 dB or less
+Diagnosis, phase of G fitted                   -37.76 dB at +0.13
+                                               degrees
+Diagnosis, phase and delay fitted              -56.81 dB at -0.106
+                                               sample, twin -58.58 dB,
+                                               1.77 dB apart
 ACPR at the PA output before and after         -33.50 and -49.57 dB
 Adjacent-channel improvement                   16.07 dB                  15 dB or more
 =============================================  ========================  ================
 
-The case misses its distance to the twin and is listed in
-``dv/known_issues.txt``. The distance moves with the timing of the capture
-cycles: two builds whose supervisor took two more cycles per capture cycle
-for its power check measured 0.93 dB and 1.33 dB (-57.65 and -57.24 dB).
-The delay fit of the check finds a residual delay of -0.106 sample, and
-without it the NMSE is -37.76 dB, so the delay that the alignment measures
-at R = 4, where each lag sums W / R products, is the likely limit (see
-``model_subnyquist_delay`` in "Self-check"). The improvement lies 1.07 dB
-above its limit.
+The case misses both NMSE targets and is listed in ``dv/known_issues.txt``.
+The loop learns toward G u delayed by the residual error of the delay that
+the alignment measures, -0.106 sample at R = 4, where each lag of the
+correlation sums W / R products (see ``model_subnyquist_delay`` in
+"Self-check"), against -0.046 sample at R = 1. With the phase and delay
+fitted the distance to the twin moved with the timing of the capture
+cycles, and two builds whose supervisor took two more cycles per capture
+cycle for its power check measured 0.93 dB and 1.33 dB (-57.65 and
+-57.24 dB). The improvement lies 1.07 dB above its limit.
 
 Changed expectations at R = 1
 -----------------------------

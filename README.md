@@ -126,24 +126,24 @@ The figures below were measured on this release by the make target named.
 | PA model NMSE, characterize-only, Wiener-Hammerstein PA | below the programmed limit | below -32 dB within three capture cycles | `make test` (`loop_char_wh`) |
 | Alignment of one 16K capture at a 4K window | 80,000 cycles or fewer | 71,196 cycles at most | `make test` (`unit_align`) |
 | The same with the observation at R = 2, 4 and 8 | 80,000 cycles or fewer | 71,131 cycles at most | `make test` (`unit_align_decim`) |
-| System NMSE against G times the input, Wiener-Hammerstein PA, order 13, memory 3, cold start, CFR clip only, phase and delay of G u fitted ("Tamarisk-DPD verification", section "Closed loop") | -40 dB or better after 2^19 updates | -57.27 dB (-44.90 dB without the delay fit) | `make test` (`loop_learn_wh`) |
-| The same, against the float twin with the same settings | within 1.5 dB | -57.27 dB against the twin's -57.25 dB, 0.01 dB better by the case's check on the unrounded figures | `make test` (`loop_learn_wh`) |
-| The same with both peak-cancellation stages and the clip on | -40 dB or better, within 1.5 dB of the twin | -57.50 dB (-44.88 dB without the delay fit), 0.30 dB from the twin's -57.80 dB, every commit within the case budget | `make test` (`loop_learn_cfr`) |
+| System NMSE against G times the input by the thesis's definition (Chapter 1), G = 15 as the plant model gives it and nothing fitted, Wiener-Hammerstein PA, order 13, memory 3, cold start, CFR clip only ("Tamarisk-DPD verification", section "Closed loop") | -40 dB or better after 2^19 updates | -44.87 dB (for diagnosis, -57.27 dB with the phase and a delay of -0.046 sample fitted) | `make test` (`loop_learn_wh`) |
+| The same, against the float twin with the same settings, measured the same way | within 1.5 dB | missed: -44.87 dB against the twin's -56.80 dB, 11.93 dB apart (listed in the known issues, and for diagnosis -57.27 dB against -57.25 dB with the phase and delay fitted) | `make test` (`loop_learn_wh`) |
+| The same with both peak-cancellation stages and the clip on | -40 dB or better, within 1.5 dB of the twin | -44.68 dB with every commit within the case budget, and missed against the twin, 12.48 dB from its -57.16 dB (listed in the known issues, and for diagnosis -57.50 dB against -57.80 dB with the phase and delay fitted) | `make test` (`loop_learn_cfr`) |
 | Adjacent-channel power improvement, 100 MHz carrier, CFR with both peak-cancellation stages and the clip | 15 dB or more | 16.25 dB | `make test` (`loop_learn_cfr`) |
 | The same, CFR clip only | 15 dB or more | 15.37 dB | `make test` (`loop_learn_wh`) |
 | Supply codes against the float path with the same table, filter and delay (a table whose segments join, slopes within -4096 to 4096) | 3 codes or fewer | 0.86 codes at worst, over random OFDM and a full-scale tone, clip on and off, leads to 16 and lags to 48 samples, fractions 0, 1/64 and 63/64, and several filter sets | `make test` (`env_accuracy`, `env_identity`, `env_lead16`, `env_lag48`, `env_fractions`, `env_clip`, `env_gaps`, `env_zero_tone`) |
 | Supply stream timing and reset | beat k with transmit beat k in every mode and across applies, `tvalid` low only in reset, 0xFFFF in reset and in the 48 beats of the fill | as specified: every code of the 16 `env_*` cases equal to the bit-exact model, and every other top-level case checks the stream of the reset settings | `make test` (`env_*` and every top-level case) |
-| System NMSE against G times the input on the ET plant (supply from `m_axis_env`), order 13, memory 3, cold start, CFR with both peak-cancellation stages and the clip, phase and delay of G u fitted | -40 dB or better after 2^19 updates | -48.85 dB (-36.10 dB without the delay fit) | `make test` (`loop_learn_et`) |
-| The same, against the float twin with the same settings and ET plant | within 1.5 dB | -48.85 dB against the twin's -49.17 dB, 0.32 dB apart | `make test` (`loop_learn_et`) |
+| System NMSE against G times the input on the ET plant (supply from `m_axis_env`), by the same definition with G = 15, order 13, memory 3, cold start, CFR with both peak-cancellation stages and the clip | -40 dB or better after 2^19 updates | missed: -12.03 dB (listed in the known issues, and for diagnosis -36.10 dB with the phase of G fitted, +14.35 degrees, and -48.85 dB with the phase and a delay of -0.126 sample fitted) | `make test` (`loop_learn_et`) |
+| The same, against the float twin with the same settings and ET plant | within 1.5 dB | missed: -12.03 dB against the twin's -49.14 dB, 37.11 dB apart (listed in the known issues, and for diagnosis -48.85 dB against -49.17 dB with the phase and delay fitted) | `make test` (`loop_learn_et`) |
 | Adjacent-channel power improvement on the ET plant, CFR on | 15 dB or more | 17.03 dB | `make test` (`loop_learn_et`) |
-| System NMSE against G times the input with the observation at R = 4 (368.64 Msps), Wiener-Hammerstein PA, order 13, memory 3, both peak-cancellation stages and the clip, the step vectors of the specification, cold start, phase and delay of G u fitted | -40 dB or better after 2^19 updates | -56.81 dB (-37.76 dB without the delay fit) | `make test` (`loop_learn_subnyq`) |
-| The same, against the float twin with the same decimation | within 1.5 dB | missed: -56.81 dB against the twin's -58.58 dB, 1.77 dB apart (listed in the known issues) | `make test` (`loop_learn_subnyq`) |
+| System NMSE against G times the input with the observation at R = 4 (368.64 Msps), by the same definition with G = 15, Wiener-Hammerstein PA, order 13, memory 3, both peak-cancellation stages and the clip, the step vectors of the specification, cold start | -40 dB or better after 2^19 updates | missed: -37.62 dB (listed in the known issues, and for diagnosis -56.81 dB with the phase and a delay of -0.106 sample fitted) | `make test` (`loop_learn_subnyq`) |
+| The same, against the float twin with the same decimation | within 1.5 dB | missed: -37.62 dB against the twin's -58.49 dB, 20.87 dB apart (listed in the known issues, and for diagnosis -56.81 dB against -58.58 dB with the phase and delay fitted) | `make test` (`loop_learn_subnyq`) |
 | Adjacent-channel power improvement at R = 4, CFR with both peak-cancellation stages and the clip | 15 dB or more | 16.07 dB | `make test` (`loop_learn_subnyq`) |
 | Capture, beat rules, alignment, power check and statistics tap with the observation at R = 2, 4 and 8 | every result equal to the model, every abort and freeze with its specified reason | every case passes: capture at every phase of the first-beat window (`capture_decim_r2`, `_r4`, `_r8`), the window and mid-capture beat rules (`obs_first_beat_window`, `obs_beat_miss`), alignment at the lag limits and several fractions (`align_decim_r2`, `_r4`, `_r8`, `align_decim_edge`), a dead ADC and a silent observation at R = 1 and 4 (`obs_low_power`), a dead link (`obs_dead_link`), overrange (`obs_overrange_r4`), the observation energy (`capture_obs_energy`), the statistics tap (`stat_obs_tap_r4`), zero input and a full-scale tone (`learn_zero_tone_r4`), an apply of R while learning with the CFR drain only at the safe point (`obs_apply_learn`, `obs_apply_drain`) | `make test` |
 | Rollbacks and rechecks in a stationary plant, block and twin | none required (reported) | `loop_learn_wh` 1 and 0 (twin 0 and 0), `loop_learn_cfr` 1 and 2 (twin 1 and 0), `learn_arctan` 0 and 1 (twin 0 and 1) | `make test` (`loop_learn_wh`, `loop_learn_cfr`, `learn_arctan`) |
 | A set that really diverged | rolled back at its first verifying capture (case limit) | rolled back at its first verifying capture, with no recheck | `make test` (`loop_diverge`) |
-| NMSE after a PA gain and AM/PM step mid-learning, after rollback and resumed learning | -30 dB or better (case limit) | -33.11 dB | `make test` (`loop_pa_step`) |
-| System NMSE against G times the input, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | -34.64 dB, twin -34.97 dB | `make test` (`learn_arctan`) |
+| NMSE against G times the input after a PA gain and AM/PM step mid-learning, after rollback and resumed learning, G = 15 as before the step and nothing fitted | -30 dB or better (case limit) | -33.08 dB | `make test` (`loop_pa_step`) |
+| System NMSE against G times the input by the thesis's definition, arctangent PA (G = 10), order 13, memory 0, 79,280 updates | -30 dB or better and within 1.5 dB of the float twin (case limit) | missed: -23.06 dB against the twin's -34.97 dB (listed in the known issues, and for diagnosis -34.64 dB with the phase of G fitted, +3.90 degrees) | `make test` (`learn_arctan`) |
 | PAPR at 1e-4 CCDF and EVM with CFR, four stimulus seeds for each signal, every output sample equal to the model | 7.5 dB and 3 % or below | 7.44 to 7.45 dB and at most 2.88 % (100 MHz carrier), 7.44 to 7.45 dB and at most 2.80 % (four carriers over 400 MHz), at most 2 and 3 peaks of 2^20 samples dropped by stages A and B | `make test` (`cfr_papr_100m*`, `cfr_papr_400m*`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
@@ -227,7 +227,7 @@ Each line gives an issue and its reason.
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
-- The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. The modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply, the NMSE without the delay fit is -36.1 dB, and the block used about 19.3 million of the case's 21.3 million cycles.
+- The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. The modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply, and the block used about 19.3 million of the case's 21.3 million cycles.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
 - The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
@@ -235,14 +235,18 @@ Each line gives an issue and its reason.
 - Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M36, M39, M42, M54 and M63 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
 - The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
 - A start that arrives in the cycle of an engine's `done` leaves the block-done status bit set, as the specification states, and a manual alignment start that meets a running pass is ignored with no error or sticky flag.
-- The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the 1.5 dB limit holds for the seeds of the cases and is not guaranteed for every seed ("Tamarisk-DPD verification", section "Capture scatter and case settings").
+- The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the chain alone can exceed the 1.5 dB allowed on some seeds ("Tamarisk-DPD verification", section "Capture scatter and case settings").
 - Some checker properties still restate a line of their unit: the supervisor's recheck flag checks (`a_recheck_from_hold`, `a_recheck_cleared`) and its recovery path checks, which are also the recovery proof's (`a_halt_next`, `a_halt_wait_next`, `a_rollback_next`, `a_bank_wait_next`, `a_wait_ends_on_expiry`, `a_halt_wait_timer`, `a_bank_wait_timer`), the PA engine's `a_window_write_idle`, the statistics unit's `a_hist_clear_state` and the alignment unit's `a_refine_lag`. `a_output_is_active_bank` takes the bank index from the checker's own reference but the bank contents from the unit's storage, and the exclusivity proof still states its properties on the unit's index registers. The PA engine's status properties run only in top-level cases, because its unit testbench reads the status only while the unit is idle. `a_safe_is_idle` assumes the NMSE latency of the specification (eight cycles after a pass) and counts only passes that the supervisor started.
 - The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
 - The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again. The APB checker `a_apb_access_held` fires when a reset of one cycle cuts an access phase, because the testbench master drops `psel` only after the reset edge, so `reset_cut_transfer` uses resets of two cycles.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
 - At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 and which is listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
-- The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
-- The closed loop at R = 4 (`loop_learn_subnyq`) ends 1.77 dB from its float twin (-56.81 dB against -58.58 dB), against the 1.5 dB allowed, and fails its post-check as a listed known issue. Its NMSE and adjacent-channel targets are met. The distance moved with the timing of the capture cycles: two builds whose supervisor took two more cycles per capture cycle gave 0.93 dB and 1.33 dB. The residual delay of -0.106 sample that the check's delay fit finds, against -0.046 sample in `loop_learn_wh`, points to the alignment's coarser delay at R = 4 as the limit; a second attempt would average the measured delay over captures or lengthen the correlation at R > 1.
+- The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin with the phase and delay fitted, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
+- `loop_learn_wh` reaches -44.87 dB against G times the input, 11.93 dB from its float twin's -56.80 dB against the 1.5 dB allowed, and fails `loop_twin` as a listed known issue. The block learns toward G u delayed by the residual error of the delay that its alignment measures (-0.046 sample by the diagnosis fit), which alone limits a 100 MHz carrier to about -45 dB, while the twin's observation has its delay exactly (+0.002 sample). With the phase and delay fitted the two are 0.01 dB apart.
+- `loop_learn_cfr` reaches -44.68 dB against G times the input, 12.48 dB from its float twin's -57.16 dB, and fails `loop_twin` as a listed known issue, for the reason of `loop_learn_wh` (residual delay -0.046 sample, 0.30 dB apart with the phase and delay fitted).
+- `loop_learn_et` reaches -12.03 dB against G times the input, short of -40 dB and 37.11 dB from its float twin's -49.14 dB, and fails `loop_nmse` and `loop_twin` as listed known issues. The alignment adopts the phase of the observation that it measures at its first correlation, as the specification requires, and through the tracked PA's supply-dependent phase that is +14.35 degrees, so the loop learns toward G u turned by that phase and delayed by -0.126 sample. With the phase fitted the NMSE is -36.10 dB, and with the phase and delay fitted -48.85 dB, 0.32 dB from the twin.
+- `learn_arctan` reaches -23.06 dB against G times the input, short of its case limit of -30 dB and 11.92 dB from its float twin's -34.97 dB, and fails `learn_twin` as a listed known issue. The alignment adopts the phase of the observation that it measures at its first correlation, +3.90 degrees through the arctangent PA's AM/PM, and the loop learns toward G u turned by that phase, while G = 10 is real. With the phase fitted the block reaches -34.64 dB.
+- `loop_learn_subnyq` reaches -37.62 dB against G times the input at R = 4, short of -40 dB and 20.87 dB from its float twin's -58.49 dB, and fails `loop_nmse` and `loop_twin` as listed known issues. The residual delay after the alignment is -0.106 sample by the diagnosis fit, against -0.046 sample at R = 1, because each lag of the correlation at R = 4 sums W / R products. With the phase and delay fitted the block reaches -56.81 dB, 1.77 dB from the twin. A second attempt would average the measured delay over captures or lengthen the correlation at R > 1.
 - `loop_learn_subnyq` does not check the out-of-band power read from the statistics unit, whose estimator at R = 4 sees the aliased ADC stream, and its adjacent-channel improvement is 1.07 dB above the 15 dB target. The drain check of `obs_apply_drain` bounds the peaks dropped while the apply is taken by fewer than 64 per stage, not the 32 cycles of the drain, because a masked register read cannot express 32.
 - The testbench's observation path reseeds its noise at every settings switch, so the noise matches the model only in cases with one path segment, and its `valid_mode` and `drop` settings are not modelled. Its decimation and the file driver's decimated beats cannot be used in one case. Beats within R - 1 lines after a mid-stream settings change mix the old and new settings.
 - The capture checker learns the trigger edge from `CAP_START_CYCLE` and the trigger flag, which are registers rather than port signals, and its three missing-beat properties also accept `CAP_GAP`, and `CAP_STOPPED` after a stop. The learning engine's checker sees its weights only at write-back, so the rule that an unobserved tuple changes no weight is checked per block, and the PA engine's is checked on the rounded model only.
