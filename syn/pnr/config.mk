@@ -45,9 +45,12 @@ export MACRO_PLACE_HALO   = 2 2
 export HOLD_SLACK_MARGIN  = 20
 
 # The capture SRAMs take most of the unit's area, so the cells need room
-# around them for the channels to the macro pins.
+# around them for the channels to the macro pins. Repair keeps 100 ps of
+# setup in hand, because routing took up to 80 ps from the input paths that
+# hold repair had padded against the long clock tree.
 ifeq ($(DESIGN_NAME),tdpd_cap)
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION   = 35
+export SETUP_SLACK_MARGIN = 100
 endif
 
 # The bank drives every coefficient of the actuator in parallel and takes the
