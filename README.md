@@ -225,7 +225,7 @@ Each line gives an issue and its reason.
 - The capture unit's layout meets setup at WC by only 4.3 ps. Its clock tree has a latency of 240 to 298 ps at BC, so hold repair pads the unit's input paths, which lengthens them for setup at WC. A first run on the final release 1.2 RTL, whose repair kept no setup in hand, missed setup at WC by 69.1 ps at 28 registers fed from the register window's address and the valid input of the `u` tap. The run that met keeps 100 ps of setup in hand during repair.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
-- The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. The modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply, and the block used about 19.3 million of the case's 21.3 million cycles.
+- The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. With the phase and delay fitted, the modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply. The block used about 19.3 million of the case's 21.3 million cycles.
 - The PAPR target is met with little margin (7.45 dB at worst against 7.5 dB, over four stimulus seeds for each signal), and so is the adjacent-channel target with the CFR clip only (15.37 dB).
 - The closed-loop learn cases run with a divergence margin of 1 dB, below three times the measured capture scatter of about 2.1 dB, which the specification recommends, and with an acceptance level of -48 dB, which is a case setting (the register resets to -128 dB, which turns it off). A set that worsens but still reads below the acceptance level is kept, as the specification states.
 - The clamps of the learning datapath (rho and R) cannot be reached with 16-bit samples, and the clamp of the alignment's applied delay cannot be reached because the peak lag and the fraction stay within their ranges. They are kept as guards, with their reason in a comment, and their lines are left out of coverage.
@@ -233,12 +233,12 @@ Each line gives an issue and its reason.
 - Rows M05 and M14 of the planted faults are waived with their reasons in the table, and M04, M06, M36, M39, M42, M54 and M63 are proved equivalent with eqy in every `make mutants`. The proof of M14 decides only the partition that reads its register.
 - The history of y_w in the learning engine (about 5.4 kbit, read at eight taps in one cycle) is held in flops rather than behind the single-port RAM wrapper, because the wrapper has one port.
 - A start that arrives in the cycle of an engine's `done` leaves the block-done status bit set, as the specification states, and a manual alignment start that meets a running pass is ignored with no error or sticky flag.
-- The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, so the chain alone can exceed the 1.5 dB allowed on some seeds ("Tamarisk-DPD verification", section "Capture scatter and case settings").
+- The closed-loop comparison with the float twin depends on the observation seed. With the measurement chain in its loop, the twin ended 0.38 to 2.21 dB worse than the twin with exact alignment on seeds 16 to 18, with the phase and delay fitted, so the chain alone can exceed the 1.5 dB allowed on some seeds ("Tamarisk-DPD verification", section "Capture scatter and case settings").
 - Some checker properties still restate a line of their unit: the supervisor's recheck flag checks (`a_recheck_from_hold`, `a_recheck_cleared`) and its recovery path checks, which are also the recovery proof's (`a_halt_next`, `a_halt_wait_next`, `a_rollback_next`, `a_bank_wait_next`, `a_wait_ends_on_expiry`, `a_halt_wait_timer`, `a_bank_wait_timer`), the PA engine's `a_window_write_idle`, the statistics unit's `a_hist_clear_state` and the alignment unit's `a_refine_lag`. `a_output_is_active_bank` takes the bank index from the checker's own reference but the bank contents from the unit's storage, and the exclusivity proof still states its properties on the unit's index registers. The PA engine's status properties run only in top-level cases, because its unit testbench reads the status only while the unit is idle. `a_safe_is_idle` assumes the NMSE latency of the specification (eight cycles after a pass) and counts only passes that the supervisor started.
-- The supervisor unit testbench waits on and records design internals by name (`state_q`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
+- The supervisor unit testbench waits on and records design internals by name (`state_q`, `arm_d`, `pa_ready_q`, the verdict and best registers), and `unit_cfr_stage_reset` reads the CFR stage outputs by name, so a rename of those signals breaks their build. The supervisor unit testbench converts NMSE reads to integers, so an unknown read compares as zero.
 - The specification asks an APB master to take `psel` low by the first cycle after a reset that cuts a transfer. The block decodes a transfer from `psel` alone, so a master that holds its access phase through reset has the transfer decoded again.
 - The capture buffers are not read by `reg_reset_values`, because their contents after reset are undefined.
-- At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 in one check per decimation, and its checks `delay_r4` and `delay_r8` are listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8). The closed loop at R = 4 reaches its target with it.
+- At R = 4 and 8 the alignment's delay estimate scatters more than at R = 1, because each lag of the correlation sums only W / R products. On a noiseless four-carrier OFDM observation at W = 4096 the measured delay misses the path delay by up to 4/64 sample at R = 4 and 8 (3/64 at R = 1 and 2), which the model self-check `model_subnyquist_delay` holds against 3/64 in one check per decimation, and its checks `delay_r4` and `delay_r8` are listed in `dv/known_issues.txt`. On shorter captures it is larger: at R = 8 with W = 1024 the model and the block measure up to 9/64 sample, and the alignment cases at R > 1 accept 5/64 (R = 4) and 10/64 (R = 8).
 - The closed-loop cases at R = 1 depend on the exact timing of the capture cycles. A supervisor that took two more cycles per capture cycle for its power check gave `loop_learn_wh` seven rollbacks and the rollback stop, and `loop_learn_cfr` 2.72 dB to the twin with the phase and delay fitted, on the same plant and seeds. The check was therefore moved into the cycle of the capture's done, which keeps every capture cycle as long as in release 1.1. The cases' divergence margin of 1 dB, below the capture scatter, is the likely reason (see the item on the learn cases' margin).
 - `loop_learn_wh` reaches -44.87 dB against G times the input, 11.93 dB from its float twin's -56.80 dB against the 1.5 dB allowed, and fails `loop_twin` as a listed known issue. The block learns toward G u delayed by the residual error of the delay that its alignment measures (-0.046 sample by the diagnosis fit), which alone limits a 100 MHz carrier to about -45 dB, while the twin's observation has its delay exactly (+0.002 sample). With the phase and delay fitted the two are 0.01 dB apart.
 - `loop_learn_cfr` reaches -44.68 dB against G times the input, 12.48 dB from its float twin's -57.16 dB, and fails `loop_twin` as a listed known issue, for the reason of `loop_learn_wh` (residual delay -0.046 sample, 0.30 dB apart with the phase and delay fitted).
