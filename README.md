@@ -156,7 +156,7 @@ The figures below were measured on this release by the make target named.
 | Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | not run; at 27,912 s of CPU time it needs about 233 minutes | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
 | Planted faults (deliberate test bugs), 53 rows | every row killed or proved equivalent, at most two waived | in `.ci/run` on the release 1.2 tree: 44 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), and M27 and M57 left the table because their lines are gone; M63, drawn in place of M57 over the release 1.2 lines, proved equivalent in a run of its own | `make mutants` (in `.ci/run`) |
-| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +4.3 ps at WC (`tdpd_cap`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the final release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+4.3 ps, +12.7 ps, with repair keeping 100 ps of setup in hand, after a first run that missed setup at WC by 69.1 ps), `tdpd_coef` (+593.5 ps, +24.4 ps) and `tdpd_sup` (+585.5 ps, +19.6 ps); on the release 1.2 RTL, which the last changes to the capture unit, the supervisor and the coefficient banks leave as it was for them: `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
+| Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +4.3 ps at WC (`tdpd_cap`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the final release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+4.3 ps, +12.7 ps, with repair keeping 100 ps of setup in hand), `tdpd_coef` (+593.5 ps, +24.4 ps) and `tdpd_sup` (+585.5 ps, +19.6 ps); on the release 1.2 RTL, which the last changes to the capture unit, the supervisor and the coefficient banks leave as it was for them: `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL, and `tdpd_learn_grad` (+176.7 ps, +18.8 ps) and `tdpd_learn_input` (+822.4 ps, +18.4 ps) again on the release 1.2 RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
 | Layout of the actuator and the learning engine flat, from the config and constraints of the units taken whole, the same corners | the same | not reached, one attempt each: `tdpd_act` (1,156,758 cells) stopped in global placement when the shared machine ran short of memory (9.3 GB in the placer, 898 s); `tdpd_learn` (785,168 cells) was placed, then failed hold at 24,575 endpoints after its clock tree of 599 to 618 ps latency, and hold repair stopped at its buffer limit with -563 ps left (1,549 s, 10.8 GB) | `make pnr-flat-tdpd_act`, `make pnr-flat-tdpd_learn` |
@@ -170,11 +170,8 @@ The figures below were measured on this release by the make target named.
 
 The table below gives cells, area and slack at 368.64 MHz (2,713 ps) at the
 ASAP7 slow corner, from one run of `make synth` on the final release 1.2
-RTL, which synthesizes the whole block and then each unit alone. It passed
-in 870 s with three threads on a shared machine, 494 s of it for the whole
-block. An earlier run of `make synth-tdpd_top` on the same RTL gave the
-same cells, area and estimate. The estimate is the
-synthesis tool's estimate of the layout (wires, clock tree and the buffers
+RTL, which synthesizes the whole block and then each unit alone. The
+estimate is the synthesis tool's estimate of the layout (wires, clock tree and the buffers
 that layout inserts), and `make synth` passes only when every run meets the
 clock by it. The worst slack and the count of negative endpoints come from
 its timer with ideal clocks and unbuffered nets, on which a net of high
@@ -214,15 +211,15 @@ and the actuator and the learning engine by sub-block and body logic.
 
 Each line gives an issue and its reason.
 
-- The whole block meets 368.64 MHz by 58 ps by the synthesis estimate on the final release 1.2 RTL (`make synth`, and `make synth-tdpd_top` before it with the same result), against 15 ps on the release 1.2 RTL before the last changes to the capture unit, the supervisor and the coefficient banks, and 40 ps in two runs of the tree before release 1.2. That is 2 ps short of the 60 ps of margin that the timing work aimed at against the scatter of runs on nearly the same RTL. The learning engine's own run met by 14 ps on the release 1.2 RTL, where the run of the tree before had missed by 39 ps on its 64-bit tap accumulators, so the figure moves by tens of picoseconds with small changes. By the ideal timer the worst paths are the learning engine's gradient mixing and array products (-304 ps). The timing work of release 1.1 had two rounds, so the miss of the margin is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
+- The whole block meets 368.64 MHz by 58 ps by the synthesis estimate on the final release 1.2 RTL (`make synth`), against 15 ps on the release 1.2 RTL before the last changes to the capture unit, the supervisor and the coefficient banks, and 40 ps in two runs of the tree before release 1.2. That is 2 ps short of the 60 ps of margin that the timing work aimed at against the scatter of runs on nearly the same RTL. The learning engine's own run met by 14 ps on the release 1.2 RTL, where the run of the tree before had missed by 39 ps on its 64-bit tap accumulators, so the figure moves by tens of picoseconds with small changes. By the ideal timer the worst paths are the learning engine's gradient mixing and array products (-304 ps). The timing work of release 1.1 had two rounds, so the miss of the margin is listed with its best figures. The next steps are narrower tap accumulators with a registered carry in the learning engine, and registered operands ahead of the envelope delay products and the learning engine's gradient mixing.
 - The actuator and the learning engine are not laid out whole. Their hierarchical runs, which place the sub-blocks' abstracts as hard blocks, did not reach a routed layout (the actuator's stopped in global routing with its channels short of tracks, the learning engine's in global placement), and one flat attempt at each did not either: `make pnr-flat-tdpd_act` stopped in global placement when the shared machine ran short of memory, and `make pnr-flat-tdpd_learn` failed hold at 24,575 endpoints after its clock tree of about 600 ps latency, with -563 ps left when hold repair reached its buffer limit, because the unit's inputs go straight into registers and the port budgets are counted from the clock port. Their body logic is laid out in runs of its own, so every register is in a routed run, but the wires between the sub-blocks and the body, and the timing through the sub-blocks, are in none. Both body runs, joined again to their sub-blocks as boxes, are proved equal to the RTL (`make eq-body-tdpd_act`, `make eq-body-tdpd_learn`). The path from the learning engine's configuration port to the array's `update_on` pin misses by 333 ps by the synthesis estimate of the body run against the array's timing model, and no layout run times it. The last run of the learning array stopped in its abstract step, so the array's abstract is that of its run on the RTL of release 1.1. Release 1.2 changes the learning engine's gradient and input sub-blocks for the observed flag, and both were laid out again and proved (`tdpd_learn_grad` +176.7 ps setup at WC and +18.8 ps hold at BC, `tdpd_learn_input` +822.4 ps and +18.4 ps), but its body logic, which release 1.2 also changes, was not laid out again or proved against the release 1.2 RTL.
 - The hierarchical runs of the actuator and the learning engine, and the runs of their body logic alone, count their port budgets from a register of the run, unlike the units taken whole, because the latency of their clock trees (456 to 1,226 ps in the first run of the actuator) made every input port fail hold when counted from the clock port. The supply grid of those runs does not reach the sub-blocks' own supply pins, which the abstracts shut in under every layer.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
-- The minimum port delays of 20 ps in `syn/tdpd.sdc`, `syn/pnr/tdpd_pnr.sdc`, `syn/pnr/tdpd_block.sdc` and `syn/pnr/reset_timing.tcl` are a credit, not a hold margin. They assume that the logic outside the block adds at least 20 ps on every data port (the driver's clock-to-output delay and wire before an input, the receiver's own path after an output), and the block's hold timing takes that as a credit of 20 ps per port, because a positive minimum input delay lets the data arrive later and a positive minimum output delay lowers the hold requirement at the output. A margin would need a minimum input delay of 0 ps or less and a minimum output delay of -20 ps. The constraints are kept as they are, because the laid-out units were timed with them.
+- The minimum port delays of 20 ps in `syn/tdpd.sdc`, `syn/pnr/tdpd_pnr.sdc`, `syn/pnr/tdpd_block.sdc` and `syn/pnr/reset_timing.tcl` are a hold credit, not a margin. They assume that the logic outside the block adds at least 20 ps on every data port, and the block's hold timing counts on it ("Synthesis", section 1, "Constraints"). The constraints are kept as they are, because the laid-out units were timed with them.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
 - `.ci/run` does not fit a machine of two cores and takes about twice its aim of half an hour on eight. On a clean clone of the release 1.2 tree with an empty `HOME`, on the eight cores of this machine with nothing else running, it took 3,746 s of wall time and 27,912 s of CPU time, with the four closed loops at 1,641 to 1,932 s of CPU each and the disk of `build/` at 14.7 GB at most. At that CPU time a two-core machine needs about 233 minutes, beyond the 120-minute limit, and no run restricted to two cores was made. That run failed three summaries, each mended afterwards: 33 unit coverage runs of the PA engine, the learning engine, the statistics unit and the register file stopped under Verilator, whose `$sscanf` returns -1 for a line shorter than its format and whose random values left the register test's envelope bank at 1 (the testbenches now read the optional fields and set the bank the same way in both simulators); `loop_learn_subnyq` missed its distance to the twin, now a listed known issue; and the rows M27 and M57 found their lines gone, which left the table, with M63 drawn in place of M57 and proved equivalent. The mended coverage runs, the unit tests that their re-preparation removed and M63 were run again in the same build folder, and coverage, the test summary and the planted-fault report then passed there; the whole of `.ci/run` was not run again on the final tree. The cuts made since release 1.1 are shared preparations, joined coverage builds, linked inputs, object files dropped after each build and the actuator's multiplier built without coverage, which halved the top-level coverage runs measured.
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
-- The capture unit's layout meets setup at WC by only 4.3 ps. Its clock tree has a latency of 240 to 298 ps at BC, so hold repair pads the unit's input paths, which lengthens them for setup at WC. A first run on the final release 1.2 RTL, whose repair kept no setup in hand, missed setup at WC by 69.1 ps at 28 registers fed from the register window's address and the valid input of the `u` tap. The run that met keeps 100 ps of setup in hand during repair.
+- The capture unit's layout meets setup at WC by only 4.3 ps. Its clock tree has a latency of 240 to 298 ps at BC, so hold repair pads the unit's input paths, which lengthens them for setup at WC. Repair therefore keeps 100 ps of setup in hand on this unit, and a run without it missed setup at WC by 69.1 ps at 28 registers fed from the register window's address and the valid input of the `u` tap.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
 - The supply codes stay within 3 codes of the float path only for a shaping table whose segments join and whose slopes lie within -4096 to 4096, as the specification states. A steeper slope multiplies the error of the square root, which is up to two units of the magnitude. The envelope unit does not clamp a delay setting outside -1024 to 3072, which the register file refuses, and a checker assertion guards it.
 - The closed loop on the ET plant (`loop_learn_et`) runs on one seed, and its margins depend on the plant chosen for it ("Tamarisk-DPD verification", section "Learning on a tracked supply"). With a gentler supply-dependent AM/PM, the best memory-3 predistorter gave only about 13.9 dB of adjacent-channel improvement, because the PA started closer to the CFR output's own -50.5 dBc. With the phase and delay fitted, the modulator's memory limits the loop to about -49 dB, against about -55 dB on the fixed supply. The block used about 19.3 million of the case's 21.3 million cycles.
