@@ -326,9 +326,8 @@ Offset  Name                     Access  Function
 
 ``CAP_CONTROL`` acts on the bits of byte 0 only when ``pstrb[0]`` is set.
 When ``STOP`` and ``ARM`` are both written as one, only the stop acts. A
-write of ``ARM`` is taken or refused as Section "Arming" gives, and a refused
-arm completes with ``pslverr`` high. The
-fields of ``CAP_STATUS`` are given below.
+write of ``ARM`` is taken or refused as Section "Arming" gives. The fields of
+``CAP_STATUS`` are given below.
 
 =======  ==============  ======================================================
 Bits     Name            Function

@@ -485,8 +485,8 @@ the two reads form one value even when a publish falls between them.
 A read of ``STAT_SPECTRUM`` takes the bin result of the last published run,
 and zero before the first. From the start edge of a run's last snapshot plus
 1,500 until the publish edge the bins are being replaced, and a read taken in
-that interval waits and returns the new result. A read outside that
-interval completes with three wait states.
+that interval waits, by up to 300 further wait states, and returns the new
+result. A read outside that interval completes with three wait states.
 
 In the stopped state a read or write of ``STAT_HIST`` or ``STAT_HIST_TOTAL``
 waits until every counted group has been added, up to eight cycles after a
@@ -494,9 +494,7 @@ stop, so a read returns the counts of every counted group and a preset is
 never overwritten by a late add. In any other state a read or write of
 ``STAT_HIST`` and a write of ``STAT_HIST_TOTAL`` complete with ``pslverr``
 high, and a read of ``STAT_HIST_TOTAL`` returns the value held just before its
-edge, which includes the groups sampled up to eight edges before it. A
-``STAT_SPECTRUM`` read taken in the replacement interval may add up to 300
-wait states.
+edge, which includes the groups sampled up to eight edges before it.
 
 Reset
 -----
