@@ -243,9 +243,9 @@ Every edge                                  ``m_axis_tx_tdata`` is zero when
                                             ``m_axis_tx_tvalid`` is low and known when it
                                             is high
 Every edge                                  ``pready`` is high only in an access phase,
-                                            and at an edge that samples ``rst_n`` high
-                                            ``pslverr`` is high only if the edge
-                                            completes a transfer
+                                            and ``pslverr`` only on an edge that
+                                            completes a transfer or samples ``rst_n``
+                                            low
 Completing edge                             ``pslverr`` is known, and so is ``prdata`` of
                                             a read
 Every edge                                  ``paddr``, ``pwrite`` and ``pstrb`` are held
@@ -3123,7 +3123,9 @@ On the copy with the dropped held operation, the swap proof fails as well,
 in its induction step at a_verified_is_last_good.
 
 a_pad_after_last was only rewritten to read the last tuple flag from the
-stream, with its meaning unchanged, and no fault was planted for it. The
+stream, with its meaning unchanged, and no fault was planted for it, nor
+for a_supervisor_arms_idle, a_owned_while_running and
+a_structure_keeps_operation. The
 coefficient checker's a_swap_not_in_writeback, a_swap_takes_whole_shadow and
 a_structure_at_safe_point read the output tag or the reference in place of
 the unit's index register, with the same meaning.
