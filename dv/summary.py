@@ -30,8 +30,8 @@ def failed_checks(words):
 
 
 def main():
-    # --part sums a part of the tests, whose list leaves out the tests of
-    # other entries
+    # --part sums some of the tests, so an entry of a test outside them is
+    # no error
     arguments = sys.argv[1:]
     part = "--part" in arguments
     arguments = [word for word in arguments if word != "--part"]

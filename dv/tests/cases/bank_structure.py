@@ -1,5 +1,5 @@
 # =============================================================================
-# bank_structure.py : firmware swaps at the apply edge of a structure change
+# bank_structure.py : firmware swaps at a structure change's apply edge
 # =============================================================================
 
 import numpy as np

@@ -36,8 +36,8 @@ def state(code):
     return code << regmap.SUP_STATUS_STATE_SHIFT
 
 
-def sign_extended(word):
-    return word & 0xFFFFFFFF
+def register_word(value):
+    return value & 0xFFFFFFFF
 
 
 def supervisor_nmse(case):
@@ -55,8 +55,8 @@ def supervisor_nmse(case):
 
 def expect_measured(case, nmse, best, cycles):
     """NMSE registers and the supervisor's state while its next capture waits for a signal."""
-    case.read(regmap.SUP_SYSTEM_NMSE, sign_extended(nmse))
-    case.read(regmap.SUP_BEST_NMSE, sign_extended(best))
+    case.read(regmap.SUP_SYSTEM_NMSE, register_word(nmse))
+    case.read(regmap.SUP_BEST_NMSE, register_word(best))
     status = regmap.BANK_STATUS_VERIFIED | regmap.BANK_STATUS_NMSE_KNOWN
     case.read(regmap.BANK_STATUS, ((best & 0xFFFF) << 16) | status)
     case.read(regmap.SUP_STATUS, RUNNING | BEST_KNOWN | state(regmap.SUP_STATE_CAPTURE))
@@ -191,7 +191,7 @@ def arm_at_rearm(name, seed):
         case.read_align(aligned, LENGTH, manual=False)
         rearm = result.end_edge
 
-    case.comment("stopped, a firmware arm is taken again")
+    case.comment("stopped with no freeze")
     stop_adaptation(case)
     case.read(regmap.SUP_FREEZES, 0)
     case.end()
