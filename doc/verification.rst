@@ -3058,8 +3058,9 @@ a_verified_is_last_good and a_busy_is_held against the same reference,
 kept by its harness (section "Swap atomicity" of the formal proofs).
 
 Each property was shown to fire on a copy of the tree outside the
-repository with one fault planted in the RTL, in the test given in the
-table below, while the same test passes on the tree without the fault.
+repository with one fault planted in the RTL, or for a_apb_access_held in
+the testbench's APB master, in the test given in the table below, while
+the same test passes on the tree without the fault.
 These faults are not rows of the mutant table. In every row the assertion
 that fired is the row's property, which the log names by its scope in the
 checker instance (``u_sup_chk.a_safe_is_idle`` and so on). The learning
@@ -3081,6 +3082,12 @@ a_last_good_bank0_stable,     shadow
 a_last_good_bank1_stable
 a_no_write_at_swap            A commit also copies the active bank into the     ``unit_coef``
                               shadow
+a_structure_keeps_operation   An operation that arrives with a structure        ``unit_coef``
+                              change is dropped, not held
+a_supervisor_arms_idle        The supervisor sends its arm again without        ``capture_arm_start``
+                              waiting for the capture unit to be idle
+a_owned_while_running         The capture unit refuses a firmware arm without   ``unit_cap``
+                              regard to ``running``
 a_safe_is_idle                The unit wait of the halt path ends at once       ``unit_sup``
 a_safe_is_verified            ``ctl.safe`` is formed without ``verified``       ``unit_sup``
 a_safe_held_for_apply         The idle state starts a capture cycle while an    ``command_combinations``
@@ -3117,15 +3124,26 @@ a_trip_set_cause              The trip compares the held mean in every cycle,   
 a_first_marks_block           ``first`` marks the second tuple of a block       ``unit_align``
 a_stream_stable               The stream pops a tuple without the learning      ``unit_align``
                               engine's ready
+a_decimation_held             The capture unit takes the decimation from the    ``unit_cap``
+                              configuration in every idle cycle, not at the
+                              arm
+a_apb_access_held             The testbench's APB master drives the read        ``reg_read_noise``
+                              pattern on ``pwdata`` in every access cycle,
+                              writes included
 ============================  ================================================  ========================
 
 On the copy with the dropped held operation, the swap proof fails as well,
-in its induction step at a_verified_is_last_good.
+in its induction step at a_verified_is_last_good. A fault can break other
+properties in the same run, and the operation dropped at a structure
+change also fires a_busy_is_held at the same edge. a_decimation_held, which
+takes ``$past(rst_n)`` in its antecedent, fired first about 300 cycles
+before the testbench's reset of a running capture and again at edges far
+from every reset. The master with the faulty ``pwdata`` fired
+a_apb_access_held in the wait states of a write, while the reads of the
+case, whose ``pwdata`` changes in every cycle, did not fire it.
 
 a_pad_after_last was only rewritten to read the last tuple flag from the
-stream, with its meaning unchanged, and no fault was planted for it, nor
-for a_supervisor_arms_idle, a_owned_while_running and
-a_structure_keeps_operation. The
+stream, with its meaning unchanged, and no fault was planted for it. The
 coefficient checker's a_swap_not_in_writeback, a_swap_takes_whole_shadow and
 a_structure_at_safe_point read the output tag or the reference in place of
 the unit's index register, with the same meaning.
