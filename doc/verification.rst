@@ -3682,27 +3682,17 @@ now carries the larger actuator and learning engine. The two-core run
 beside it was stopped after 41 minutes, once it was clear that it could
 not end in time.
 
-The release 1.2 tree was run on a clean clone with an empty ``HOME`` on the
-eight cores of the machine with no other work beside it. It took 3,746 s
-of wall time and 27,912 s of CPU time (user 27,239 s, system 673 s): 13,381
-s in 273 tests, 11,176 s in 253 coverage runs, 1,620 s in 19 coverage
-builds, 770 s in 54 planted faults, 479 s in preparations and 353 s in the
-proofs. The four closed loops took 1,641 s (``loop_learn_wh``) to 1,932 s
-(``loop_learn_subnyq``) of CPU time each, and the disk of ``build/`` peaked
-at 14.7 GB, 12.0 GB of it in the tests' folders. The first pass of the make
-graph ended after about 45 minutes with the long cases and their coverage
-runs, and the short tests, the remaining coverage runs and the planted
-faults then filled the cores. Lint, elab and every proof passed. Three
-summaries failed: 33 unit coverage runs stopped under Verilator, whose
-``$sscanf`` returns -1 for a line shorter than its format and whose random
-values left the register test's envelope bank selected, ``loop_learn_subnyq``
-missed its distance to the twin, and the planted-fault rows M27 and M57
-found their lines gone. The testbenches were mended, the case was listed in
-``dv/known_issues.txt`` and the two rows left the table. In the same build
-folder the 33 coverage runs, the 34 unit tests that their re-preparation
-had removed and the new row M63 were then run again, and the coverage
-summary (99.2 % of lines, 98.5 % of branches, 214 of 215 cover bins), the
-test summary and the planted-fault report passed. The whole of
-``.ci/run`` was not run again on the final tree, and no run restricted to
-two cores was made: at 27,912 s of CPU time it needs about 233 minutes on
-two cores.
+The present tree was run on a clean clone with an empty ``HOME`` on the
+eight cores of the machine, with synthesis, layout and gate-level runs of
+the block beside it. It passed in 4,145 s of wall time and 29,691 s of CPU
+time (user 28,911 s, system 780 s): 13,454 s in 283 tests, 12,302 s in 262
+coverage runs, 1,904 s in 19 coverage builds, 963 s in 53 planted faults,
+524 s in preparations and 409 s in the proofs. The four closed loops took
+1,621 s (``loop_learn_wh``) to 1,853 s (``loop_learn_subnyq``) of CPU time
+each, and the disk of ``build/`` peaked at 14.9 GB, 12.1 GB of it in the
+tests' folders. The test summary counted 277 passed and 0 failed, with six
+tests failing only their listed checks, coverage reached 99.2 % of lines and
+98.5 % of branches with 214 of 215 cover bins hit, every proof passed, and
+the planted faults gave 44 killed, 7 proved equivalent and 2 waived. No run
+restricted to two cores was made: at 29,691 s of CPU time it needs about
+250 minutes on two cores.

@@ -152,8 +152,8 @@ The figures below were measured on this release by the make target named.
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
 | Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | on the release 1.2 tree: 99.2 % of lines and 98.5 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_act`, `tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`, see the known issues) |
 | Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | on the release 1.2 tree: 214 of 215 bins hit, including the bins of R, the first-beat phases and the beat outcomes; the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
-| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | 3,746 s of wall time and 27,912 s of CPU time on the release 1.2 tree, which failed three summaries that were mended and run again in part (see the known issues); the release 1.1 tree passed in 2,506 s and 18,938 s | `.ci/run` |
-| Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | not run; at 27,912 s of CPU time it needs about 233 minutes | `.ci/run` |
+| Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 4,145 s of wall time and 29,691 s of CPU time on the present tree, with synthesis, layout and gate-level runs beside it on the same machine; the release 1.1 tree passed in 2,506 s and 18,938 s | `.ci/run` |
+| Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | not run; at 29,691 s of CPU time it needs about 250 minutes | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
 | Planted faults (deliberate test bugs), 53 rows | every row killed or proved equivalent, at most two waived | in `.ci/run` on the release 1.2 tree: 44 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), and M27 and M57 left the table because their lines are gone; M63, drawn in place of M57 over the release 1.2 lines, proved equivalent in a run of its own | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +4.3 ps at WC (`tdpd_cap`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the final release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+4.3 ps, +12.7 ps, with repair keeping 100 ps of setup in hand), `tdpd_coef` (+593.5 ps, +24.4 ps) and `tdpd_sup` (+585.5 ps, +19.6 ps); on the release 1.2 RTL, which the last changes to the capture unit, the supervisor and the coefficient banks leave as it was for them: `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
@@ -217,7 +217,7 @@ Each line gives an issue and its reason.
 - The layout constraints hold back 30 ps of setup and 10 ps of hold uncertainty for clock jitter. These are allowances, not figures of a specified clock source, and hold is repaired to a margin of 20 ps on top of them. The sub-block runs of the actuator lane and the learning array count their port budgets from a register of the run (`syn/pnr/tdpd_block.sdc`), because inside the unit those ports are driven and taken by registers on the same clock tree.
 - The minimum port delays of 20 ps in `syn/tdpd.sdc`, `syn/pnr/tdpd_pnr.sdc`, `syn/pnr/tdpd_block.sdc` and `syn/pnr/reset_timing.tcl` are a hold credit, not a margin. They assume that the logic outside the block adds at least 20 ps on every data port, and the block's hold timing counts on it ("Synthesis", section 1, "Constraints"). The constraints are kept as they are, because the laid-out units were timed with them.
 - The whole block is not proved equivalent as one netlist. Its units and sub-blocks are proved one by one, and the wiring between them in `tdpd_top` is checked only by simulation. The gate-level runs have no delays and use the synthesized netlist of the whole block, not a routed one. The reset testbench holds every input idle during reset.
-- `.ci/run` does not fit a machine of two cores and takes about twice its aim of half an hour on eight. On a clean clone of the release 1.2 tree with an empty `HOME`, on the eight cores of this machine with nothing else running, it took 3,746 s of wall time and 27,912 s of CPU time, with the four closed loops at 1,641 to 1,932 s of CPU each and the disk of `build/` at 14.7 GB at most. At that CPU time a two-core machine needs about 233 minutes, beyond the 120-minute limit, and no run restricted to two cores was made. That run failed three summaries, each mended afterwards: 33 unit coverage runs of the PA engine, the learning engine, the statistics unit and the register file stopped under Verilator, whose `$sscanf` returns -1 for a line shorter than its format and whose random values left the register test's envelope bank at 1 (the testbenches now read the optional fields and set the bank the same way in both simulators); `loop_learn_subnyq` missed its distance to the twin, now a listed known issue; and the rows M27 and M57 found their lines gone, which left the table, with M63 drawn in place of M57 and proved equivalent. The mended coverage runs, the unit tests that their re-preparation removed and M63 were run again in the same build folder, and coverage, the test summary and the planted-fault report then passed there; the whole of `.ci/run` was not run again on the final tree. The cuts made since release 1.1 are shared preparations, joined coverage builds, linked inputs, object files dropped after each build and the actuator's multiplier built without coverage, which halved the top-level coverage runs measured.
+- `.ci/run` does not fit a machine of two cores and takes more than twice its aim of half an hour on eight. On a clean clone of the present tree with an empty `HOME`, on the eight cores of this machine with synthesis, layout and gate-level runs beside it, it passed in 4,145 s of wall time and 29,691 s of CPU time, with the four closed loops at 1,621 to 1,853 s of CPU each and the disk of `build/` at 14.9 GB at most. At that CPU time a two-core machine needs about 250 minutes, beyond the 120-minute limit, and no run restricted to two cores was made. The cuts made since release 1.1 are shared preparations, joined coverage builds, linked inputs, object files dropped after each build and the actuator's multiplier built without coverage, which halved the top-level coverage runs measured.
 - One run of the whole block, before the square-root table read of the envelope path had a stage of its own, missed the clock by 256 ps by the estimate at an adder of the actuator, whose own run met it, so the whole block's estimate moves with changes far from its worst path. The envelope unit's layout meets setup at WC by 344.5 ps.
 - The capture unit's layout meets setup at WC by only 4.3 ps. Its clock tree has a latency of 240 to 298 ps at BC, so hold repair pads the unit's input paths, which lengthens them for setup at WC. Repair therefore keeps 100 ps of setup in hand on this unit, and a run without it missed setup at WC by 69.1 ps at 28 registers fed from the register window's address and the valid input of the `u` tap.
 - The CFR unit's layout meets setup at WC by 41.6 ps since the envelope path takes the clip input from it, against 441.6 ps before.
