@@ -150,12 +150,12 @@ The figures below were measured on this release by the make target named.
 | PAPR at 1e-4 CCDF and EVM with CFR, four stimulus seeds for each signal, every output sample equal to the model | 7.5 dB and 3 % or below | 7.44 to 7.45 dB and at most 2.88 % (100 MHz carrier), 7.44 to 7.45 dB and at most 2.80 % (four carriers over 400 MHz), at most 2 and 3 peaks of 2^20 samples dropped by stages A and B | `make test` (`cfr_papr_100m*`, `cfr_papr_400m*`) |
 | PAPR at 1e-4 read from the CCDF histogram, against NumPy on the same samples | no target | 9.74 dB against 9.69 dB | `make test` (`stat_ccdf`) |
 | Out-of-band power of the observation input read from the statistics unit, before and after learning | at least 10 dB lower (case limit) | 23.94 dB lower | `make test` (`loop_learn_wh`) |
-| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | on the release 1.2 tree: 99.2 % of lines and 98.5 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_act`, `tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`, see the known issues) |
-| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | on the release 1.2 tree: 214 of 215 bins hit, including the bins of R, the first-beat phases and the beat outcomes; the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of the RTL, generated tables and checkers left out | 90 % of lines and of branches in every unit | on the present tree: 99.2 % of lines and 98.5 % of branches over all units, lowest unit 97.0 % of lines (`tdpd_act`, `tdpd_coef`) and 93.5 % of branches (`rtl/common`) | `make coverage` (in `.ci/run`, see the known issues) |
+| Functional cover points of the test plan, summed over the coverage runs | every bin hit, or excluded with a reason | on the present tree: 214 of 215 bins hit, including the bins of R, the first-beat phases and the beat outcomes; the other (`event_group.supervisor_event.saturated`) excluded | `make coverage` (in `.ci/run`) |
 | Continuous integration on a clean clone, eight cores, empty `HOME` | passes, about half an hour | passes in 4,145 s of wall time and 29,691 s of CPU time on the present tree, with synthesis, layout and gate-level runs beside it on the same machine; the release 1.1 tree passed in 2,506 s and 18,938 s | `.ci/run` |
 | Continuous integration on a clean clone, two cores, empty `HOME` | passes in 100 minutes or less | not run; at 29,691 s of CPU time it needs about 250 minutes | `.ci/run` |
 | Proofs of bank exclusivity, swap atomicity and supervisor recovery | every proof passes | every proof passes, at the depths given in "Tamarisk-DPD formal proofs" | `make formal` (in `.ci/run`) |
-| Planted faults (deliberate test bugs), 53 rows | every row killed or proved equivalent, at most two waived | in `.ci/run` on the release 1.2 tree: 44 killed by a failed check, assertion or watchdog in the log, 6 proved equivalent, 2 waived (M05, M14), and M27 and M57 left the table because their lines are gone; M63, drawn in place of M57 over the release 1.2 lines, proved equivalent in a run of its own | `make mutants` (in `.ci/run`) |
+| Planted faults (deliberate test bugs), 53 rows | every row killed or proved equivalent, at most two waived | in `.ci/run` on the present tree: 44 killed by a failed check, assertion or watchdog in the log, 7 proved equivalent (M04, M06, M36, M39, M42, M54, M63) and 2 waived (M05, M14) | `make mutants` (in `.ci/run`) |
 | Layout of every unit taken whole, WC and BC corners, 368.64 MHz | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | 9 units including `tdpd_env`, all met with 30 ps of setup and 10 ps of hold uncertainty held back: worst setup slack +4.3 ps at WC (`tdpd_cap`), worst hold slack +11.2 ps at BC (`tdpd_cfr`); laid out again on the final release 1.2 RTL (setup at WC, hold at BC): `tdpd_cap` (+4.3 ps, +12.7 ps, with repair keeping 100 ps of setup in hand), `tdpd_coef` (+593.5 ps, +24.4 ps) and `tdpd_sup` (+585.5 ps, +19.6 ps); on the release 1.2 RTL, which the last changes to the capture unit, the supervisor and the coefficient banks leave as it was for them: `tdpd_align` (+329.9 ps, +18.8 ps), `tdpd_pachar` (+576.0 ps, +18.8 ps), `tdpd_stat` (+487.4 ps, +16.4 ps) and `tdpd_regs` (+944.4 ps, +22.4 ps); `tdpd_cfr` and `tdpd_env` on the RTL of release 1.1 | `make pnr-NAME` |
 | Layout of the actuator's and the learning engine's sub-blocks, the same corners | the same | 10 sub-blocks, all met: worst setup slack +203.1 ps at WC and worst hold slack +3.8 ps at BC (`tdpd_learn_array`); `tdpd_act_lane`, `tdpd_act_gain` and four sub-blocks of the learning engine laid out again on their re-pipelined RTL, and `tdpd_learn_grad` (+176.7 ps, +18.8 ps) and `tdpd_learn_input` (+822.4 ps, +18.4 ps) again on the release 1.2 RTL | `make pnr-NAME` |
 | Layout of the actuator and the learning engine whole, by hierarchy, the same corners | the same | not reached: the actuator's run ended in global routing with the channels short of tracks (setup -43.8 ps at WC after the clock tree), the learning engine's in global placement | `make pnr-tdpd_act`, `make pnr-tdpd_learn` |
